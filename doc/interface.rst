@@ -1,0 +1,381 @@
+Interface specification
+=======================
+
+Krafla-RDC sits between the drive's analog front end and the disk controller.
+The channel side runs on ``clk_ch`` (480 MHz, the ADC word clock) and moves
+eight bits per cycle in each direction. The host side runs on ``clk_host``
+(240 MHz) and carries the APB4 register port and two 128-bit AXI4-Stream
+ports. This document gives everything that can be seen at the ports and
+registers. The sector format and the codec are defined in the sector format
+specification (``format.rst``).
+
+Parameters
+----------
+
+=============  =======  =======  =====================================
+Parameter      Default  Range    Meaning
+=============  =======  =======  =====================================
+``LLR_W``      6        5 to 7   Channel LLR width in bits
+``FIR_TAPS``   12       8 to 16  Equalizer taps in use
+``DET_CORES``  10       6 to 12  Max-log-MAP cores per detector bank
+``DEC_CPC``    2        1 or 2   Decoder circulants per cycle
+=============  =======  =======  =====================================
+
+Ports
+-----
+
+Lane 0 of every 8-lane port is the earliest bit or sample in time.
+
+=====================  ===  ==========  =========  ==================================================
+Port                   Dir  Width       Clock      Description
+=====================  ===  ==========  =========  ==================================================
+``clk_ch``             in   1                      Channel clock, 480 MHz, follows the PI phase
+``rst_ch_n``           in   1           async      Channel reset, active low
+``clk_host``           in   1                      Host clock, 240 MHz
+``rst_host_n``         in   1           async      Host reset, active low
+``adc_sample``         in   8 x 7       clk_ch     ADC samples, two's complement
+``pi_code``            out  7           clk_ch     Phase interpolator code, one step is T/128
+``write_nrz``          out  8           clk_ch     NRZ bits to the write driver, 1 is positive
+``write_precomp``      out  8 x 3       clk_ch     Precompensation code per NRZ bit
+``read_gate``          in   1           clk_ch     Servo read gate
+``write_gate``         in   1           clk_ch     Servo write gate
+``sector_pulse``       in   1           clk_ch     Servo sector pulse, one cycle wide
+``apb_psel``           in   1           clk_host   APB4 select
+``apb_penable``        in   1           clk_host   APB4 enable
+``apb_pwrite``         in   1           clk_host   APB4 write
+``apb_paddr``          in   12          clk_host   Byte address
+``apb_pwdata``         in   32          clk_host   Write data
+``apb_pstrb``          in   4           clk_host   Byte strobes
+``apb_pprot``          in   3           clk_host   Ignored
+``apb_prdata``         out  32          clk_host   Read data
+``apb_pready``         out  1           clk_host   Ready
+``apb_pslverr``        out  1           clk_host   Error
+``cmd_axis_tdata``     in   128         clk_host   Command stream data
+``cmd_axis_tvalid``    in   1           clk_host   Command stream valid
+``cmd_axis_tready``    out  1           clk_host   Command stream ready
+``cmd_axis_tlast``     in   1           clk_host   Last beat of a command packet
+``cpl_axis_tdata``     out  128         clk_host   Completion stream data
+``cpl_axis_tvalid``    out  1           clk_host   Completion stream valid
+``cpl_axis_tready``    in   1           clk_host   Completion stream ready
+``cpl_axis_tlast``     out  1           clk_host   Last beat of a completion packet
+``cpl_axis_tuser``     out  1           clk_host   Set on the closing beat of a cut packet
+``irq``                out  1           clk_host   Interrupt, active high, level
+=====================  ===  ==========  =========  ==================================================
+
+The servo inputs are synchronous to ``clk_ch``. The controller's servo timing
+runs on the word clock that the channel receives, so no synchronizer is
+placed on them. All outputs leave from flops.
+
+Stream byte order is little-endian: byte ``i`` of a beat is
+``tdata[8*i+7:8*i]``.
+
+Commands
+--------
+
+Every command is one packet on the command stream. Its first beat is the
+descriptor.
+
+============  ======================================================
+Bits          Field
+============  ======================================================
+3:0           Opcode: 1 READ, 2 WRITE, 3 REDECODE
+4             Capture flag (READ only)
+7:5           Reserved, zero
+10:8          Zone profile index
+15:11         Reserved, zero
+31:16         Command ID, returned in the completion
+79:32         LBA
+127:80        Reserved, zero
+============  ======================================================
+
+A READ or REDECODE is one beat with ``tlast`` set. A WRITE is 257 beats, the
+descriptor and then the 4,096 user bytes, with ``tlast`` on beat 257 only. A
+packet is refused with status BAD_COMMAND if the opcode is not one of the
+three, a reserved bit is set, the capture flag is set on anything but a READ,
+or the length is wrong. A refused packet is discarded up to and including its
+``tlast`` beat. Its completion is sent in order like any other.
+
+The block accepts commands while its descriptor queue has room. The queue
+holds 16 entries. An entry is taken when a descriptor is accepted and is freed
+when its completion has been sent in full, so a full queue holds
+``cmd_axis_tready`` low. A WRITE's data also waits for a free codeword buffer
+of the write formatter (two buffers), which can hold ``cmd_axis_tready`` low
+in the middle of a packet.
+
+Completions
+-----------
+
+Every command produces exactly one completion packet, in command order. Its
+first beat is the status beat.
+
+============  ======================================================
+Bits          Field
+============  ======================================================
+15:0          Command ID
+19:16         Opcode as received (0 for a packet refused for its opcode)
+23:20         Status code
+25:24         Global iterations used (reads)
+29:26         Local iterations used, summed over rounds (reads)
+31:30         Mark used: 0 none, 1 SM1, 2 SM2 (reads)
+47:32         Erased samples in the sector (reads)
+63:48         Reserved, zero
+111:64        LBA
+127:112       Reserved, zero
+============  ======================================================
+
+A READ or REDECODE with status OK is followed by 256 data beats, the 4,096
+user bytes. Every other completion is the status beat alone. ``tlast`` is set
+on the last beat of the packet.
+
+=====  ================  ============================================================
+Code   Name              Meaning
+=====  ================  ============================================================
+0      OK                Read delivered, or write sent in full
+1      DECODE_FAIL       No zero syndrome after the last global iteration
+2      CRC_FAIL          Zero syndrome but the CRC-32 does not match
+3      TAG_MISMATCH      Good CRC but the tag is not the command's ``LBA[31:0]``
+4      SYNC_LOST         Neither sync mark found
+5      DEADLINE          Decoding stopped at the sector's deadline
+6      WRITE_UNDERRUN    Write gate came before the codeword was ready
+7      WRITE_SHORT       Write gate fell before the last NRZ bit of the sector
+8      BAD_COMMAND       Packet refused
+9      FLUSHED           Command dropped while the queue was halted
+=====  ================  ============================================================
+
+Data is delivered only with a zero syndrome, a good CRC and the right tag.
+
+Gates and the sector pulse
+--------------------------
+
+A rising edge of ``write_gate`` starts the oldest queued command if it is a
+WRITE whose codeword is encoded. The first NRZ bit of the sector leaves on
+``write_nrz[0]`` exactly 6 cycles after the first clock edge that samples
+``write_gate`` high (``WRITE_LATENCY``). The sector then runs for 4,714 cycles
+with no stall. Outside a sector ``write_nrz`` is all zeros and
+``write_precomp`` is zero. If ``write_gate`` falls before the sector's last
+cycle, the NRZ goes to zero from the cycle in which the fall is seen plus the
+same latency, and the command completes with WRITE_SHORT. A gate held longer
+than the sector sends zeros after it. Precompensation is defined in the sector
+format specification.
+
+A rising edge of ``read_gate`` starts the oldest queued command if it is a
+READ and a slot and a result buffer are free (see the architecture). A
+REDECODE starts at the head of the queue with no gate, once the receiver is
+idle, just after the next sector pulse.
+
+``sector_pulse`` comes before the gate of its sector. It counts deadlines.
+
+A gate that cannot start the head command is ignored and raises an error bit:
+
+=================================================  ===================
+Case                                               Error bit
+=================================================  ===================
+Queue empty, or head is a REDECODE                 GATE_EMPTY
+Head is a command of the other type                GATE_TYPE
+Read gate during a replay, or both gates at once   GATE_CONFLICT
+Read gate with no free slot or result buffer       OVERFLOW
+=================================================  ===================
+
+Halt after an ignored gate or a refused command
+-----------------------------------------------
+
+An ignored gate means the controller's sector count and the queue no longer
+agree. If the next gate were allowed to start the head, every later command
+would land on the wrong sector. The block therefore halts its queue when a
+gate is ignored and when a packet is refused:
+
+* Every command in the queue that has not started is completed with status
+  FLUSHED, in order, and so is every command accepted while halted. A halt
+  caused by a refused packet flushes only the commands accepted after it.
+* Every gate is ignored while halted and counted in ``CNT_GATE_IGNORED``.
+  No further error bit is raised for those gates.
+* Commands already started run to their end and complete normally.
+* The halt ends when software writes 1 to ``CH_CTRL.QUEUE_RESTART``. Commands
+  accepted after that write run normally.
+
+A WRITE that is flushed still passes its data beats through the command
+stream, and its codeword is dropped.
+
+Registers
+---------
+
+Addresses below ``0x100`` are in the host domain and answer in two
+``clk_host`` cycles (one wait state). The rest are in the channel domain and
+cross through a request/acknowledge handshake, so ``apb_pready`` stays low for
+about ten ``clk_host`` cycles. An access to an unmapped address, or with
+``apb_paddr[1:0]`` not zero, completes with ``apb_pslverr``. A write to a
+read-only register is ignored without error. ``apb_pstrb`` masks writes byte
+by byte, also for write-one-to-clear bits. Only one APB access is in flight at
+a time, as APB4 requires.
+
+Host domain
+~~~~~~~~~~~
+
+==========  ===================  ====  =============  =================================================
+Address     Name                 Type  Reset          Fields
+==========  ===================  ====  =============  =================================================
+0x000       ID                   RO    0x4B520100     Block identifier and version
+0x004       HOST_STATUS          RO    0              [0] channel down, [1] dropping input to ``tlast``
+0x008       IRQ_STATUS           W1C   0              Interrupt events, bits below
+0x00C       IRQ_ENABLE           RW    0              Enables for IRQ_STATUS bits
+0x010       CNT_CMD              RO    0              Command packets passed to the channel
+0x014       CNT_CPL              RO    0              Completion packets delivered
+0x018       CNT_IN_DROP          RO    0              Input beats dropped after a channel reset
+0x01C       CNT_OUT_CUT          RO    0              Completion packets cut by a channel reset
+==========  ===================  ====  =============  =================================================
+
+Counters are 32 bits and wrap. ``irq`` is the OR of ``IRQ_STATUS`` and
+``IRQ_ENABLE``, bit by bit, from a flop.
+
+====  ===========  =============================================================
+Bit   Name         Set when
+====  ===========  =============================================================
+0     CPL          A completion's status beat is taken by the host
+1     CH_ERROR     The channel sets a bit in ERR_STATUS
+2     CH_DOWN      A channel reset is seen
+3     OUT_CUT      A completion packet is cut by a channel reset
+4     IN_DROP      Input beats are dropped after a channel reset
+====  ===========  =============================================================
+
+Channel domain
+~~~~~~~~~~~~~~
+
+==========  ====================  ====  ==========  ==================================================
+Address     Name                  Type  Reset       Fields
+==========  ====================  ====  ==========  ==================================================
+0x100       CH_CTRL               WO    0           [0] QUEUE_RESTART, write 1 to end a halt
+0x104       CH_STATUS             RO    0           [0] halted, [8:4] queue entries, [12] receiving,
+                                                    [13] writing, [14] replaying, [17:16] epoch
+0x108       ERR_STATUS            W1C   0           Error bits below
+0x10C       DRIVE_KEY_LO          RW    0           Drive key bits 31:0
+0x110       DRIVE_KEY_HI          RW    0           Drive key bits 63:32
+0x114       CNT_GATE_IGNORED      RO    0           Gates ignored, including those while halted
+0x118       CNT_FLUSHED           RO    0           Commands completed FLUSHED
+0x11C       CNT_EPOCH_DROP        RO    0           Completions discarded after a host reset
+0x120       CNT_SECTORS           RO    0           Sector pulses seen
+0x400       PROFILE0              RW                Zone profile 0, layout below
+0x480 ..    PROFILE1 .. 7         RW                Zone profiles 1 to 7, stride 0x80
+0x800       ADAPT                 \-                Adaptation and statistics, reserved
+==========  ====================  ====  ==========  ==================================================
+
+The channel-domain registers read 0 on write-only fields. The range
+0x800 to 0xFFF is reserved for the adaptation and statistics unit and answers
+with ``apb_pslverr`` until that unit is built.
+
+====  ===============  ==============================================================
+Bit   Name             Set when
+====  ===============  ==============================================================
+0     GATE_EMPTY       A gate finds the queue empty or a REDECODE at its head
+1     GATE_TYPE        A gate finds a command of the other type at the head
+2     GATE_CONFLICT    Read gate during a replay, or both gates rise together
+3     OVERFLOW         Read gate with no free slot or result buffer
+4     BAD_COMMAND      A packet is refused
+5     WRITE_UNDERRUN   A write completes WRITE_UNDERRUN
+6     WRITE_SHORT      A write completes WRITE_SHORT
+7     HALTED           The queue halts
+====  ===============  ==============================================================
+
+Zone profiles
+~~~~~~~~~~~~~
+
+Each of the eight profiles has the layout below, at ``0x400 + 0x80 * zone``.
+Words 0x6C to 0x7C are unmapped.
+
+=======  ===========  ==================================================================  =============
+Offset   Name         Fields                                                              Reset
+=======  ===========  ==================================================================  =============
+0x00     FIR_TAP0     [9:0] tap 0, signed, 8 fraction bits (taps at or above             0
+                      ``FIR_TAPS`` are ignored)
+...      ...          one word per tap
+0x3C     FIR_TAP15    [9:0] tap 15                                                        0
+0x40     TARGET       [7:0] t0, [15:8] t1, [23:16] t2, [31:24] t3, signed                 0x10282810
+0x44     TARGET4      [7:0] t4, signed                                                    0
+0x48     AGC          [11:0] initial gain, 8 fraction bits, [15:12] loop shift,           0x0040_6100
+                      [22:16] target amplitude
+0x4C     BASELINE     [3:0] loop shift                                                    8
+0x50     TIMING_ACQ   [3:0] Kp shift, [7:4] Ki shift, [27:16] acquisition length (bits)   0x0080_00A4
+0x54     TIMING_TRK   [3:0] Kp shift, [7:4] Ki shift, [27:16] fallback length (bits)      0x0400_00C6
+0x58     ASPERITY     [6:0] threshold, [15:8] guard before, [23:16] guard after (cycles)  0x0008_0864
+0x5C     PRECOMP_LO   entry n of 0 to 7 at [3n+2:3n]                                      0
+0x60     PRECOMP_HI   entry n of 8 to 15 at [3(n-8)+2:3(n-8)]                             0
+0x64     LLR_SCALE    [7:0] detector LLR scale, 5 fraction bits                           0x20
+0x68     DECODE       [1:0] global iterations (1 to 3, 0 means 3), [6:4] local            0x0000_0443
+                      iterations (1 to 4, 0 means 4), [10:8] deadline in sector pulses
+=======  ===========  ==================================================================  =============
+
+FIR tap reset values are 0 except the tap at index ``FIR_TAPS/2``, which
+resets to 0x100 (1.0), so that a fresh block equalizes nothing.
+
+A profile is copied into an active copy when its sector starts: at the write
+gate for a WRITE, at the read gate for a READ and when replay starts for a
+REDECODE. A sector in flight uses only its copy, so APB writes never change
+it. A register write that completes in the same cycle as the copy is not seen
+by that sector.
+
+Requests that meet
+------------------
+
+=====================================================  ======================================================
+Requests                                               Outcome
+=====================================================  ======================================================
+APB write to a profile, and a sector start copying it  The copy takes the value before the write
+APB write of 1 to an ERR_STATUS bit, and a new event   The bit stays set (set wins)
+ setting the same bit in the same cycle
+APB write of 1 to an IRQ_STATUS bit, and a new event   The bit stays set (set wins)
+QUEUE_RESTART and a gate in the same cycle             The gate is seen as halted and ignored
+QUEUE_RESTART and a packet accepted in the same cycle  The packet is treated as accepted after the restart
+Both gates rise in the same cycle                      Both ignored, GATE_CONFLICT, the queue halts
+Drive key write and a descriptor accepted together     The descriptor's seed uses the old key
+Command packet and completion on the same entry        Order is free, the entry is freed only after its
+                                                       completion is sent
+=====================================================  ======================================================
+
+The seed of a command is derived when its descriptor is accepted, from the
+drive key as it stands then.
+
+Resets
+------
+
+Each domain has its own asynchronous active-low reset, released through a
+synchronizer in its own domain.
+
+Channel reset alone
+~~~~~~~~~~~~~~~~~~~
+
+``rst_ch_n`` low clears every channel register, the queue, the codeword
+buffers and every sector in flight. The host side samples ``rst_ch_n``
+through a synchronizer and closes its ports from its own registers:
+``cmd_axis_tready`` goes low after the handshake in progress,
+``cpl_axis_tvalid`` is only lowered once any beat it offers has been taken,
+and APB accesses to channel registers complete at once with ``apb_pslverr``.
+The channel logic is held out of reset until the host side has closed its
+ports (or while the host domain is itself in reset), so no transfer is taken
+by logic in reset. The write driver outputs are cleared asynchronously by
+``rst_ch_n`` itself, so the NRZ stops at once. While ``clk_host`` runs, the
+channel logic enters reset within 4 ``clk_host`` cycles of ``rst_ch_n``
+falling.
+
+After a channel reset:
+
+* A command packet cut by the reset is dropped on the host side up to and
+  including its ``tlast`` beat, and the beats are counted in CNT_IN_DROP. The
+  next packet goes to the channel.
+* A completion packet cut by the reset is closed by the host side with one
+  extra beat that has ``tlast`` and ``tuser`` set and all-zero data. Software
+  discards a packet whose last beat has ``tuser`` set. The cut is counted in
+  CNT_OUT_CUT.
+* The ports reopen once the channel is out of reset and both FIFOs are empty.
+  Host-domain registers keep their values.
+
+Host reset alone
+~~~~~~~~~~~~~~~~
+
+``rst_host_n`` low clears the host-domain registers and both FIFOs and holds
+both stream ports closed. The channel sees the host reset through a
+synchronizer and then drops every queued command that has not started, resets
+its packet parser and advances its epoch. Commands already started (a write
+under its gate, a read being received or decoded) run to their end, but their
+completions are discarded in the channel and counted in CNT_EPOCH_DROP. The
+channel keeps its registers, including the profiles and the drive key. New
+commands after the host reset complete normally, even if they reuse command
+IDs.
