@@ -1,0 +1,123 @@
+Block design
+============
+
+Krafla-RDC is split into eleven units, each a directory under ``rtl/`` with
+its own file list. Everything that touches media timing runs on ``clk_ch``,
+including the register file, so only the host interface crosses clocks. Unit
+boundaries carry valid/ready streams, except the real-time paths (ADC to the
+receiving slot, formatter to NRZ), which never stall.
+
+=========================  ===========  =================================================  ==============
+Unit                       Top module   Job                                                State
+=========================  ===========  =================================================  ==============
+Host interface             ``kr_hif``   APB4 slave, stream ports, asynchronous FIFOs,      built
+                                        reset qualification, interrupt
+Sequencer and registers    ``kr_seq``   Register file, zone profiles, command parser,      built
+                                        descriptor and completion queue, seeds, gates,
+                                        halt
+Write formatter            ``kr_wrf``   CRC, tag, scrambler, encoder, interleave,          built
+                                        framing, precompensation
+Front-end conditioning     ``kr_fe``    Baseline, AGC, asperity detector, 8-way FIR        boundary only
+Timing recovery            ``kr_tr``    Zero-phase start, Mueller-Muller loop, PI code     boundary only
+Sync-mark framer           ``kr_sync``  Dual mark search, framing delay line               boundary only
+Detector bank (x2)         ``kr_det``   Max-log-MAP cores, inline and global instances     boundary only
+Interleave buffer          ``kr_ilv``   Four slots, transposers, erasure injection         boundary only
+LDPC decoder               ``kr_ldpc``  Layered normalized min-sum, extrinsic export       see README
+Scheduler and output       ``kr_sched`` Jobs, deadlines, result buffers, CRC and tag       boundary only
+Adaptation and statistics  ``kr_adapt`` LMS, histograms, capture and replay                boundary only
+=========================  ===========  =================================================  ==============
+
+A unit marked "boundary only" has its final ports and holds its outputs idle.
+The sequencer sees no free slot from the placeholder scheduler, so a read gate
+is refused with OVERFLOW until the read path is built.
+
+Shared definitions live in two packages. ``kr_pkg`` holds widths, the sector
+layout, the host formats, the register map and the seed and scrambler
+functions. ``kr_code_pkg`` is generated and holds the base matrix, the
+interleave skew table and the two sync marks. RAMs, synchronizers, the
+asynchronous FIFO and the clock gate sit behind wrappers in ``rtl/common``.
+
+Host interface
+--------------
+
+The host interface owns both clock crossings and the reset rules of the
+interface specification. Commands and write data reach the channel through a
+128-bit asynchronous FIFO, completions come back through a second one, and an
+APB access to a channel register crosses as a request/acknowledge handshake
+that keeps ``apb_pready`` low until the channel answers. Channel error events
+cross as toggles.
+
+We never let ``cmd_axis_tready`` fall asynchronously. The raw channel reset is
+synchronized into ``clk_host`` first, the ports close from registers, and only
+then is the channel logic allowed into reset (``ch_core_rst_n``). The external
+master and the packet tracker therefore always agree on which beats were
+taken. ``rst_ch_n`` must be held low for at least 8 ``clk_host`` cycles. The
+write driver outputs are the one exception: they are cleared by the raw reset
+through their own reset synchronizer, so NRZ stops at once.
+
+Sequencer
+---------
+
+The sequencer owns the register file and the descriptor queue, which is also
+the completion queue. An entry is taken when a descriptor is accepted and
+freed when its completion has been sent, so completions come out in command
+order and a full queue backpressures the command stream. Three pointers walk
+the 16 entries: the next free entry, the next command to start and the oldest
+command to complete.
+
+Gates are matched against the next command to start. A gate that cannot start
+it halts the queue, as the interface specification describes. We do this
+because the controller counts sectors by gates, so after one ignored gate
+every later command would otherwise be one sector off.
+
+The seed is derived in two pipeline stages when a descriptor is accepted.
+Zone profiles are copied into an active copy at each sector start. The write
+copy holds the precompensation table, the read copy feeds the front end,
+timing recovery, the detector banks and the scheduler.
+
+Write formatter
+---------------
+
+The formatter takes a header (tag and seed) and 256 data beats per sector. It
+computes the CRC, appends CRC and tag, scrambles, and stores the 171 payload
+circulants in one of two codeword buffers. Each buffer is a pair of
+single-port RAMs (even and odd circulants, 98 words of 192 bits), so the
+encoder reads two circulants per cycle and adds their shifted copies into 24
+row accumulators before it solves the dual diagonal. On the write gate the
+sector is read in media order through the interleave, 8 bits per cycle, and
+each bit gets its precompensation code. The next sector encodes into the other
+buffer meanwhile.
+
+Read path
+---------
+
+The read path follows the architecture plan: front end, timing recovery,
+inline detector bank, framer, interleave buffer with four slots, decoder and
+global detector bank under the scheduler, and adaptation. The rules below are
+part of the specification of units not built yet, so that the tests can be
+written against them.
+
+Timing recovery never changes ``pi_code`` by more than 16 codes in one cycle.
+A larger acquisition step is spread over consecutive cycles. The ADC word
+clock follows the PI, so one code step moves one ``clk_ch`` edge by T/128
+(2 ps), and 16 codes shorten a cycle by at most 33 ps. With the 0.2% frequency
+offset the shortest channel cycle is therefore 2,046 ps, and the channel
+domain is constrained to that period rather than to 2,083 ps.
+
+A sector's deadline is the fourth sector pulse after its own sector pulse
+(``DECODE.deadline`` in the zone profile, 4 by default). Counting from the
+sector's own pulse keeps the time to the deadline the same for any sector
+spacing. For a REDECODE the replay starts one cycle after a sector pulse, and
+that pulse counts as the sector's own.
+
+The global detector bank is granted in deadline order among the sectors that
+are waiting for it and the sectors whose decoder round is running and will
+need it if the round fails. A later sector does not take a free bank while
+an earlier sector is in such a round. Without this, a later sector that asks
+first holds the bank for a whole pass and the earlier sector misses its
+deadline even with the engines otherwise free. The scheduling part of the
+reference model follows the same rule.
+
+A completion packet with data that is cut by a channel reset is closed by the
+host interface with a beat that has ``tuser`` set, so the host never joins
+two sectors.

@@ -1,0 +1,69 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan, and again later from the requirements and the plan
+by a second reviewer. Each finding below was shown with a concrete failing
+case. The last column names the test or run that would fail if the fault came
+back, or says that none exists yet.
+
+First review
+------------
+
+=====  ==============================================  ========  ==================================================  ==============================
+Id     Failing case                                    Severity  Fix                                                 Covered by
+=====  ==============================================  ========  ==================================================  ==============================
+R1     With three slots, sector N+3's read gate finds  High      Four slots, and a slot is freed once the decoder    Not yet (read path not built)
+       every slot held, so a hard sector loses its               has loaded it for the last round
+       third global iteration
+R2     Zero-phase start landed after bit 128           High      Estimate on raw ADC samples, predict the phase at   Not yet (timing recovery not
+                                                                 the step, frequency from a later window             built)
+R3     A global pass on 8-wide ports takes at least    High      16-wide sample, a-priori and LLR streams on both    Not yet
+       4,968 cycles, so three iterations miss the                detector bank instances
+       deadline
+R4     Result buffers run out at full rate with no     High      Six result buffers bound at convergence, admission  Not yet
+       backpressure                                              at read start counts reads in flight
+R5     An OVERFLOW completion had nowhere to live      High      The descriptor queue is also the completion queue   ``queue_full`` (host tests)
+R6     After a host reset, queued commands from        High      Drop unstarted commands, reset the parser, advance  ``host_reset`` (host tests)
+       before it still ran                                       an epoch and discard old completions
+R7     The input port took beats while the channel     High      Close the ports from registers before the channel   ``channel_reset`` (host tests)
+       was in reset, and the rest of a cut packet                enters reset, drop a cut packet to ``tlast``
+       was parsed as a command
+R8     The inline lag is about 320 cycles, not 60      Medium    Budget uses the real lag                            Not yet
+R9     Export took 196 cycles because the channel      Medium    The decoder keeps a copy of the channel LLRs        Not yet
+       LLRs lived only in the slot it writes
+R10    An asperity in the acquisition windows loaded   Medium    Discard windows that overlap the flag, fall back    Not yet
+       a garbage frequency                                       to zero frequency on acquisition gains
+R11    A deadline abort raced the read start in the    Medium    Aborts happen at the sector pulse, before any       Not yet
+       same pulse                                                read gate
+R12    Framing offset and mark used had no per-slot    Low       Slot metadata                                       Not yet
+       home
+R13    A normalizing subtract in the add-compare-      Low       Modulo path metrics with a proved spread bound      Not yet
+       select loop may not close at 480 MHz
+R14    The SM2 delay line had 24 bits of margin        Low       Size it with mark-detector latency and lane         Not yet
+                                                                 alignment
+R15    A greedy shift choice cannot reach girth 8      Low       Hill-climbing search, girth checked by a test       ``test_code_tables``
+=====  ==============================================  ========  ==================================================  ==============================
+
+Second review
+-------------
+
+=====  ==============================================  ========  ==================================================  ==============================
+Id     Failing case                                    Severity  Fix                                                 Covered by
+=====  ==============================================  ========  ==================================================  ==============================
+S1     One ignored gate makes every later write land   High      The queue halts on an ignored gate or a refused     ``gate_halt``,
+       one sector off with good status, and a                    packet, flushes queued commands with FLUSHED and    ``bad_command`` (host tests)
+       refused WRITE slips the other way                         ignores gates until software restarts it
+S2     A 64-code acquisition step shortens one         High      At most 16 codes per cycle, and the channel clock   SDC only; timing recovery not
+       ``clk_ch`` cycle to 1.95 ns, below the                    is constrained to 2,046 ps                          built
+       signed-off period
+S3     A channel reset during read output joins two    High      The host side holds an offered beat and closes a    Not yet (needs read data);
+       sectors in the host's buffer                              cut packet with a ``tuser`` beat                    held-beat case in
+                                                                                                                     ``channel_reset``
+S4     A later sector takes the free global bank and   Medium    The bank is reserved for the earlier-deadline       Not yet (scheduler not built)
+       the earlier one misses its deadline                       sector while its decoder round runs
+S5     Sector spacing a little above full rate cuts    Medium    The deadline counts from the sector's own pulse,    Not yet (scheduler not built)
+       the deadline by a whole sector                            four pulses, and a replay starts after a pulse
+S6     ``tready`` dropped asynchronously makes the     High      Synchronize the raw channel reset, close the ports  ``reset_phase`` (host tests)
+       tracker and the master disagree on a beat                 from registers, then let the channel into reset
+=====  ==============================================  ========  ==================================================  ==============================
