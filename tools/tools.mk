@@ -1,0 +1,18 @@
+# Command lines of the simulator, synthesis, the router and the equivalence checker
+
+# Simulator. The test runner fills the {fields} for each test: {files} is one
+# file list, {params} expands to one SIM_PARAM per parameter, {args} to the
+# test's plusargs. The build step only checks that the design elaborates, and
+# the compiled image is kept in {cache} by the first run.
+SIM_BUILD = poppy sim --lint-only -f {files} --top {top} {params}
+SIM_RUN = poppy sim --threads 1 --build-threads 2 --cache {cache} -f {files} --top {top} {params} --seed {seed} {args}
+SIM_PARAM = -G{name}={value}
+export SIM_BUILD SIM_RUN SIM_PARAM
+
+# Synthesis reads the whole design and refuses latches, combinational loops,
+# undriven and multiply driven nets. The clock gate is a library cell.
+# $(call synth_lint,TOP,FILE_LIST,NAME=VALUE ..)
+synth_lint = gatesyn lint --top $(1) --rules chip --no-latches --blackbox kr_clock_gate -f $(2) $(addprefix -G,$(3))
+
+# Versions for tools/README.rst
+tool_versions = poppy --version; gatesyn --version; laypnr --version; eqcheck --version
