@@ -1,0 +1,392 @@
+#!/usr/bin/env python3
+"""Run the Python tests, the unit testbenches and the top-level tests."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shlex
+import shutil
+import subprocess
+import sys
+import time
+import xml.etree.ElementTree as ElementTree
+from dataclasses import dataclass, field
+from pathlib import Path
+
+UNIT_LIST = "dv/unit/tests.txt"
+TOP_LIST = "dv/tests/top_tests.txt"
+TOP_GLOB = "dv/tests/*/tests.txt"
+KNOWN_LIST = "dv/tests/known_issues.txt"
+TOP_FILES = ["rtl/kr_rdc.f", "rtl/kr_rdc_sva.f", "dv/tb/tb.f"]
+TOP_MODULE = "kr_tb"
+# A testbench ends with one of these lines; exit 0 alone is no pass
+PASS_LINE = re.compile(r"(TEST PASSED|PASS)\b")
+FAIL_LINE = re.compile(r"(TEST FAILED|FAIL)\b")
+
+BUILD_TIMEOUT = 1800
+SIM_TIMEOUT = 600
+STEP_TIMEOUT = 600
+PYTEST_TIMEOUT = 1800
+
+
+@dataclass
+class Group:
+    name: str
+    files: list
+    top: str
+    params: list
+    folder: Path = None
+    error: str = ""
+    params_words: list = field(default_factory=list)
+
+
+@dataclass
+class Test:
+    name: str
+    group: Group
+    args: list
+    seed: str = "1"
+    timeout: int = SIM_TIMEOUT
+    generate: str = ""
+    check: str = ""
+    status: str = "fail"
+    note: str = ""
+    seconds: float = 0.0
+
+
+@dataclass
+class Result:
+    name: str
+    status: str
+    note: str = ""
+    seconds: float = 0.0
+    log: str = ""
+
+
+@dataclass
+class Runner:
+    root: Path
+    build: Path
+    templates: dict
+    results: list = field(default_factory=list)
+
+
+def read_rows(path, columns):
+    """Rows of a list file: columns split on '|', '#' starts a comment."""
+    rows = []
+    if not path.exists():
+        return rows
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        line = line.split("#", 1)[0].strip()
+        if not line:
+            continue
+        cells = [cell.strip() for cell in line.split("|")]
+        if len(cells) > columns:
+            raise ValueError(f"{path}:{number}: more than {columns} columns")
+        rows.append((number, cells + [""] * (columns - len(cells))))
+    return rows
+
+
+def split_args(path, number, text):
+    """Plusargs go to the simulator; seed=N and timeout=S are ours."""
+    args, seed, timeout = [], "1", SIM_TIMEOUT
+    for word in shlex.split(text):
+        if word.startswith("+"):
+            args.append(word)
+        elif re.fullmatch(r"seed=\d+", word):
+            seed = word[5:]
+        elif re.fullmatch(r"timeout=\d+", word):
+            timeout = int(word[8:])
+        else:
+            raise ValueError(f"{path}:{number}: cannot read argument {word!r}")
+    return args, seed, timeout
+
+
+def parse_params(path, number, text):
+    if text in ("", "-"):
+        return []
+    params = text.replace(",", " ").split()
+    for param in params:
+        if not re.fullmatch(r"[A-Z_][A-Z0-9_]*=\d+", param):
+            raise ValueError(f"{path}:{number}: cannot read parameter {param!r}")
+    return params
+
+
+def load_tests(root):
+    tests, groups = [], {}
+
+    # Unit testbenches: name | file list | top | arguments
+    path = root / UNIT_LIST
+    for number, (name, files, top, text) in read_rows(path, 4):
+        if not (name and files and top):
+            raise ValueError(f"{path}:{number}: name, file list and top are needed")
+        key = ("unit", files, top)
+        if key not in groups:
+            groups[key] = Group(f"unit-{len(groups)}-{top}", [files], top, [])
+        args, seed, timeout = split_args(path, number, text)
+        tests.append(Test(f"unit/{name}", groups[key], args, seed, timeout))
+
+    # Top-level tests: name | parameters | arguments | generate | check
+    rows = []
+    for path in [root / TOP_LIST] + sorted(root.glob(TOP_GLOB)):
+        rows += [(path, number, row) for number, row in read_rows(path, 5)]
+    for path, number, (name, params, text, generate, check) in rows:
+        if not name:
+            raise ValueError(f"{path}:{number}: no test name")
+        params = parse_params(path, number, params)
+        key = ("top", tuple(params))
+        if key not in groups:
+            label = "-".join(p.replace("=", "") for p in params) or "default"
+            groups[key] = Group(f"top-{label}", list(TOP_FILES), TOP_MODULE, params)
+        args, seed, timeout = split_args(path, number, text)
+        tests.append(Test(f"top/{name}", groups[key], args, seed, timeout, generate, check))
+
+    names = [test.name for test in tests]
+    for name in names:
+        if names.count(name) > 1:
+            raise ValueError(f"test {name} is listed twice")
+    return tests
+
+
+def load_known(root):
+    path = root / KNOWN_LIST
+    return {name: reason for _, (name, reason) in read_rows(path, 2)}
+
+
+def expand(template, fields, lists):
+    """Fill a command template word by word; a word like {params} becomes a list."""
+    words = []
+    for word in shlex.split(template):
+        if word[1:-1] in lists and word.startswith("{") and word.endswith("}"):
+            words += lists[word[1:-1]]
+        else:
+            words.append(word.format(**fields))
+    return words
+
+
+def run_logged(command, log, cwd, timeout, shell=False):
+    """Run a command, append its output to log; return the exit code or None on time-out."""
+    with open(log, "a") as out:
+        out.write(f"$ {command if shell else shlex.join(command)}\n")
+        out.flush()
+        try:
+            done = subprocess.run(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
+                                  stdin=subprocess.DEVNULL, timeout=timeout, shell=shell)
+        except subprocess.TimeoutExpired:
+            out.write(f"\ntimed out after {timeout} s\n")
+            return None
+    return done.returncode
+
+
+def fill(text, test_dir, root):
+    return text.replace("{dir}", str(test_dir)).replace("{root}", str(root))
+
+
+def group_fields(runner, group):
+    return {
+        "files": str(group.folder / "files.f"),
+        "top": group.top,
+        "cache": str(group.folder / "cache"),
+    }
+
+
+def build_group(runner, group):
+    group.folder = runner.build / "groups" / group.name
+    group.folder.mkdir(parents=True, exist_ok=True)
+    (group.folder / "files.f").write_text("".join(f"-f {name}\n" for name in group.files))
+    missing = [name for name in group.files if not (runner.root / name).exists()]
+    if missing:
+        group.error = "missing " + ", ".join(missing)
+        return
+    params = []
+    for param in group.params:
+        name, value = param.split("=")
+        params += expand(runner.templates["SIM_PARAM"], {"name": name, "value": value}, {})
+    group.params_words = params
+    log = group.folder / "build.log"
+    log.write_text("")
+    command = expand(runner.templates["SIM_BUILD"], group_fields(runner, group), {"params": params})
+    code = run_logged(command, log, runner.root, BUILD_TIMEOUT)
+    if code != 0:
+        group.error = f"build {'timed out' if code is None else 'failed'}, see {log}"
+
+
+def run_test(runner, test):
+    start = time.monotonic()
+    group = test.group
+    test_dir = runner.build / "runs" / test.name
+    shutil.rmtree(test_dir, ignore_errors=True)
+    test_dir.mkdir(parents=True)
+    log = test_dir / "run.log"
+    log.write_text("")
+    test.status, test.note = "fail", ""
+    try:
+        if group.error:
+            test.status, test.note = "build", group.error
+            return
+
+        if test.generate:
+            code = run_logged(fill(test.generate, test_dir, runner.root), log, runner.root,
+                              STEP_TIMEOUT, shell=True)
+            if code != 0:
+                test.note = "generate step " + ("timed out" if code is None else "failed")
+                return
+
+        fields = dict(group_fields(runner, group), seed=test.seed, dir=str(test_dir))
+        args = [fill(arg, test_dir, runner.root) for arg in test.args]
+        command = expand(runner.templates["SIM_RUN"], fields,
+                         {"params": group.params_words, "args": args})
+        mark = log.stat().st_size
+        code = run_logged(command, log, runner.root, test.timeout)
+        with open(log) as out:
+            out.seek(mark)
+            lines = out.read().splitlines()
+        if code is None:
+            test.status, test.note = "timeout", f"no end after {test.timeout} s"
+            return
+        if code != 0:
+            test.note = f"simulation exit {code}"
+            return
+        if any(FAIL_LINE.match(line) for line in lines):
+            test.note = "FAIL line in the output"
+            return
+        if not any(PASS_LINE.match(line) for line in lines):
+            test.note = "no PASS line in the output"
+            return
+
+        if test.check:
+            code = run_logged(fill(test.check, test_dir, runner.root), log, runner.root,
+                              STEP_TIMEOUT, shell=True)
+            if code != 0:
+                test.note = "check step " + ("timed out" if code is None else "failed")
+                return
+        test.status = "pass"
+    finally:
+        test.seconds = time.monotonic() - start
+        runner.results.append(Result(test.name, test.status, test.note, test.seconds, str(log)))
+
+
+def run_pytest(runner):
+    start = time.monotonic()
+    folder = runner.build / "pytest"
+    folder.mkdir(parents=True, exist_ok=True)
+    report = folder / "report.xml"
+    report.unlink(missing_ok=True)
+    log = folder / "pytest.log"
+    log.write_text("")
+    command = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider",
+               f"--junitxml={report}", "dv/tests"]
+    code = run_logged(command, log, runner.root, PYTEST_TIMEOUT)
+    results = []
+    if report.exists():
+        for case in ElementTree.parse(report).iter("testcase"):
+            name = f"pytest/{case.get('classname')}::{case.get('name')}"
+            status, note = "pass", ""
+            for kind in ("failure", "error", "skipped"):
+                element = case.find(kind)
+                if element is not None:
+                    message = (element.get("message") or "").strip().splitlines()
+                    status, note = "fail", f"{kind}: {message[0][:100] if message else ''}"
+            results.append(Result(name, status, note, float(case.get("time", 0)), str(log)))
+    failed = sum(result.status != "pass" for result in results)
+    # pytest exits 5 when it collects nothing, 1 when a test failed
+    if code is None or code not in (0, 1, 5) or (code == 1 and not failed) or (code == 0 and failed):
+        note = "timed out" if code is None else f"exit {code}"
+        results.append(Result("pytest/session", "fail", note, time.monotonic() - start, str(log)))
+    runner.results.extend(results)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--root", default=Path(__file__).resolve().parent.parent, type=Path)
+    parser.add_argument("--build", default="build/test", type=Path)
+    parser.add_argument("--jobs", default=min(os.cpu_count() or 1, 8), type=int)
+    parser.add_argument("--kind", choices=["all", "python", "unit", "top"], default="all")
+    parser.add_argument("--only", nargs="*", default=[], help="full test names, such as unit/seq")
+    options = parser.parse_args()
+
+    root = options.root.resolve()
+    build = (options.build if options.build.is_absolute() else Path.cwd() / options.build).resolve()
+    build.mkdir(parents=True, exist_ok=True)
+    templates = {name: os.environ.get(name, "") for name in ("SIM_BUILD", "SIM_RUN", "SIM_PARAM")}
+    if not all(templates.values()):
+        sys.exit("run_tests.py: SIM_BUILD, SIM_RUN and SIM_PARAM are not set; run it through make")
+
+    # Child processes find the same Python first
+    os.environ["PATH"] = str(Path(sys.executable).parent) + os.pathsep + os.environ["PATH"]
+
+    runner = Runner(root, build, templates)
+    try:
+        tests = load_tests(root)
+        known = load_known(root)
+    except ValueError as error:
+        print(f"run_tests.py: {error}")
+        print("0 passed, 1 failed")
+        return 1
+
+    if options.kind not in ("all", "unit"):
+        tests = [test for test in tests if not test.name.startswith("unit/")]
+    if options.kind not in ("all", "top"):
+        tests = [test for test in tests if not test.name.startswith("top/")]
+    if options.only:
+        unknown = [name for name in options.only if name not in [t.name for t in tests]]
+        if unknown:
+            print(f"run_tests.py: no test named {', '.join(unknown)}")
+            print("0 passed, 1 failed")
+            return 1
+        tests = [test for test in tests if test.name in options.only]
+    run_python = options.kind in ("all", "python") and not options.only
+
+    # Each group is built once and its first test runs alone, so that the
+    # compiled image is there before the other tests of the group start.
+    groups = list({id(test.group): test.group for test in tests}.values())
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
+        waiting = set()
+        if run_python:
+            waiting.add(pool.submit(run_pytest, runner))
+
+        def first(group):
+            build_group(runner, group)
+            members = [test for test in tests if test.group is group]
+            run_test(runner, members[0])
+            return members[1:]
+
+        waiting |= {pool.submit(first, group) for group in groups}
+        while waiting:
+            done, waiting = concurrent.futures.wait(waiting, return_when="FIRST_COMPLETED")
+            for future in done:
+                for test in future.result() or []:
+                    waiting.add(pool.submit(run_test, runner, test))
+
+    # Summary
+    passed = failed = known_count = 0
+    lines = []
+    for result in sorted(runner.results, key=lambda r: r.name):
+        label = result.status.upper()
+        if result.status != "pass" and result.name in known:
+            label, result.note = "KNOWN", f"{result.note}; known issue: {known[result.name]}"
+            known_count += 1
+        elif result.status == "pass":
+            passed += 1
+            if result.name in known:
+                result.note = "listed as a known issue but passes"
+        else:
+            failed += 1
+        print(f"{label:8} {result.name:50} {result.seconds:7.1f} s  {result.note}")
+        lines.append(f"{result.name}\t{result.status}\t{result.seconds:.1f}\t{result.log}\t{result.note}\n")
+    (build / "results.tsv").write_text("".join(lines))
+    for name in sorted(set(known) - {result.name for result in runner.results}):
+        if not options.only and options.kind == "all":
+            print(f"note: known issue {name} names no test that ran")
+
+    if not runner.results:
+        print("run_tests.py: no test ran")
+    summary = f"{passed} passed, {failed} failed" + (f", {known_count} known" if known_count else "")
+    (build / "summary.txt").write_text(summary + "\n")
+    print(summary)
+    return 0 if passed + known_count > 0 and failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
