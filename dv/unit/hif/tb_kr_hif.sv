@@ -1,0 +1,609 @@
+// Smoke testbench for kr_hif: host registers, one packet each way, channel
+// register accesses through a simple responder, a channel reset in the
+// middle of a packet in both directions, and a host reset
+module tb_kr_hif;
+
+  import kr_pkg::*;
+
+  // Testbench processes update shared state with blocking assignments
+  // verilator lint_off BLKSEQ
+  // verilator lint_off PROCASSINIT
+
+  localparam real HOST_HALF_NS = 2.083;
+  localparam real CH_HALF_NS = 1.0415;
+  localparam int unsigned APB_TIMEOUT = 400;
+  localparam int unsigned WATCHDOG_NS = 200_000;
+
+  // Clocks and resets
+  logic clk_host = 1'b0;
+  logic clk_ch = 1'b0;
+  logic rst_host_n = 1'b0;
+  logic rst_ch_n = 1'b0;
+
+  initial forever #(HOST_HALF_NS) clk_host = ~clk_host;
+  initial begin
+    #0.37;
+    forever #(CH_HALF_NS) clk_ch = ~clk_ch;
+  end
+
+  // Device under test
+  logic                      ch_core_rst_n;
+  logic                      ch_port_rst_n;
+  logic                      apb_psel = 1'b0;
+  logic                      apb_penable = 1'b0;
+  logic                      apb_pwrite = 1'b0;
+  logic     [APB_ADDR_W-1:0] apb_paddr = '0;
+  logic     [APB_DATA_W-1:0] apb_pwdata = '0;
+  logic     [APB_STRB_W-1:0] apb_pstrb = '0;
+  logic     [           2:0] apb_pprot = '0;
+  logic     [APB_DATA_W-1:0] apb_prdata;
+  logic                      apb_pready;
+  logic                      apb_pslverr;
+  logic     [    AXIS_W-1:0] cmd_axis_tdata = '0;
+  logic                      cmd_axis_tvalid = 1'b0;
+  logic                      cmd_axis_tready;
+  logic                      cmd_axis_tlast = 1'b0;
+  logic     [    AXIS_W-1:0] cpl_axis_tdata;
+  logic                      cpl_axis_tvalid;
+  logic                      cpl_axis_tready = 1'b0;
+  logic                      cpl_axis_tlast;
+  logic                      cpl_axis_tuser;
+  logic                      irq;
+  logic                      hif_seq_cmd_valid;
+  logic                      hif_seq_cmd_ready = 1'b0;
+  logic     [    AXIS_W-1:0] hif_seq_cmd_data;
+  logic                      hif_seq_cmd_last;
+  logic                      seq_hif_cpl_valid = 1'b0;
+  logic                      seq_hif_cpl_ready;
+  logic     [    AXIS_W-1:0] seq_hif_cpl_data = '0;
+  logic                      seq_hif_cpl_last = 1'b0;
+  logic                      hif_seq_reg_valid;
+  logic                      seq_hif_reg_ready = 1'b0;
+  reg_req_t                  hif_seq_reg_req;
+  logic                      seq_hif_rsp_valid = 1'b0;
+  reg_rsp_t                  seq_hif_rsp = '0;
+  logic                      hif_seq_host_reset;
+  logic                      seq_hif_error_event = 1'b0;
+
+  kr_hif u_dut (
+      .clk_host           (clk_host),
+      .rst_host_n         (rst_host_n),
+      .clk_ch             (clk_ch),
+      .rst_ch_n           (rst_ch_n),
+      .ch_core_rst_n      (ch_core_rst_n),
+      .ch_port_rst_n      (ch_port_rst_n),
+      .apb_psel           (apb_psel),
+      .apb_penable        (apb_penable),
+      .apb_pwrite         (apb_pwrite),
+      .apb_paddr          (apb_paddr),
+      .apb_pwdata         (apb_pwdata),
+      .apb_pstrb          (apb_pstrb),
+      .apb_pprot          (apb_pprot),
+      .apb_prdata         (apb_prdata),
+      .apb_pready         (apb_pready),
+      .apb_pslverr        (apb_pslverr),
+      .cmd_axis_tdata     (cmd_axis_tdata),
+      .cmd_axis_tvalid    (cmd_axis_tvalid),
+      .cmd_axis_tready    (cmd_axis_tready),
+      .cmd_axis_tlast     (cmd_axis_tlast),
+      .cpl_axis_tdata     (cpl_axis_tdata),
+      .cpl_axis_tvalid    (cpl_axis_tvalid),
+      .cpl_axis_tready    (cpl_axis_tready),
+      .cpl_axis_tlast     (cpl_axis_tlast),
+      .cpl_axis_tuser     (cpl_axis_tuser),
+      .irq                (irq),
+      .hif_seq_cmd_valid  (hif_seq_cmd_valid),
+      .hif_seq_cmd_ready  (hif_seq_cmd_ready),
+      .hif_seq_cmd_data   (hif_seq_cmd_data),
+      .hif_seq_cmd_last   (hif_seq_cmd_last),
+      .seq_hif_cpl_valid  (seq_hif_cpl_valid),
+      .seq_hif_cpl_ready  (seq_hif_cpl_ready),
+      .seq_hif_cpl_data   (seq_hif_cpl_data),
+      .seq_hif_cpl_last   (seq_hif_cpl_last),
+      .hif_seq_reg_valid  (hif_seq_reg_valid),
+      .seq_hif_reg_ready  (seq_hif_reg_ready),
+      .hif_seq_reg_req    (hif_seq_reg_req),
+      .seq_hif_rsp_valid  (seq_hif_rsp_valid),
+      .seq_hif_rsp        (seq_hif_rsp),
+      .hif_seq_host_reset (hif_seq_host_reset),
+      .seq_hif_error_event(seq_hif_error_event)
+  );
+
+  int unsigned errors = 0;
+
+  task automatic check(input bit condition, input string what);
+    if (!condition) begin
+      $error("check failed: %s", what);
+      errors++;
+    end
+  endtask
+
+  // APB master
+  task automatic apb_access(input bit write, input logic [APB_ADDR_W-1:0] addr,
+                            input logic [APB_DATA_W-1:0] wdata, input logic [APB_STRB_W-1:0] strb,
+                            output logic [APB_DATA_W-1:0] rdata, output bit slverr,
+                            output int unsigned access_cycles);
+    @(posedge clk_host);
+    apb_psel    <= 1'b1;
+    apb_penable <= 1'b0;
+    apb_pwrite  <= write;
+    apb_paddr   <= addr;
+    apb_pwdata  <= wdata;
+    apb_pstrb   <= write ? strb : '0;
+    @(posedge clk_host);
+    apb_penable <= 1'b1;
+    access_cycles = 0;
+    forever begin
+      bit ready;
+      @(negedge clk_host);
+      ready  = apb_pready;
+      rdata  = apb_prdata;
+      slverr = apb_pslverr;
+      @(posedge clk_host);
+      access_cycles++;
+      if (ready) break;
+      if (access_cycles > APB_TIMEOUT) begin
+        $error("APB access to %h never completed", addr);
+        errors++;
+        break;
+      end
+    end
+    apb_psel    <= 1'b0;
+    apb_penable <= 1'b0;
+  endtask
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Plain reads and writes ignore the cycle count
+  task automatic apb_read(input logic [APB_ADDR_W-1:0] addr, output logic [APB_DATA_W-1:0] rdata,
+                          output bit slverr);
+    int unsigned cycles;
+    apb_access(1'b0, addr, '0, '0, rdata, slverr, cycles);
+  endtask
+
+  task automatic apb_write(input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] wdata,
+                           input logic [APB_STRB_W-1:0] strb, output bit slverr);
+    logic [APB_DATA_W-1:0] unused;
+    int unsigned cycles;
+    apb_access(1'b1, addr, wdata, strb, unused, slverr, cycles);
+  endtask
+  // verilator lint_on UNUSEDSIGNAL
+
+  task automatic expect_read(input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] value,
+                             input string what);
+    logic [APB_DATA_W-1:0] rdata;
+    bit slverr;
+    apb_read(addr, rdata, slverr);
+    if (slverr || rdata !== value) begin
+      $error("%s: read %h at %h, slverr %0d, expected %h", what, rdata, addr, slverr, value);
+      errors++;
+    end
+  endtask
+
+  // Command stream sender
+  int unsigned cmd_handshakes = 0;
+
+  always @(posedge clk_host) begin
+    if (cmd_axis_tvalid && cmd_axis_tready) cmd_handshakes++;
+  end
+
+  // TVALID is written at most once per time step, because Verilator does not
+  // keep the order of two such writes from one process
+  task automatic send_cmd_beat(input logic [AXIS_W-1:0] data, input bit last);
+    int unsigned gap;
+    gap = $urandom_range(0, 2);
+    if (gap != 0) begin
+      cmd_axis_tvalid <= 1'b0;
+      repeat (gap) @(posedge clk_host);
+    end
+    cmd_axis_tvalid <= 1'b1;
+    cmd_axis_tdata  <= data;
+    cmd_axis_tlast  <= last;
+    forever begin
+      bit ready;
+      @(negedge clk_host);
+      ready = cmd_axis_tready;
+      @(posedge clk_host);
+      if (ready) break;
+    end
+  endtask
+
+  function automatic logic [AXIS_W-1:0] beat_value(input int unsigned packet,
+                                                   input int unsigned beat);
+    return {$urandom(), 32'(packet), 32'(beat), $urandom()};
+  endfunction
+
+  // Channel command receiver, a stand-in for the sequencer's parser
+  logic [AXIS_W:0] ch_cmd_beats[$];
+
+  always @(posedge clk_ch) begin
+    hif_seq_cmd_ready <= ($urandom_range(0, 99) < 70);
+    if (ch_core_rst_n && hif_seq_cmd_valid && hif_seq_cmd_ready) begin
+      ch_cmd_beats.push_back({hif_seq_cmd_last, hif_seq_cmd_data});
+    end
+  end
+
+  // Channel completion sender
+  task automatic send_cpl_beat(input logic [AXIS_W-1:0] data, input bit last);
+    @(posedge clk_ch);
+    seq_hif_cpl_valid <= 1'b1;
+    seq_hif_cpl_data  <= data;
+    seq_hif_cpl_last  <= last;
+    forever begin
+      bit ready;
+      @(negedge clk_ch);
+      ready = seq_hif_cpl_ready;
+      @(posedge clk_ch);
+      if (ready) break;
+    end
+    seq_hif_cpl_valid <= 1'b0;
+  endtask
+
+  // Host completion receiver, with a ready pattern chosen by the test
+  typedef enum int {
+    READY_RANDOM,
+    READY_LOW
+  } ready_mode_e;
+
+  ready_mode_e              cpl_ready_mode = READY_RANDOM;
+  logic        [AXIS_W+1:0] host_cpl_beats                [$];
+
+  always @(posedge clk_host) begin
+    if (cpl_axis_tvalid && cpl_axis_tready) begin
+      host_cpl_beats.push_back({cpl_axis_tuser, cpl_axis_tlast, cpl_axis_tdata});
+    end
+    cpl_axis_tready <= (cpl_ready_mode == READY_RANDOM) && ($urandom_range(0, 99) < 60);
+  end
+
+  // Register responder, a stand-in for the sequencer's register file
+  logic        [APB_DATA_W-1:0] ch_regs               [logic [APB_ADDR_W-1:0]];
+  int unsigned                  ch_reg_requests = 0;
+  bit                           responder_hold = 1'b0;
+
+  int unsigned                  rsp_delay = 0;
+  bit                           rsp_pending = 1'b0;
+  reg_rsp_t                     rsp_next;
+
+  always @(posedge clk_ch) begin
+    seq_hif_rsp_valid <= 1'b0;
+    seq_hif_reg_ready <= !responder_hold && !rsp_pending && ($urandom_range(0, 99) < 50);
+    if (!ch_core_rst_n) begin
+      rsp_pending = 1'b0;
+    end else if (rsp_pending) begin
+      seq_hif_reg_ready <= 1'b0;
+      if (rsp_delay == 0) begin
+        seq_hif_rsp_valid <= 1'b1;
+        seq_hif_rsp       <= rsp_next;
+        rsp_pending = 1'b0;
+      end else begin
+        rsp_delay--;
+      end
+    end else if (hif_seq_reg_valid && seq_hif_reg_ready) begin
+      reg_req_t request;
+      request = hif_seq_reg_req;
+      ch_reg_requests++;
+      seq_hif_reg_ready <= 1'b0;
+      rsp_next = '0;
+      if (request.addr >= ADAPT_BASE) begin
+        rsp_next.slverr = 1'b1;
+      end else if (request.write) begin
+        logic [APB_DATA_W-1:0] merged;
+        merged = ch_regs.exists(request.addr) ? ch_regs[request.addr] : '0;
+        for (int unsigned i = 0; i < APB_STRB_W; i++) begin
+          if (request.strb[i]) merged[8*i+:8] = request.wdata[8*i+:8];
+        end
+        ch_regs[request.addr] = merged;
+      end else begin
+        rsp_next.rdata = ch_regs.exists(request.addr) ? ch_regs[request.addr] : '0;
+      end
+      rsp_pending = 1'b1;
+      rsp_delay   = $urandom_range(0, 3);
+    end
+  end
+
+  // Host reset as seen in the channel clock
+  int unsigned host_reset_rises = 0;
+  logic        host_reset_q = 1'b0;
+
+  always @(posedge clk_ch) begin
+    if (hif_seq_host_reset && !host_reset_q) host_reset_rises++;
+    host_reset_q <= hif_seq_host_reset;
+  end
+
+  // Packet helpers
+  task automatic send_cmd_packet(input int unsigned packet, input int unsigned beats,
+                                 output logic [AXIS_W:0] sent[$]);
+    sent = {};
+    @(posedge clk_host);
+    for (int unsigned i = 0; i < beats; i++) begin
+      logic [AXIS_W-1:0] data;
+      data = beat_value(packet, i);
+      sent.push_back({i == beats - 1, data});
+      send_cmd_beat(data, i == beats - 1);
+    end
+    cmd_axis_tvalid <= 1'b0;
+  endtask
+
+  task automatic wait_host(input int unsigned cycles);
+    repeat (cycles) @(posedge clk_host);
+  endtask
+
+  task automatic expect_cmd_packet(input logic [AXIS_W:0] sent[$], input string what);
+    int unsigned waited = 0;
+    while (ch_cmd_beats.size() < sent.size() && waited < 200) begin
+      wait_host(1);
+      waited++;
+    end
+    if (ch_cmd_beats.size() < sent.size()) begin
+      $error("%s: channel received %0d beats, expected %0d", what, ch_cmd_beats.size(),
+             sent.size());
+      errors++;
+      ch_cmd_beats = {};
+      return;
+    end
+    foreach (sent[i]) begin
+      logic [AXIS_W:0] got;
+      got = ch_cmd_beats.pop_front();
+      check(got === sent[i], $sformatf("%s beat %0d", what, i));
+    end
+  endtask
+
+  // Command beats accepted before the port closes after a channel reset
+  bit          close_watch = 1'b0;
+  bit          close_seen = 1'b0;
+  int unsigned close_count = 0;
+
+  always @(posedge clk_host) begin
+    if (close_watch && !close_seen) begin
+      if (cmd_axis_tvalid && cmd_axis_tready) close_count++;
+      if (!rst_ch_n && !cmd_axis_tready) close_seen = 1'b1;
+    end
+  end
+
+  // Test sequence
+  initial begin
+    logic [APB_DATA_W-1:0] rdata;
+    logic [AXIS_W:0] sent[$];
+    logic [AXIS_W:0] packet_b[$];
+    logic [AXIS_W-1:0] cpl_c[$];
+    bit slverr;
+    int unsigned cycles;
+    int unsigned accepted_before_close;
+
+    #13;
+    rst_host_n = 1'b1;
+    #7;
+    rst_ch_n = 1'b1;
+    wait_host(20);
+
+    // Host registers
+    expect_read(REG_ID, BLOCK_ID, "ID");
+    expect_read(REG_HOST_STATUS, 32'h0, "HOST_STATUS after reset");
+    expect_read(REG_IRQ_STATUS, 32'h0, "IRQ_STATUS after reset");
+    apb_access(1'b0, REG_ID, '0, '0, rdata, slverr, cycles);
+    check(cycles == 2, $sformatf("host register answers after one wait state (%0d)", cycles));
+    apb_write(REG_IRQ_ENABLE, 32'hFFFF_FFFF, 4'b1111, slverr);
+    check(!slverr, "IRQ_ENABLE write");
+    expect_read(REG_IRQ_ENABLE, 32'h1F, "IRQ_ENABLE keeps its five bits");
+    apb_write(REG_IRQ_ENABLE, 32'h0, 4'b1110, slverr);
+    expect_read(REG_IRQ_ENABLE, 32'h1F, "IRQ_ENABLE write with byte 0 masked");
+    apb_write(REG_CNT_CMD, 32'h1234, 4'b1111, slverr);
+    check(!slverr, "write to a read-only register gives no error");
+    expect_read(REG_CNT_CMD, 32'h0, "CNT_CMD unchanged by a write");
+    apb_read(12'h002, rdata, slverr);
+    check(slverr, "misaligned host access fails");
+    apb_read(12'h020, rdata, slverr);
+    check(slverr, "unmapped host address fails");
+    apb_read(12'h106, rdata, slverr);
+    check(slverr, "misaligned channel access fails");
+
+    // Channel registers through the bridge
+    apb_write(REG_DRIVE_KEY_LO, 32'hDEAD_BEEF, 4'b1111, slverr);
+    check(!slverr, "channel register write");
+    expect_read(REG_DRIVE_KEY_LO, 32'hDEAD_BEEF, "channel register read back");
+    apb_read(ADAPT_BASE, rdata, slverr);
+    check(slverr, "channel slverr is returned");
+    check(ch_reg_requests == 3, $sformatf("three channel requests (%0d)", ch_reg_requests));
+
+    // One packet each way
+    send_cmd_packet(1, 5, sent);
+    expect_cmd_packet(sent, "packet 1");
+    expect_read(REG_CNT_CMD, 32'd1, "CNT_CMD after one packet");
+
+    for (int unsigned i = 0; i < 3; i++) begin
+      cpl_c.push_back(beat_value(100, i));
+      send_cpl_beat(cpl_c[i], i == 2);
+    end
+    wait_host(30);
+    check(host_cpl_beats.size() == 3, $sformatf(
+          "three completion beats (%0d)", host_cpl_beats.size()));
+    foreach (host_cpl_beats[i]) begin
+      check(host_cpl_beats[i] === {1'b0, i == 2, cpl_c[i]}, $sformatf("completion beat %0d", i));
+    end
+    host_cpl_beats = {};
+    expect_read(REG_CNT_CPL, 32'd1, "CNT_CPL after one packet");
+    expect_read(REG_IRQ_STATUS, 32'h1 << IRQ_CPL, "CPL interrupt");
+    check(irq, "irq line with CPL enabled");
+    apb_write(REG_IRQ_STATUS, 32'h1 << IRQ_CPL, 4'b0001, slverr);
+    expect_read(REG_IRQ_STATUS, 32'h0, "CPL cleared by W1C");
+    wait_host(2);
+    check(!irq, "irq line low after clear");
+
+    // Channel error event
+    @(posedge clk_ch);
+    seq_hif_error_event <= 1'b1;
+    @(posedge clk_ch);
+    seq_hif_error_event <= 1'b0;
+    wait_host(10);
+    expect_read(REG_IRQ_STATUS, 32'h1 << IRQ_CH_ERROR, "CH_ERROR interrupt");
+    apb_write(REG_IRQ_STATUS, 32'hFF, 4'b0001, slverr);
+
+    // Channel reset in the middle of a command and a completion packet
+    cpl_c = {};
+    fork
+      begin
+        for (int unsigned i = 0; i < 6; i++) begin
+          cpl_c.push_back(beat_value(200, i));
+          send_cpl_beat(cpl_c[i], i == 5);
+        end
+      end
+      begin
+        wait (host_cpl_beats.size() == 2);
+        cpl_ready_mode = READY_LOW;
+      end
+    join_any
+    wait (cpl_ready_mode == READY_LOW);
+    wait_host(10);
+
+    close_count = 0;
+    close_seen  = 1'b0;
+    close_watch = 1'b1;
+    fork
+      begin
+        send_cmd_packet(2, 10, sent);
+      end
+      begin
+        int unsigned start;
+        start = cmd_handshakes;
+        wait (cmd_handshakes == start + 4);
+        #1.3;
+        rst_ch_n = 1'b0;
+        #0.1;
+        check(!ch_port_rst_n, "write driver reset follows the raw channel reset at once");
+        wait (close_seen);
+        wait_host(2);
+        check(!ch_core_rst_n, "channel core in reset within four host cycles");
+        apb_read(REG_DRIVE_KEY_LO, rdata, slverr);
+        check(slverr, "channel access fails while the channel is down");
+        expect_read(REG_HOST_STATUS, 32'h3, "HOST_STATUS while the channel is down");
+        wait_host(6);
+        rst_ch_n = 1'b1;
+      end
+    join
+    accepted_before_close = close_count;
+    disable fork;
+    cpl_ready_mode = READY_RANDOM;
+
+    send_cmd_packet(3, 3, packet_b);
+    wait_host(40);
+
+    // The channel saw some head of packet 2, then packet 3 whole
+    begin
+      int unsigned head;
+      head = 0;
+      while (ch_cmd_beats.size() > packet_b.size()) begin
+        logic [AXIS_W:0] got;
+        got = ch_cmd_beats.pop_front();
+        check(got === sent[head] && !got[AXIS_W], $sformatf("head of cut packet, beat %0d", head));
+        head++;
+      end
+      check(head <= accepted_before_close, "no beat after the close reached the channel");
+    end
+    expect_cmd_packet(packet_b, "packet after the channel reset");
+    expect_read(REG_CNT_IN_DROP, 32'(10 - accepted_before_close), "CNT_IN_DROP");
+    expect_read(REG_CNT_CMD, 32'd2, "CNT_CMD skips the packet whose TLAST was dropped");
+
+    // Completion: a head of the packet, ending with the beat that was on
+    // offer, then the closing beat
+    check(host_cpl_beats.size() >= 2 && host_cpl_beats.size() <= 6, $sformatf(
+          "cut packet length (%0d)", host_cpl_beats.size()));
+    for (int unsigned i = 0; i + 1 < host_cpl_beats.size(); i++) begin
+      check(host_cpl_beats[i] === {2'b00, cpl_c[i]}, $sformatf("cut packet beat %0d", i));
+    end
+    if (host_cpl_beats.size() > 0) begin
+      check(host_cpl_beats[$] === {2'b11, {AXIS_W{1'b0}}}, "closing beat");
+    end
+    host_cpl_beats = {};
+    expect_read(REG_CNT_OUT_CUT, 32'd1, "CNT_OUT_CUT");
+    expect_read(REG_IRQ_STATUS,
+                (32'h1 << IRQ_CH_DOWN) | (32'h1 << IRQ_OUT_CUT) | (32'h1 << IRQ_IN_DROP) |
+                    (32'h1 << IRQ_CPL),
+                "interrupts after the channel reset");
+    expect_read(REG_HOST_STATUS, 32'h0, "HOST_STATUS after the channel is back");
+
+    // Both ways work again
+    for (int unsigned i = 0; i < 2; i++) begin
+      cpl_c[i] = beat_value(300, i);
+      send_cpl_beat(cpl_c[i], i == 1);
+    end
+    wait_host(30);
+    check(host_cpl_beats.size() == 2, "completion after the channel reset");
+    if (host_cpl_beats.size() == 2) begin
+      check(host_cpl_beats[0] === {2'b00, cpl_c[0]} && host_cpl_beats[1] === {2'b01, cpl_c[1]},
+            "completion data after the channel reset");
+    end
+    host_cpl_beats = {};
+    apb_write(REG_DRIVE_KEY_HI, 32'h0BAD_F00D, 4'b1111, slverr);
+    expect_read(REG_DRIVE_KEY_HI, 32'h0BAD_F00D, "channel register after the channel reset");
+
+    // A channel access in flight when the channel goes down fails, and the
+    // request is not replayed after the reset
+    begin
+      int unsigned requests_before;
+      bit          access_done;
+      requests_before = ch_reg_requests;
+      responder_hold = 1'b1;
+      access_done = 1'b0;
+      fork
+        begin
+          apb_write(REG_DRIVE_KEY_HI, 32'h5555_AAAA, 4'b1111, slverr);
+          access_done = 1'b1;
+        end
+        begin
+          wait_host(12);
+          check(!access_done, "access waits for the stalled channel");
+          rst_ch_n = 1'b0;
+          wait_host(10);
+          check(access_done, "access in flight completed while the channel is down");
+          rst_ch_n = 1'b1;
+        end
+      join
+      check(slverr, "access in flight fails with PSLVERR");
+      responder_hold = 1'b0;
+      wait_host(40);
+      expect_read(REG_DRIVE_KEY_HI, 32'h0BAD_F00D, "aborted write never reaches the channel");
+      check(ch_reg_requests == requests_before + 1, $sformatf(
+            "only the new read reached the channel (%0d)", ch_reg_requests - requests_before));
+    end
+
+    // Host reset alone, then an access in the first cycle after it ends
+    check(host_reset_rises == 0, "no host reset reported at start-up or for a channel reset");
+    fork
+      send_cmd_packet(4, 6, sent);
+      begin
+        wait_host(3);
+        #0.9;
+        rst_host_n = 1'b0;
+        wait_host(3);
+        #0.4;
+        rst_host_n = 1'b1;
+      end
+    join_any
+    disable fork;
+    cmd_axis_tvalid <= 1'b0;
+    wait (u_dut.host_rst_n);
+    apb_read(REG_DRIVE_KEY_HI, rdata, slverr);
+    check(!slverr && rdata == 32'h0BAD_F00D, "channel read right after the host reset");
+    check(host_reset_rises == 1, $sformatf("channel saw the host reset once (%0d)", host_reset_rises
+          ));
+    expect_read(REG_IRQ_ENABLE, 32'h0, "IRQ_ENABLE cleared by the host reset");
+    expect_read(REG_CNT_CMD, 32'h0, "CNT_CMD cleared by the host reset");
+    ch_cmd_beats = {};
+    send_cmd_packet(5, 2, sent);
+    expect_cmd_packet(sent, "packet after the host reset");
+
+    wait_host(20);
+    if (errors == 0) $display("PASS tb_kr_hif");
+    else $error("FAIL tb_kr_hif: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #(WATCHDOG_NS);
+    $error("watchdog expired");
+    $finish;
+  end
+
+  // verilator lint_on PROCASSINIT
+  // verilator lint_on BLKSEQ
+
+endmodule

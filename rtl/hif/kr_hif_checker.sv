@@ -1,0 +1,145 @@
+// Assertions for kr_hif
+module kr_hif_checker
+  import kr_pkg::*;
+(
+    input logic                    clk_host,
+    input logic                    clk_ch,
+    input logic                    host_rst_n,
+    input logic                    ch_core_rst_n,
+    input logic                    apb_psel,
+    input logic                    apb_penable,
+    input logic                    apb_pready,
+    input logic                    apb_pslverr,
+    input logic     [  AXIS_W-1:0] cmd_axis_tdata,
+    input logic                    cmd_axis_tvalid,
+    input logic                    cmd_axis_tready,
+    input logic                    cmd_axis_tlast,
+    input logic     [  AXIS_W-1:0] cpl_axis_tdata,
+    input logic                    cpl_axis_tvalid,
+    input logic                    cpl_axis_tready,
+    input logic                    cpl_axis_tlast,
+    input logic                    cpl_axis_tuser,
+    input logic                    irq,
+    input logic     [IRQ_BITS-1:0] irq_status_q,
+    input logic     [IRQ_BITS-1:0] irq_enable_q,
+    input logic                    host_ch_down_q,
+    input logic                    hif_seq_cmd_valid,
+    input logic                    hif_seq_cmd_ready,
+    input logic     [  AXIS_W-1:0] hif_seq_cmd_data,
+    input logic                    hif_seq_cmd_last,
+    input logic                    seq_hif_cpl_ready,
+    input logic                    hif_seq_reg_valid,
+    input logic                    seq_hif_reg_ready,
+    input reg_req_t                hif_seq_reg_req,
+    input logic                    seq_hif_rsp_valid,
+    input logic                    hif_seq_host_reset
+);
+
+  // Assertions sample the resets that the design uses asynchronously
+  // verilator lint_off SYNCASYNCNET
+
+  // Command stream, rules for the sender
+  a_cmd_held :
+  assert property (@(posedge clk_host) disable iff (!host_rst_n)
+    cmd_axis_tvalid && !cmd_axis_tready |=>
+      cmd_axis_tvalid && $stable(
+      cmd_axis_tdata
+  ) && $stable(
+      cmd_axis_tlast
+  ))
+  else $error("command beat changed before it was taken");
+
+  // Completion stream
+  a_cpl_held :
+  assert property (@(posedge clk_host) disable iff (!host_rst_n)
+    cpl_axis_tvalid && !cpl_axis_tready |=> cpl_axis_tvalid && $stable(
+      cpl_axis_tdata
+  ) && $stable(
+      cpl_axis_tlast
+  ) && $stable(
+      cpl_axis_tuser
+  ))
+  else $error("completion beat changed before it was taken");
+
+  a_cpl_closing_beat :
+  assert property (@(posedge clk_host) disable iff (!host_rst_n)
+    cpl_axis_tvalid && cpl_axis_tuser |-> cpl_axis_tlast && (cpl_axis_tdata == '0))
+  else $error("closing beat without TLAST or with data");
+
+  // APB
+  a_pready_in_access :
+  assert property (@(posedge clk_host) disable iff (!host_rst_n)
+    apb_pready |-> apb_psel && apb_penable)
+  else $error("PREADY outside the access phase");
+
+  a_pslverr_with_pready :
+  assert property (@(posedge clk_host) disable iff (!host_rst_n) apb_pslverr |-> apb_pready)
+  else $error("PSLVERR without PREADY");
+
+  // Ports closed while the channel is down or in reset
+  a_cmd_closed_while_down :
+  assert property (@(posedge clk_host) disable iff (!host_rst_n)
+    host_ch_down_q || !ch_core_rst_n |-> !cmd_axis_tready)
+  else $error("command stream ready while the channel is down");
+
+  // Nothing accepted by logic in reset
+  a_host_quiet_in_reset :
+  assert property (@(posedge clk_host)
+    !host_rst_n |-> !cmd_axis_tready && !cpl_axis_tvalid && !apb_pready && !irq)
+  else $error("host port active in reset");
+
+  a_ch_quiet_in_reset :
+  assert property (@(posedge clk_ch)
+    !ch_core_rst_n |-> !hif_seq_cmd_valid && !seq_hif_cpl_ready && !hif_seq_reg_valid)
+  else $error("channel port active in reset");
+
+  a_ch_quiet_in_host_reset :
+  assert property (@(posedge clk_ch) disable iff (!ch_core_rst_n)
+    hif_seq_host_reset |-> !hif_seq_cmd_valid && !seq_hif_cpl_ready)
+  else $error("channel port active during a host reset");
+
+  // Channel side streams and register requests
+  a_seq_cmd_held :
+  assert property (@(posedge clk_ch) disable iff (!ch_core_rst_n || hif_seq_host_reset)
+    hif_seq_cmd_valid && !hif_seq_cmd_ready |=> hif_seq_cmd_valid &&
+      $stable(
+      hif_seq_cmd_data
+  ) && $stable(
+      hif_seq_cmd_last
+  ))
+  else $error("channel command beat changed before it was taken");
+
+  a_reg_req_held :
+  assert property (@(posedge clk_ch) disable iff (!ch_core_rst_n)
+    hif_seq_reg_valid && !seq_hif_reg_ready |=> hif_seq_reg_valid && $stable(
+      hif_seq_reg_req
+  ))
+  else $error("register request changed before it was taken");
+
+  logic reg_outstanding_q;
+
+  always_ff @(posedge clk_ch or negedge ch_core_rst_n) begin
+    if (!ch_core_rst_n) begin
+      reg_outstanding_q <= 1'b0;
+    end else if (hif_seq_reg_valid && seq_hif_reg_ready) begin
+      reg_outstanding_q <= 1'b1;
+    end else if (seq_hif_rsp_valid) begin
+      reg_outstanding_q <= 1'b0;
+    end
+  end
+
+  a_reg_one_outstanding :
+  assert property (@(posedge clk_ch) disable iff (!ch_core_rst_n)
+    reg_outstanding_q |-> !hif_seq_reg_valid)
+  else $error("second register request before the response");
+
+  // Interrupt line follows status and enable
+  a_irq_level :
+  assert property (@(posedge clk_host) disable iff (!host_rst_n) ##1 irq == $past(
+      |(irq_status_q & irq_enable_q)
+  ))
+  else $error("interrupt line out of step with its registers");
+
+  // verilator lint_on SYNCASYNCNET
+
+endmodule

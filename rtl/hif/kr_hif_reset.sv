@@ -1,0 +1,106 @@
+// Reset qualification for the host interface. The raw channel reset is
+// synchronized into the host clock, the host side closes its ports, and only
+// then is the channel core reset granted, so no transfer is ever taken by
+// channel logic in reset. The ports reopen once the channel is back and both
+// FIFOs are empty.
+module kr_hif_reset (
+    input  logic clk_host,
+    input  logic rst_host_n,
+    input  logic clk_ch,
+    input  logic rst_ch_n,
+    input  logic cmd_fifo_live,
+    input  logic cmd_fifo_empty,
+    input  logic cpl_fifo_live,
+    input  logic cpl_fifo_empty,
+    input  logic cmd_port_ready,
+    output logic host_rst_n,
+    output logic ch_core_rst_n,
+    output logic ch_port_rst_n,
+    output logic host_settled,
+    output logic host_ch_reset,
+    output logic host_open_q,
+    output logic host_ch_down_q,
+    output logic host_ch_down_event
+);
+
+  // Host reset
+  kr_reset_sync u_host_reset_sync (
+      .clk       (clk_host),
+      .rst_n     (rst_host_n),
+      .sync_rst_n(host_rst_n)
+  );
+
+  // Raw channel reset seen in the host clock. It reads as asserted until the
+  // synchronizer has refilled after a host reset, so the grant below never
+  // lets the channel out of reset early.
+  logic [1:0] host_settled_q;
+
+  kr_cdc_sync #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b1)
+  ) u_ch_reset_sync (
+      .clk  (clk_host),
+      .rst_n(host_rst_n),
+      .d    (!rst_ch_n),
+      .q    (host_ch_reset)
+  );
+
+  always_ff @(posedge clk_host or negedge host_rst_n) begin
+    if (!host_rst_n) begin
+      host_settled_q <= '0;
+    end else begin
+      host_settled_q <= {host_settled_q[0], 1'b1};
+    end
+  end
+
+  assign host_settled = host_settled_q[1];
+
+  // Port state
+  logic host_close;
+  logic host_reopen;
+  logic host_grant_q;
+
+  assign host_close = host_open_q && host_ch_reset;
+  assign host_reopen = !host_open_q && host_settled && !host_ch_reset && cmd_fifo_live &&
+      cmd_fifo_empty && cpl_fifo_live && cpl_fifo_empty;
+  assign host_ch_down_event = host_settled && host_ch_reset && !host_ch_down_q;
+
+  always_ff @(posedge clk_host or negedge host_rst_n) begin
+    if (!host_rst_n) begin
+      host_open_q    <= 1'b0;
+      host_ch_down_q <= 1'b0;
+      host_grant_q   <= 1'b1;
+    end else begin
+      if (host_close) begin
+        host_open_q <= 1'b0;
+      end else if (host_reopen) begin
+        host_open_q <= 1'b1;
+      end
+      if (host_ch_down_event) begin
+        host_ch_down_q <= 1'b1;
+      end else if (host_reopen) begin
+        host_ch_down_q <= 1'b0;
+      end
+      host_grant_q <= host_ch_reset && !host_open_q && !cmd_port_ready;
+    end
+  end
+
+  // Channel resets. The core reset asserts only once the host side has
+  // closed its ports or is itself in reset.
+  logic ch_core_rst_in_n;
+
+  assign ch_core_rst_in_n = rst_ch_n || (!host_grant_q && rst_host_n);
+
+  kr_reset_sync u_ch_core_reset_sync (
+      .clk       (clk_ch),
+      .rst_n     (ch_core_rst_in_n),
+      .sync_rst_n(ch_core_rst_n)
+  );
+
+  kr_reset_sync u_ch_port_reset_sync (
+      .clk       (clk_ch),
+      .rst_n     (rst_ch_n),
+      .sync_rst_n(ch_port_rst_n)
+  );
+
+endmodule
