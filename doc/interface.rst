@@ -165,6 +165,25 @@ idle, just after the next sector pulse.
 
 ``sector_pulse`` comes before the gate of its sector. It counts deadlines.
 
+A gate is judged in the cycle after the edge that first samples it high, and
+the start pulse to the formatter or receiver leaves a flop one edge later. The
+block expects the controller to keep these timing rules, which any real sector
+spacing meets:
+
+* A command must reach the channel at least 3 cycles before the gate that is
+  meant to start it, or the gate sees an empty queue.
+* Gates must be at least 24 cycles apart, and a gate must come at least 24
+  cycles after a QUEUE_RESTART or the end of a host reset. The queue passes
+  completed entries at one per cycle, so within that window a gate can find
+  the queue still catching up and be taken as GATE_EMPTY.
+
+When both gates rise in the same cycle, both are counted in
+``CNT_GATE_IGNORED``. A gate that rises while the other one is already high is
+judged on its own. A write gate that rises while a write is still running
+completes the head WRITE with WRITE_UNDERRUN. For a read gate the error bit is
+chosen in the order GATE_CONFLICT, GATE_EMPTY, GATE_TYPE, OVERFLOW. A REDECODE
+that finds no free slot waits for the next sector pulse and raises no error.
+
 A gate that cannot start the head command is ignored and raises an error bit:
 
 =================================================  ===================
@@ -191,7 +210,11 @@ gate is ignored and when a packet is refused:
   No further error bit is raised for those gates.
 * Commands already started run to their end and complete normally.
 * The halt ends when software writes 1 to ``CH_CTRL.QUEUE_RESTART``. Commands
-  accepted after that write run normally.
+  accepted after that write run normally, and so do commands that were queued
+  ahead of a refused packet. A halt raised in the same cycle as the restart
+  stands.
+* A refused packet completes BAD_COMMAND even when it arrives while the queue
+  is halted.
 
 A WRITE that is flushed still passes its data beats through the command
 stream, and its codeword is dropped.
@@ -375,7 +398,9 @@ both stream ports closed. The channel sees the host reset through a
 synchronizer and then drops every queued command that has not started, resets
 its packet parser and advances its epoch. Commands already started (a write
 under its gate, a read being received or decoded) run to their end, but their
-completions are discarded in the channel and counted in CNT_EPOCH_DROP. The
-channel keeps its registers, including the profiles and the drive key. New
+completions are discarded in the channel and counted in CNT_EPOCH_DROP.
+Commands that never started are dropped without a completion and without a
+count, including ones already completed (FLUSHED or BAD_COMMAND) and not yet
+sent. The channel keeps its registers, including the profiles and the drive key. New
 commands after the host reset complete normally, even if they reuse command
 IDs.
