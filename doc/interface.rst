@@ -62,6 +62,12 @@ Port                   Dir  Width       Clock      Description
 ``irq``                out  1           clk_host   Interrupt, active high, level
 =====================  ===  ==========  =========  ==================================================
 
+A larger ``pi_code`` samples later, by T/128 per code, and the code wraps
+from 127 to 0 as one step. The phase interpolator has 6 cycles of latency: a
+code driven from the flop that updates at edge ``e`` moves the ADC word that
+the interpolator launches at edge ``e + 6``, which the block samples at edge
+``e + 7``. The code never changes by more than 16 in one cycle.
+
 The servo inputs are synchronous to ``clk_ch``. The controller's servo timing
 runs on the word clock that the channel receives, so no synchronizer is
 placed on them. All outputs leave from flops.
@@ -151,12 +157,20 @@ A rising edge of ``write_gate`` starts the oldest queued command if it is a
 WRITE whose codeword is encoded. The first NRZ bit of the sector leaves on
 ``write_nrz[0]`` exactly 6 cycles after the first clock edge that samples
 ``write_gate`` high (``WRITE_LATENCY``). The sector then runs for 4,714 cycles
-with no stall. Outside a sector ``write_nrz`` is all zeros and
+with no stall. The command completes on the edge after the last group has
+left the port. Outside a sector ``write_nrz`` is all zeros and
 ``write_precomp`` is zero. If ``write_gate`` falls before the sector's last
 cycle, the NRZ goes to zero from the cycle in which the fall is seen plus the
 same latency, and the command completes with WRITE_SHORT. A gate held longer
-than the sector sends zeros after it. Precompensation is defined in the sector
-format specification.
+than the sector sends zeros after it. After an early fall the gate must stay
+low for at least 8 cycles before it rises again. Precompensation is defined
+in the sector format specification, and at an early fall the last bit sent
+keeps the code computed with the real next bit of the sector.
+
+A WRITE's codeword is ready about 220 cycles after its last data beat has
+reached the channel. While another sector is being written, the next codeword
+finishes about 4,130 cycles after that write started, which leaves about 500
+cycles of margin before the next write gate at full rate.
 
 A rising edge of ``read_gate`` starts the oldest queued command if it is a
 READ and a slot and a result buffer are free (see the architecture). A

@@ -1,0 +1,2 @@
+dv/plant/kr_pi_model.sv
+dv/plant/kr_plant.sv
