@@ -1,6 +1,9 @@
 // Shared widths, sector format, host formats, register map and codec functions
 package kr_pkg;
 
+  // Units are also linted alone, where most of these parameters are unused
+  // verilator lint_off UNUSEDPARAM
+
   // Channel ports
   localparam int unsigned LANES = 8;
   localparam int unsigned ADC_W = 7;
