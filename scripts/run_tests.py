@@ -116,16 +116,16 @@ def parse_params(path, number, text):
 def load_tests(root):
     tests, groups = [], {}
 
-    # Unit testbenches: name | file list | top | arguments
+    # Unit testbenches: name | file list | top | arguments | check
     path = root / UNIT_LIST
-    for number, (name, files, top, text) in read_rows(path, 4):
+    for number, (name, files, top, text, check) in read_rows(path, 5):
         if not (name and files and top):
             raise ValueError(f"{path}:{number}: name, file list and top are needed")
         key = ("unit", files, top)
         if key not in groups:
             groups[key] = Group(f"unit-{len(groups)}-{top}", [files], top, [])
         args, seed, timeout = split_args(path, number, text)
-        tests.append(Test(f"unit/{name}", groups[key], args, seed, timeout))
+        tests.append(Test(f"unit/{name}", groups[key], args, seed, timeout, check=check))
 
     # Top-level tests: name | parameters | arguments | generate | check
     rows = []
