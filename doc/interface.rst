@@ -64,9 +64,10 @@ Port                   Dir  Width       Clock      Description
 
 A larger ``pi_code`` samples later, by T/128 per code, and the code wraps
 from 127 to 0 as one step. The phase interpolator has 6 cycles of latency: a
-code driven from the flop that updates at edge ``e`` moves the ADC word that
-the interpolator launches at edge ``e + 6``, which the block samples at edge
-``e + 7``. The code never changes by more than 16 in one cycle.
+code that the interpolator samples at edge ``e`` moves the ADC word that it
+launches at edge ``e + 6``. A code driven from the block's flop that updates
+at edge ``e`` is sampled at edge ``e + 1``, so it first moves the word that the
+block samples at edge ``e + 8``. The code never changes by more than 16 in one cycle.
 
 The servo inputs are synchronous to ``clk_ch``. The controller's servo timing
 runs on the word clock that the channel receives, so no synchronizer is
@@ -325,8 +326,8 @@ Offset   Name         Fields                                                    
                       ``FIR_TAPS`` are ignored)
 ...      ...          one word per tap
 0x3C     FIR_TAP15    [9:0] tap 15                                                        0
-0x40     TARGET       [7:0] t0, [15:8] t1, [23:16] t2, [31:24] t3, signed                 0x10282810
-0x44     TARGET4      [7:0] t4, signed                                                    0
+0x40     TARGET       [7:0] t0, [15:8] t1, [23:16] t2, [31:24] t3, signed                 0xE0002010
+0x44     TARGET4      [7:0] t4, signed                                                    0xF0
 0x48     AGC          [11:0] initial gain, 8 fraction bits, [15:12] loop shift,           0x0040_6100
                       [22:16] target amplitude
 0x4C     BASELINE     [3:0] loop shift                                                    8
@@ -341,7 +342,10 @@ Offset   Name         Fields                                                    
 =======  ===========  ==================================================================  =============
 
 FIR tap reset values are 0 except the tap at index ``FIR_TAPS/2``, which
-resets to 0x100 (1.0), so that a fresh block equalizes nothing.
+resets to 0x100 (1.0), so that a fresh block equalizes nothing. The target
+resets to (16, 32, 0, -32, -16), the shape 1, 2, 0, -2, -1. A longitudinal
+read-back signal has no DC content, so a target with DC gain could not be
+reached by any equalizer.
 
 A profile is copied into an active copy when its sector starts: at the write
 gate for a WRITE, at the read gate for a READ and when replay starts for a

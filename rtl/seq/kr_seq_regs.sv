@@ -177,9 +177,10 @@ module kr_seq_regs #(
     profile = '0;
     profile.fir_tap[FIR_TAPS/2] = FIR_COEF_W'(10'h100);
     profile.target[0] = 8'h10;
-    profile.target[1] = 8'h28;
-    profile.target[2] = 8'h28;
-    profile.target[3] = 8'h10;
+    profile.target[1] = 8'h20;
+    profile.target[2] = 8'h00;
+    profile.target[3] = 8'hE0;
+    profile.target[4] = 8'hF0;
     profile.agc_gain_init = 12'h100;
     profile.agc_shift = 4'h6;
     profile.agc_amplitude = 7'h40;

@@ -214,8 +214,8 @@ module kr_seq_tb;
   function automatic logic [31:0] profile_reset_word(input int word);
     if (word < 16) return (word == FIR_TAPS / 2) ? 32'h100 : 32'h0;
     case (word)
-      16: return 32'h1028_2810;
-      17: return 32'h0;
+      16: return 32'hE000_2010;
+      17: return 32'h0000_00F0;
       18: return 32'h0040_6100;
       19: return 32'h8;
       20: return 32'h0080_00A4;
