@@ -17,7 +17,7 @@ Sequencer and registers    ``kr_seq``   Register file, zone profiles, command pa
                                         halt
 Write formatter            ``kr_wrf``   CRC, tag, scrambler, encoder, interleave,          built
                                         framing, precompensation
-Front-end conditioning     ``kr_fe``    Baseline, AGC, asperity detector, 8-way FIR        boundary only
+Front-end conditioning     ``kr_fe``    Baseline, AGC, asperity detector, 8-way FIR        built
 Timing recovery            ``kr_tr``    Zero-phase start, Mueller-Muller loop, PI code     boundary only
 Sync-mark framer           ``kr_sync``  Dual mark search, framing delay line               boundary only
 Detector bank (x2)         ``kr_det``   Max-log-MAP cores, inline and global instances     boundary only

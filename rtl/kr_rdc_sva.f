@@ -5,3 +5,5 @@ rtl/hif/kr_hif_checker.sv
 rtl/hif/kr_hif_bind.sv
 rtl/seq/kr_seq_checker.sv
 rtl/seq/kr_seq_bind.sv
+rtl/fe/kr_fe_checker.sv
+rtl/fe/kr_fe_bind.sv

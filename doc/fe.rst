@@ -1,0 +1,349 @@
+Front-end conditioning
+======================
+
+The front end ``kr_fe`` takes the eight ADC samples of each ``clk_ch`` cycle
+and turns them into eight equalized samples with an erasure flag each. Every
+lane goes through the same steps: input select, baseline restoration, digital
+AGC, and an 8-way FIR with ``FIR_TAPS`` taps. A thermal-asperity detector
+watches the baseline-restored samples and marks whole cycles as erased. The
+unit never stalls. A word (the eight samples of one cycle) leaves exactly 12
+cycles after it enters, whatever the parameters and the profile.
+
+This document defines the arithmetic, the loop equations and the timing
+closely enough for a floating-point model. The FIR and the saturation are
+exact integer operations, and a model that uses the integer formulas below
+for them matches the RTL bit for bit once it is given the same AGC output.
+
+Parameters and ports
+--------------------
+
+=============  =======  =======  =================================
+Parameter      Default  Range    Meaning
+=============  =======  =======  =================================
+``FIR_TAPS``   12       8 to 16  Equalizer taps in use
+=============  =======  =======  =================================
+
+Every port is on ``clk`` (``clk_ch``). Lane 0 is the earliest sample.
+
+===========================  ===  ===========  ===============================================
+Port                         Dir  Width        Description
+===========================  ===  ===========  ===============================================
+``clk``                      in   1            Channel clock
+``rst_n``                    in   1            Asynchronous reset, active low
+``adc_sample``               in   8 x 7        ADC samples, two's complement
+``read_gate``                in   1            Servo read gate
+``seq_rx_start``             in   1            One-cycle pulse, a read or a replay starts
+``seq_rx_profile``           in   profile      Read-active zone profile, stable between starts
+``adapt_fe_replay_valid``    in   1            The replay word is valid
+``adapt_fe_replay_sample``   in   8 x 7        Replayed ADC samples
+``adapt_fe_tap_valid``       in   1            One-cycle pulse, load ``adapt_fe_tap``
+``adapt_fe_tap``             in   16 x 10      New FIR taps, same format as the profile
+``fe_eq_valid``              out  1            The output word is valid
+``fe_eq_sample``             out  8 x 8        Equalized samples, two's complement
+``fe_eq_erasure``            out  8            Erasure flag per sample
+``fe_ta_flag``               out  1            OR of ``fe_eq_erasure``
+===========================  ===  ===========  ===============================================
+
+The profile fields in use are ``fir_tap``, ``agc_gain_init``, ``agc_shift``,
+``agc_amplitude``, ``baseline_shift``, ``ta_threshold``, ``ta_guard_before``
+and ``ta_guard_after`` (interface specification, section Zone profiles). The
+unit reads them straight from ``seq_rx_profile`` every cycle, except the FIR
+taps, which are copied into a working set.
+
+Words and timing
+----------------
+
+A word is taken at a rising edge of ``clk``. If ``adapt_fe_replay_valid`` is
+high at that edge the word is ``adapt_fe_replay_sample``, otherwise it is
+``adc_sample``. The word is valid if ``read_gate`` or
+``adapt_fe_replay_valid`` is high at the same edge.
+
+The output of a word taken at edge ``e`` is driven from flops at edge
+``e + 12``: ``fe_eq_sample``, ``fe_eq_erasure``, ``fe_ta_flag`` and
+``fe_eq_valid`` all belong to that word, and ``fe_eq_valid`` is its valid bit.
+Invalid words still move through the pipeline and still fill the FIR's
+history, so the unit never stalls or skips. Flags are only driven on valid
+words. For example, a word taken at the first edge that samples ``read_gate``
+high comes out 12 edges later with ``fe_eq_valid`` high.
+
+Below, ``n`` counts samples and ``w`` counts words, so sample ``n`` is lane
+``n mod 8`` of word ``n div 8``. A start is the edge that samples
+``seq_rx_start`` high, and word 0 of a sector is the word taken at that edge.
+
+Data path
+---------
+
+All values are integers in two's complement. ``sat(v, lo, hi)`` clamps ``v``
+to ``[lo, hi]``, and ``>>>`` is an arithmetic shift right (floor).
+
+================  =====  ==========================================================
+Value             Bits   Definition
+================  =====  ==========================================================
+``x[n]``          7      Input sample
+``D``             24     Baseline estimate, 16 fraction bits, ``D / 2^16`` LSB
+``d``             8      ``(D + 2^15) >>> 16``, the estimate rounded to an integer
+``b[n]``          8      ``sat(x[n] - d, -128, 127)``
+``G``             24     Gain, unsigned, 20 fraction bits
+``g``             12     ``G >> 12``, unsigned, 8 fraction bits (profile format)
+``a[n]``          9      ``sat((b[n] * g + 128) >>> 8, -256, 255)``
+``h[k]``          10     Working tap ``k``, signed, 8 fraction bits
+``y[n]``          8      ``sat((sum over k < FIR_TAPS of h[k] * a[n-k] + 128) >>> 8, -128, 127)``
+================  =====  ==========================================================
+
+Tap 0 applies to the newest sample. With a single tap of 0x100 at index
+``k`` the output is ``a[n-k]`` saturated to 8 bits. The reset taps (0x100 at
+``FIR_TAPS/2``) therefore delay the signal by ``FIR_TAPS/2`` samples on top of
+the 12 cycles. ``y`` is ``fe_eq_sample``.
+
+The AGC output ``a`` is one bit wider than the equalized sample, because the
+AGC regulates the RMS and the data peaks sit about 2.3 times above it. With the
+default target of 64 a data sample reaches about 150, and the FIR taps bring
+the level down to the detector's target.
+
+Baseline loop
+-------------
+
+The baseline estimate removes the mean of ``b``. After each word ``w`` that
+updates the loops (see Loop updates below),
+
+.. code-block:: text
+
+   S_b[w] = sum of b over the 8 samples of word w          (11 bits)
+   D     <- sat(D + S_b[w] * 2^(13 - s), -2^23, 2^23 - 1)  with s = baseline_shift
+
+where a negative power of two is an arithmetic shift right. Per word the
+estimate moves by the word's mean of ``b`` times ``2^-s``, so the time constant
+is about ``2^s`` words (256 words, 2,048 samples, at the reset value 8). The
+new ``D`` is first used for ``b`` of word ``w + 4``, and because of that delay
+shifts below 2 make the loop unstable. The unit has no decision-error input, so the estimate
+follows the mean of the restored signal.
+
+AGC
+---
+
+The AGC holds the RMS of ``a`` at ``T = agc_amplitude``. It works in two
+phases after each start.
+
+**Preset.** At the start, ``G = agc_gain_init * 2^12``. The first 4 words
+that update the loops are skipped, because the gate may open before the
+preamble. The next 4 such words are measured:
+
+.. code-block:: text
+
+   P = sum of b[n]^2 over their 32 samples
+   M = min(P >> 5, 16383)                  (mean square, 14 bits)
+
+If a word in the measurement is held by an asperity, the measurement starts
+again with the next updating word. When it is complete and ``M`` is not 0,
+the gain is set to ``T / sqrt(M)`` through a table:
+
+.. code-block:: text
+
+   j   = smallest of 0 .. 6 with M * 4^j >= 2^12
+   i   = (M * 4^j) >> 8                      (16 to 63)
+   R   = round(4096 / sqrt(i + 0.5))         (table of 48 entries, 514 to 1008)
+   g   = min((T * R * 2^j) >> 8, 4095)
+   G  <- g * 2^12
+
+The table error is below 1.8% of the exact gain. If ``M`` is 0 the gain stays
+at its initial value. For example, the plant's preamble at its default scale
+has an RMS of about 19.5, ``M`` is about 380, ``j = 2``, ``i = 23``,
+``R = 845``, and ``g = 845`` (3.30) for ``T = 64``, where the exact gain is
+3.28. With continuous valid words and no asperity, the measurement ends with
+word 7 and the preset gain is applied to ``a`` from word 13 on.
+
+**Tracking.** From the first word that was scaled by the preset gain, every
+word that updates the loops moves the gain:
+
+.. code-block:: text
+
+   E[w] = sum over the 8 samples of (T^2 - min(a[n]^2, 4 T^2))     (21 bits)
+   G   <- sat(G + E[w] * 2^(4 - s), 0, 2^24 - 1)   with s = agc_shift
+
+Clipping the square at ``4 T^2`` keeps a few overloaded words (an asperity
+before it is detected, say) from pulling the gain far down. The new ``G`` is
+first used for ``a`` of word ``w + 5``. Near the target the loop gain per word
+is about ``2^(-12-s) T^2 / g``, which is 0.0047 for ``T = 64``, ``g = 3.3``
+and the reset shift 6, a time constant of about 210 words. We keep it that
+slow because the power of a single word of data varies a lot, and a faster
+loop modulates the signal: at shift 3 the gain wanders by about 3% RMS on
+random data, at shift 6 by about 0.5%. The loop gain must stay well below 0.3
+(five words of delay), which limits short shifts to small ``T^2 / g``.
+
+Note that the RMS of random data is about 10% below that of the preamble at
+PW50/T 2.5, so after the preset the gain rises by that much over the first
+200 words or so of data.
+
+Asperity detector
+-----------------
+
+A thermal asperity adds a large, slowly decaying offset, so the detector
+looks at the mean of ``b`` over the last 16 samples rather than at single
+samples:
+
+.. code-block:: text
+
+   S16[w] = S_b[w] + S_b[w-1]
+   det[w] = (ta_threshold != 0) and |S16[w]| > 4 * ta_threshold
+
+The threshold is therefore in quarter LSBs of the 16-sample mean. The reset
+value 100 detects a mean offset above 25 LSB, about half the peak of an
+isolated transition at the plant's default scale, while random data at that
+scale stays below 13 LSB. A threshold of 0 turns the detector off. The
+detector runs on every word, valid or not, and does not restart at a start.
+
+With ``Ga = ta_guard_after`` and ``Gb = min(ta_guard_before, 8)``, word ``w``
+is flagged if any ``det[v]`` is set for ``w - Ga <= v <= w + Gb``. All eight
+samples of a flagged valid word have ``fe_eq_erasure`` set. The guard before
+is limited to 8 words because the unit holds 8 words of delay behind the
+detector for it. A larger field value acts as 8.
+
+For example, with the reset guards of 8 and 8, a strong flat asperity over
+words 100 to 224 is detected on words 100 to 225 (word 225 still has word 224
+in its 16-sample window), and words 92 to 233 are flagged. Because the
+detector sees restored samples, slow baseline wander does not trip it.
+
+Loop updates
+------------
+
+A word updates the loops if it is valid, a start has been seen since reset, it
+was taken at or after the latest start, and it is not held. A word is held if
+any ``det[v]`` is set for ``w - Ga <= v <= w``. The guard before does not
+apply to the loops, because those words were already used when the asperity
+was detected. ``read_gate`` low with no replay therefore holds both loops, and
+so does an asperity.
+
+At a start, ``D`` is set to 0, ``G`` to the initial gain, the preset is
+restarted and the FIR working taps are loaded from the profile. Words taken
+before the start never update the loops after it.
+
+FIR taps
+--------
+
+The working set holds ``FIR_TAPS`` taps and resets to the profile's reset
+values (0x100 at ``FIR_TAPS/2``, 0 elsewhere). It is loaded from
+``seq_rx_profile.fir_tap`` at a start and from ``adapt_fe_tap`` at an edge
+that samples ``adapt_fe_tap_valid`` high. If both come at the same edge, the
+profile wins. Taps at or above ``FIR_TAPS`` are ignored. A load at edge ``e``
+applies to every output sample of the words taken at edge ``e - 3`` and later,
+so one output word never mixes two tap sets.
+
+Replay
+------
+
+A REDECODE replays captured ADC words through ``adapt_fe_replay_sample`` with
+``read_gate`` low. The sequencer pulses ``seq_rx_start`` for it as for a read,
+so the loops reload and run on the replayed words exactly as they did on the
+live ones. For the result to match the live read, the replay should be
+continuous, because a cycle without a replayed word still moves the pipeline
+and the FIR history.
+
+Pipeline
+--------
+
+Word ``w`` taken at edge ``e`` is registered as below. The figures are the
+edges after ``e``.
+
+=======  ===============================================================
+Edge     Step
+=======  ===============================================================
+0        Input select, valid bit
+1        Baseline subtract (``b``)
+2        AGC product, word sum ``S_b``, squares of ``b``
+3        AGC round and saturate (``a``), ``det``, sum of squares
+4        FIR products and first adder level, baseline update, preset
+         accumulation, clipped square of ``a``
+5        FIR adder levels, AGC error ``E``
+6        FIR final sum, round and saturate (``y``), gain update
+7 to 11  Data delay
+12       Output flops, with the flag decided once ``det[w + 8]`` is known
+=======  ===============================================================
+
+Timing recovery closes its tracking loop through these 12 cycles.
+
+Implementation
+--------------
+
+``kr_fe`` holds the input select, the valid pipeline and the output delay,
+and instantiates one submodule per step:
+
+=====================  ============================================================
+Module                 Job
+=====================  ============================================================
+``kr_fe_baseline``     Baseline subtract, word sum and the baseline loop
+``kr_fe_agc``          Gain product, preset, tracking loop
+``kr_fe_ta``           Detector, guard counters, loop hold and the erasure flag
+``kr_fe_fir``          Working taps and the 8-way FIR
+``kr_fe_checker``      Assertions, bound in simulation only
+=====================  ============================================================
+
+The FIR has ``8 * FIR_TAPS`` multipliers of 10 by 9 bits. Each product is
+registered after one adder level, then a two-level stage and a final stage
+with rounding and saturation follow, so no stage holds more than a multiplier
+and one adder, or two adders. The loop updates take a shift and one wide add
+each. The preset runs once per sector in three registered steps
+(normalize, table and multiply, shift and clamp). The adder tree has the same depth
+for every ``FIR_TAPS``.
+
+Tests
+-----
+
+The unit testbench ``dv/unit/fe`` instantiates the unit with ``FIR_TAPS`` 8,
+12 and 16 side by side on the same inputs, with the plant of the testbench
+behind the ADC port and ``pi_code`` held at 0. In every test, each output
+sample of each size is compared with a direct convolution computed in the
+testbench from the AGC output and the taps the testbench loaded, and every
+``fe_eq_valid`` with the input valid bit 12 cycles earlier.
+
+===============  ===============================================================
+Test             What it checks
+===============  ===============================================================
+``fe_fir``       Random words (full scale included), random gate and replay
+                 valid bits and random taps loaded through ``adapt_fe_tap``,
+                 with no start, so the loops are idle and the AGC output must be
+                 the input word: latency, saturation, replay select, tap loads
+``fe_agc``       A preamble and 4,000 random bits at amplitudes 0.5, 1.0 (with
+                 white noise at 24 dB) and 1.6: the preset gain against the
+                 exact ``T / RMS`` of the measured words, the word at which the
+                 preset gain takes over, the RMS of ``a`` against ``T``
+``fe_baseline``  The same sector with and without sine wander (0.2, period
+                 4,000 samples), baseline shift 4: wander left in ``b``
+``fe_asperity``  A 1,000-bit asperity of amplitude 1.0 from record bit 1,200,
+                 flat with threshold 100, then decaying over 1,500 T with
+                 threshold 80: every word inside flagged, guard spans, no flag
+                 elsewhere, gain held
+===============  ===============================================================
+
+Results
+-------
+
+Measured by ``make test`` (unit tests ``fe_fir``, ``fe_agc``, ``fe_baseline``
+and ``fe_asperity``, seed 1). The limits are the testbench's own. The
+requirements set none for the front end alone, and use case 5 is judged at the
+top level.
+
+=====================================  ==================================  ==========
+Figure                                 Result                              Limit
+=====================================  ==================================  ==========
+Latency, ``adc_sample`` to output      12 cycles, 3,010 words per size     exact
+                                       bit-exact
+Preset gain error, amplitude 0.5       -1.00%                              2%
+Preset gain error, amplitude 1.0       -0.84%                              2%
+Preset gain error, amplitude 1.6       -0.40%                              2%
+RMS of ``a``, words 13 to 22           63.0, 66.7, 64.0                    5% of 64
+RMS of ``a``, words 300 to 480         61.3, 63.9, 64.1                    5% of 64
+Gain within 2% of its final value      from bit 1,784, 1,384, 1,592        none
+Gain RMS deviation on data             0.61%, 0.42%, 0.49%                 none
+Baseline wander left                   7.72 LSB RMS in, 1.45 out (0.19)    0.35
+Asperity words, flat                   151 to 275 after the start
+Flagged words, flat                    143 to 284 (8 before, 9 after),     every word
+                                       none missed, none stray             inside
+Flagged words, decaying                143 to 283 (8 before, 8 after),     every word
+                                       none missed, none stray             inside
+Gain across the asperity               3.309 to 3.302 (flat),              2%
+                                       3.400 to 3.406 (decaying)
+=====================================  ==================================  ==========
+
+The 66.7 at amplitude 1.0 comes from the white noise on the 32 measured
+samples, which moves their mean square by a few percent. The settling figures show the preamble-to-data level change
+described under AGC rather than the preset.

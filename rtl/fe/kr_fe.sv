@@ -1,0 +1,176 @@
+// Front-end conditioning: baseline restoration, digital AGC, asperity
+// detection and the 8-way FIR, at a fixed latency of 12 cycles that never
+// stalls. The detector sits at stage 3 and the FIR result at stage 6, and the
+// data waits six more cycles so that the guard before an asperity can still
+// flag words that were taken before it was detected.
+module kr_fe
+  import kr_pkg::*;
+#(
+    parameter int unsigned FIR_TAPS = 12
+) (
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  logic     [       LANES-1:0][     ADC_W-1:0] adc_sample,
+    input  logic                                        read_gate,
+    input  logic                                        seq_rx_start,
+    // verilator lint_off UNUSEDSIGNAL
+    // the profile also carries the fields of other units
+    input  profile_t                                    seq_rx_profile,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                                        adapt_fe_replay_valid,
+    input  logic     [       LANES-1:0][     ADC_W-1:0] adapt_fe_replay_sample,
+    input  logic                                        adapt_fe_tap_valid,
+    input  logic     [FIR_TAPS_MAX-1:0][FIR_COEF_W-1:0] adapt_fe_tap,
+    output logic                                        fe_eq_valid,
+    output logic     [       LANES-1:0][      EQ_W-1:0] fe_eq_sample,
+    output logic     [       LANES-1:0]                 fe_eq_erasure,
+    output logic                                        fe_ta_flag
+);
+
+  localparam int unsigned LATENCY = 12;
+  localparam int unsigned FIR_STAGE = 6;
+  localparam int unsigned DELAY = LATENCY - FIR_STAGE - 1;
+
+  // Input select
+  logic [LANES-1:0][ADC_W-1:0] in_sample_s0_q;
+  logic active_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_sample_s0_q <= '0;
+    end else begin
+      in_sample_s0_q <= adapt_fe_replay_valid ? adapt_fe_replay_sample : adc_sample;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+    end else if (seq_rx_start) begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // Valid and loop-update pipelines. A start clears the update bits of the
+  // words in flight, so no word taken before it moves the reloaded loops.
+  logic [LATENCY-1:0] valid_q;
+  logic [3:0] update_q;
+  logic in_valid;
+
+  assign in_valid = read_gate || adapt_fe_replay_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q  <= '0;
+      update_q <= '0;
+    end else begin
+      valid_q <= {valid_q[LATENCY-2:0], in_valid};
+      if (seq_rx_start) begin
+        update_q <= {3'b000, in_valid};
+      end else begin
+        update_q <= {update_q[2:0], in_valid && active_q};
+      end
+    end
+  end
+
+  // Baseline
+  logic [LANES-1:0][ADC_W:0] base_agc_sample_s1;
+  logic [ADC_W+3:0] base_ta_sum_s2;
+  logic [ADC_W+3:0] base_ta_sum_s3;
+  logic ta_loop_hold_s3;
+  logic ta_out_flag;
+  logic loop_update_s3;
+  logic loop_held_s3;
+
+  assign loop_update_s3 = update_q[3] && !ta_loop_hold_s3;
+  assign loop_held_s3   = update_q[3] && ta_loop_hold_s3;
+
+  kr_fe_baseline u_baseline (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .start             (seq_rx_start),
+      .shift             (seq_rx_profile.baseline_shift),
+      .in_sample_s0      (in_sample_s0_q),
+      .update_s3         (loop_update_s3),
+      .base_agc_sample_s1(base_agc_sample_s1),
+      .base_ta_sum_s2    (base_ta_sum_s2),
+      .base_ta_sum_s3    (base_ta_sum_s3)
+  );
+
+  // AGC
+  logic [LANES-1:0][ADC_W+1:0] agc_fir_sample_s3;
+
+  kr_fe_agc u_agc (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .start             (seq_rx_start),
+      .gain_init         (seq_rx_profile.agc_gain_init),
+      .shift             (seq_rx_profile.agc_shift),
+      .amplitude         (seq_rx_profile.agc_amplitude),
+      .base_agc_sample_s1(base_agc_sample_s1),
+      .loop_update_s3    (loop_update_s3),
+      .loop_held_s3      (loop_held_s3),
+      .agc_fir_sample_s3 (agc_fir_sample_s3)
+  );
+
+  // Asperity detector
+  kr_fe_ta u_ta (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .threshold      (seq_rx_profile.ta_threshold),
+      .guard_before   (seq_rx_profile.ta_guard_before),
+      .guard_after    (seq_rx_profile.ta_guard_after),
+      .base_ta_sum_s2 (base_ta_sum_s2),
+      .base_ta_sum_s3 (base_ta_sum_s3),
+      .ta_loop_hold_s3(ta_loop_hold_s3),
+      .ta_out_flag    (ta_out_flag)
+  );
+
+  // Equalizer
+  logic [LANES-1:0][EQ_W-1:0] fir_out_sample_s6;
+
+  kr_fe_fir #(
+      .FIR_TAPS(FIR_TAPS)
+  ) u_fir (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .start             (seq_rx_start),
+      .profile_tap       (seq_rx_profile.fir_tap),
+      .adapt_fe_tap_valid(adapt_fe_tap_valid),
+      .adapt_fe_tap      (adapt_fe_tap),
+      .agc_fir_sample_s3 (agc_fir_sample_s3),
+      .fir_out_sample_s6 (fir_out_sample_s6)
+  );
+
+  // Delay for the guard before
+  logic [DELAY-1:0][LANES-1:0][EQ_W-1:0] delay_q;
+
+  always_ff @(posedge clk) begin
+    delay_q <= {delay_q[DELAY-2:0], fir_out_sample_s6};
+  end
+
+  // Output flops
+  logic out_valid_q;
+  logic out_flag_q;
+  logic [LANES-1:0][EQ_W-1:0] out_sample_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+      out_flag_q  <= 1'b0;
+    end else begin
+      out_valid_q <= valid_q[LATENCY-1];
+      out_flag_q  <= valid_q[LATENCY-1] && ta_out_flag;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    out_sample_q <= delay_q[DELAY-1];
+  end
+
+  assign fe_eq_valid = out_valid_q;
+  assign fe_eq_sample = out_sample_q;
+  assign fe_eq_erasure = {LANES{out_flag_q}};
+  assign fe_ta_flag = out_flag_q;
+
+endmodule

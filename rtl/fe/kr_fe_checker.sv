@@ -1,0 +1,83 @@
+// Assertions for the front end
+module kr_fe_checker #(
+    parameter int unsigned FIR_TAPS = 12
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                     read_gate,
+    input logic                     seq_rx_start,
+    input logic                     adapt_fe_replay_valid,
+    input logic                     adapt_fe_tap_valid,
+    input logic                     fe_eq_valid,
+    input logic [kr_pkg::LANES-1:0] fe_eq_erasure,
+    input logic                     fe_ta_flag,
+
+    input logic                                        loop_update_s3,
+    input logic [        23:0]                         base_dc,
+    input logic [        23:0]                         agc_gain,
+    input logic                                        agc_tracking,
+    input logic                                        agc_track_s5,
+    input logic [FIR_TAPS-1:0][kr_pkg::FIR_COEF_W-1:0] fir_tap
+);
+
+  localparam int unsigned LATENCY = 12;
+
+  // Assertions sample the reset that the design uses asynchronously
+  // verilator lint_off SYNCASYNCNET
+
+  // Input valid bits, newest first
+  logic [LATENCY:0] input_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      input_valid_q <= '0;
+    end else begin
+      input_valid_q <= {input_valid_q[LATENCY-1:0], read_gate || adapt_fe_replay_valid};
+    end
+  end
+
+  a_known_outputs :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {fe_eq_valid, fe_eq_erasure, fe_ta_flag}
+  ))
+  else $error("front-end control output unknown");
+
+  a_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_eq_valid == input_valid_q[LATENCY])
+  else $error("fe_eq_valid is not the input valid %0d cycles earlier", LATENCY);
+
+  a_flag_whole_word :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_eq_erasure == {kr_pkg::LANES{fe_ta_flag}})
+  else $error("erasure flags differ within a word or from fe_ta_flag");
+
+  a_flag_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_ta_flag |-> fe_eq_valid)
+  else $error("asperity flag on an invalid word");
+
+  a_baseline_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !seq_rx_start && !loop_update_s3 |=> $stable(
+      base_dc
+  ))
+  else $error("baseline estimate moved while held");
+
+  a_gain_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !seq_rx_start && !agc_track_s5 |=> $stable(
+      agc_gain
+  ) || $rose(
+      agc_tracking
+  ))
+  else $error("gain moved outside a tracking update or the preset");
+
+  a_gain_start :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_rx_start |=> !agc_tracking)
+  else $error("tracking survived a start");
+
+  a_taps_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !seq_rx_start && !adapt_fe_tap_valid |=> $stable(
+      fir_tap
+  ))
+  else $error("FIR taps changed without a load");
+
+endmodule
