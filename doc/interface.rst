@@ -163,7 +163,10 @@ left the port. Outside a sector ``write_nrz`` is all zeros and
 ``write_precomp`` is zero. If ``write_gate`` falls before the sector's last
 cycle, the NRZ goes to zero from the cycle in which the fall is seen plus the
 same latency, and the command completes with WRITE_SHORT. A gate held longer
-than the sector sends zeros after it. After an early fall the gate must stay
+than the sector sends zeros after it. A gate held high for 4,714 cycles,
+counted from the first edge that samples it high, writes the whole sector. A
+gate that is high when the channel leaves reset is taken as rising in the
+first cycle after the reset. After an early fall the gate must stay
 low for at least 8 cycles before it rises again. Precompensation is defined
 in the sector format specification, and at an early fall the last bit sent
 keeps the code computed with the real next bit of the sector.
