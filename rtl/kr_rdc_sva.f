@@ -7,3 +7,7 @@ rtl/seq/kr_seq_checker.sv
 rtl/seq/kr_seq_bind.sv
 rtl/fe/kr_fe_checker.sv
 rtl/fe/kr_fe_bind.sv
+rtl/det/kr_det_checker.sv
+rtl/det/kr_det_core_checker.sv
+rtl/det/kr_det_acs_checker.sv
+rtl/det/kr_det_bind.sv

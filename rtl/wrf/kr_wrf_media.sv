@@ -78,7 +78,7 @@ module kr_wrf_media
 
   // Skew table padded to a power of two, so no read can pass its end
   for (genvar c = 0; c < 2 ** (ADDR_W + 1); c++) begin : g_skew
-    if (c < CODE_CIRCS) begin : g_column
+    if (c < CODE_CIRCS) begin : g_entry
       assign skew_rom[c] = BLOCK_W'(ILV_SKEW[c]);
     end else begin : g_pad
       assign skew_rom[c] = '0;

@@ -1,0 +1,366 @@
+Detector bank
+=============
+
+The detector bank ``kr_det`` turns a sector's equalized samples into channel
+LLRs and hard decisions. It contains ``DET_CORES`` max-log-MAP cores over a
+16-state trellis for a programmable 5-tap target. The bank cuts the sample
+stream into segments of 256 bits, hands them to the cores round-robin, and
+returns one LLR per sample in stream order. The same unit is instantiated
+twice. The inline bank gets a zero a-priori input, and the global bank gets
+the decoder's extrinsic LLRs.
+
+This document defines the arithmetic bit for bit and the windowing exactly,
+so that a model written from it can be compared with the RTL. A floating-point
+max-log-MAP with the same windowing should agree with the RTL on nearly every
+hard decision and on the LLRs within the rounding described below.
+
+Parameters
+----------
+
+=============  =======  =======  ================================================
+Parameter      Default  Range    Meaning
+=============  =======  =======  ================================================
+``LLR_W``      6        5 to 7   LLR width in bits, written ``W`` below
+``DET_CORES``  10       6 to 12  Cores in the bank
+=============  =======  =======  ================================================
+
+``LMAX = 2^(W-1) - 1`` is the largest LLR magnitude.
+
+Ports
+-----
+
+Every port is on ``clk``. A beat carries 16 consecutive samples, and lane 0 is
+the earliest in time.
+
+================  ===  ============  ==============================================================
+Port              Dir  Width         Description
+================  ===  ============  ==============================================================
+``clk``           in   1             Channel clock
+``rst_n``         in   1             Asynchronous reset, active low
+``start``         in   1             With an input beat: the beat is the first of a sector
+``target``        in   5 x 8         Target taps ``t0`` to ``t4``, signed, sampled with the start beat
+``llr_scale``     in   8             LLR scale ``S``, unsigned, 5 fraction bits, sampled with the start beat
+``in_valid``      in   1             Input beat valid
+``in_ready``      out  1             Input beat accepted
+``in_sample``     in   16 x 8        Equalized samples, two's complement
+``in_erasure``    in   16            Erasure flag per sample
+``in_apriori``    in   16 x W        A-priori LLR per sample, two's complement
+``out_valid``     out  1             Output beat valid
+``out_ready``     in   1             Output beat accepted
+``out_llr``       out  16 x W        Extrinsic LLRs, two's complement, ``-LMAX`` to ``LMAX``
+``out_hard``      out  16            Hard decisions, 1 for a bit decided as 1
+================  ===  ============  ==============================================================
+
+Both streams are valid/ready. Data stays stable while valid is high and ready
+is low. ``in_ready`` does not depend on ``in_valid`` in the same cycle. It is
+low while ``rst_n`` is low and in the first cycle after reset, and
+``out_valid`` is low in reset.
+
+Stream
+------
+
+The input stream is a sequence of whole sectors. A sector is 37,712 samples
+(2,357 beats), sample ``k`` being sector bit ``k`` as defined in the sector
+format specification (section Sector on the media), so it starts with the
+first preamble bit and ends with the last postamble bit. ``start`` must be set
+on the first beat of every sector and on no other beat. The bank counts beats
+itself from reset, and ``start`` only marks where ``target`` and
+``llr_scale`` are sampled. These two values hold for the whole sector, even if
+the ports change while the sector is still in the cores.
+
+The output stream carries exactly one LLR and one hard decision per input
+sample, in the same order and in beats of the same 16 samples, with no gap
+between sectors. Output beat ``n`` belongs to input beat ``n``.
+
+Trellis
+-------
+
+Let ``a[k]`` be the NRZ bit of sample ``k`` and ``x[k] = 2a[k] - 1``, so bit 1
+is +1. The noiseless sample for the target is
+
+.. code-block:: text
+
+   yhat[k] = t0*x[k] + t1*x[k-1] + t2*x[k-2] + t3*x[k-3] + t4*x[k-4]
+
+in the units of ``in_sample``. The default target 0x10282810 (taps 16, 40,
+40, 16, 0) gives noiseless samples from -112 to 112.
+
+The state after bit ``k`` is ``s[k] = a[k] + 2a[k-1] + 4a[k-2] + 8a[k-3]``.
+A branch into step ``k`` is numbered by the five bits it spans,
+
+.. code-block:: text
+
+   j = a[k] + 2a[k-1] + 4a[k-2] + 8a[k-3] + 16a[k-4]      (0 to 31)
+
+and it leaves state ``j >> 1`` and enters state ``j & 15``. Its ideal sample
+``yhat_j`` follows from the formula above with the bits of ``j``. The bit
+decided at step ``k`` is ``a[k] = j & 1``.
+
+Branch metrics
+--------------
+
+Metrics are maximized. Path metrics count in half LLR units (one fraction
+bit). For sample ``k`` with value ``y``, erasure flag ``e`` and a-priori LLR
+``La``, the metric of branch ``j`` is
+
+.. code-block:: text
+
+   err_j = min(|y - yhat_j|, 255)
+   D_j   = min((err_j * err_j * S) >> 13, 255)          (0 if e = 1)
+   A_j   = +La  if j & 1 = 0,   -La  if j & 1 = 1
+   BM_j  = A_j - D_j
+
+Every operation is exact integer arithmetic, and ``>>`` rounds toward minus
+infinity. ``S`` is the sector's ``llr_scale`` (0x20 is 1.0). An a-priori value
+of ``-2^(W-1)`` is read as ``-LMAX``. ``A_j`` differs by ``2La`` half units
+between the two bit values, so an a-priori LLR weighs as much as an output
+LLR of the same value.
+
+As an example, with the default target and ``S = 0x20``, a sample off by 64
+from a branch's ideal value gives ``D = (64*64*32) >> 13 = 16``, that is 8 LLR
+units. A single bit error against a noiseless sequence costs
+``4 * (16^2 + 40^2 + 40^2 + 16^2) / 256 = 58`` half units summed over the
+four samples it touches.
+
+The branch range inside one step is ``R = 255 + 2*LMAX``, which is 317, 349
+and 381 for ``W`` = 5, 6 and 7.
+
+Recursions
+----------
+
+The forward metric of state ``s`` after step ``k`` is
+
+.. code-block:: text
+
+   alpha_k(s') = max over the two branches j into s' of  alpha_{k-1}(j >> 1) + BM_j(k)
+
+and the backward metric before step ``k`` is
+
+.. code-block:: text
+
+   beta_{k-1}(s) = max over the two branches j out of s of  beta_k(j & 15) + BM_j(k)
+
+An all-equal start sets every state of a recursion to 0. The LLR of bit ``k``
+is
+
+.. code-block:: text
+
+   m_j = alpha_{k-1}(j >> 1) + BM_j(k) + beta_k(j & 15)
+   P   = max over even j of m_j  -  max over odd j of m_j       (posterior, half units)
+   E   = P - 2*La                                                (extrinsic, half units)
+
+``E`` equals the same difference of maxima taken with ``-D_j`` alone, because
+``A_j`` is the same in every term of each maximum.
+
+Output
+~~~~~~
+
+The output LLR is ``E`` halved, rounded half away from zero and clipped:
+
+.. code-block:: text
+
+   L = clip((E + (E > 0 ? 1 : 0)) >>> 1, -LMAX, LMAX)
+
+A positive LLR means the bit is more likely 0, the convention of the LDPC
+decoder specification (section Loading). The hard decision is 1 when
+``P < 0`` and 0 otherwise, so it includes the a-priori input and a tie gives
+0. An erased sample still gets an LLR from its neighbours and its a-priori
+input. The interleave buffer forces erased positions to 0 later.
+
+Path-metric arithmetic
+~~~~~~~~~~~~~~~~~~~~~~
+
+Path metrics are 12-bit values modulo 4,096, and the add-compare-select
+compares two candidates by the sign bit of their 12-bit difference. Nothing is
+subtracted to normalize them. This is exact as long as two compared candidates
+never differ by 2,048 or more.
+
+The trellis has memory 4, so every state can be reached from every state in
+exactly four steps. Take the best state four steps back. Every state now has a
+path from it, so its metric is at least that best metric plus the four
+smallest branch metrics, and no metric is larger than that best metric plus
+the four largest. The spread of a metric vector (largest minus smallest,
+taken as true integers) is therefore at most ``4R`` once four steps have run
+from any start. It is at most ``nR`` during the first ``n < 4`` steps from
+an all-equal start. The backward recursion continues the warm-up recursion
+without a restart (next section), so it never starts from an arbitrary
+vector. Two candidates of one compare differ by at most ``4R + R = 5R``, which
+is 1,905 for ``W = 7``, below 2,048.
+
+For the LLR, each metric vector is first made relative to its state 0
+(``alpha(s) - alpha(0)`` read as a signed 12-bit value), which is exact
+because the spread is below 2,048. The sums ``m_j`` are then formed in 14 bits
+and never wrap.
+
+Windowing
+---------
+
+Segment ``g`` of a sector covers bits ``256g`` to ``256g + 255``. A sector has
+148 segments, and the last (``g = 147``) covers only bits 37,632 to 37,711,
+80 bits. Within a segment we use positions ``p`` relative to its first bit,
+in blocks of 32 (block ``b`` covers ``p = 32b`` to ``32b + 31``). A core
+works on positions -32 to 287, blocks -1 to 8.
+
+================================  =====================================================
+Recursion                         Positions
+================================  =====================================================
+Forward                           -32 to 255, in rising order, from an all-equal start
+                                  at ``p = -32``
+Backward warm-up for block ``b``  ``32b + 63`` down to ``32b + 32``, from an all-equal
+                                  start, for ``b`` = 0 to 7
+Backward for block ``b``          ``32b + 31`` down to ``32b``, starting from the end
+                                  of the warm-up for block ``b``
+================================  =====================================================
+
+The forward metrics at positions -32 to -1 and the warm-up metrics are used
+only as starting values. The LLRs of block ``b`` come from the forward metrics
+of the same segment run and the backward recursion of block ``b``. Two
+neighbouring segments therefore overlap by 32 positions at each end, and the
+overlap is computed twice, once by each core.
+
+Positions that lie outside the sector have no sample and no a-priori input:
+``D_j = 0`` and ``La = 0`` there, so every branch metric is 0. This covers the
+32 positions before bit 0 of a sector and, in the last segment, every
+position from 80 on. The forward recursion of segment 0 therefore reaches bit
+0 with all-equal metrics, and the backward warm-up behind the last bit of the
+sector ends in all-equal metrics. The bank produces LLRs for bits 0 to 79 of
+the last segment only.
+
+For example, bit 300 of a sector is position 44 of segment 1, in block 1. Its
+forward metric comes from a forward run that started at sector bit 224 from
+all-equal metrics. Its backward metric comes from a warm-up that started at
+sector bit 351 from all-equal metrics and ran down to bit 320, followed by the
+backward run from bit 319 down to bit 288.
+
+Core schedule
+-------------
+
+A core runs the three recursions side by side, one step each per cycle, in
+periods of 32 cycles. In period ``n`` of a segment the forward recursion
+works on block ``n - 1``, the warm-up on block ``n`` and the backward
+recursion on block ``n - 2``, where those blocks exist. A segment takes
+periods 0 to 9, and period 9 of one segment is period 0 of the next when the
+next is ready, so a busy core delivers 256 LLRs every 288 cycles. The
+forward metrics of two blocks are kept in a small RAM, one block being
+written while the other is read backwards.
+
+A core starts a segment at a period boundary once all 320 samples of the
+segment (or all that exist) are in its input buffer and its output buffer has
+room. Each core has two input buffers and two output buffers of one segment,
+so it can take in the next segment while it works on the current one.
+
+Bank
+----
+
+The bank numbers segments across sectors and gives segment ``n`` to core
+``n mod DET_CORES``. Each input beat is written to the core of its own
+segment and, for the first two beats of a segment, also to the core of the
+previous segment of the same sector (its warm-up block 8), and for the last
+two beats also to the core of the next segment (its block -1). ``in_ready``
+is low while one of these destinations still holds an older segment in the
+same buffer.
+
+Each core writes its LLRs by position into its output buffer, so the order
+in which the backward recursion produces them does not matter. The bank reads
+the buffers of the cores in segment order, 16 LLRs per beat, and sends a beat
+as soon as the block that contains it is complete.
+
+Throughput and latency
+----------------------
+
+A core delivers 256 LLRs every 288 cycles while it has work, so a bank with
+all cores busy takes ``DET_CORES * 256 / 288`` samples per cycle (8.9 for 10
+cores, 5.3 for 6 and 10.7 for 12). The input port takes up to 16 samples per
+cycle while the segment buffers have room. With fewer than 9 cores the bank
+cannot keep up with a stream at the media rate of 8 samples per cycle, and
+``in_ready`` throttles the stream.
+
+The last LLR of a sector waits for the second-to-last segment. That segment
+can start only when the first two beats of the last segment have arrived
+(its block 8), and a core may also have to finish the period it is in. The
+segment's last block then leaves the backward recursion 320 cycles after the
+start (period 9), and its LLRs need another 13 cycles to reach the output
+buffer. When the input runs ahead of the cores, the buffered segments add to
+this lag.
+
+Buffers
+-------
+
+Each core has the memories below, all behind the two-port RAM wrapper.
+
+=========================  =====  =========================  ===================================
+Memory                     Count  Words x bits               Content
+=========================  =====  =========================  ===================================
+Segment buffer bank        3      16 x 16(9 + W)             Blocks ``b`` with ``(b + 1) mod 3``
+                                                             equal to the bank, both segments
+Forward metrics            1      64 x 192                   Two blocks of 16 metrics of 12 bits
+Output buffer              1      32 x 16(W + 1)             Two segments of LLR words
+=========================  =====  =========================  ===================================
+
+The three recursions always work on three consecutive blocks, so each reads
+its own segment buffer bank in every cycle. The forward recursion writes the
+metrics of a block while the backward recursion reads the previous block, in
+the other half of the forward-metric RAM. The backward recursion reads the
+last entry of a block one cycle after the forward recursion writes it, so a
+read never meets a write of the same entry.
+
+Stream rules
+------------
+
+The bank has no flush. A stream that stops in the middle of a sector leaves
+that sector's last segments waiting in the cores, and only a reset clears
+them. Reset clears every segment in flight and the beat count, so the first
+beat after reset is the first beat of a sector.
+
+The path-metric bound of the section Path-metric arithmetic is checked by an
+assertion on every recursion in simulation, as are the stream handshakes,
+``start`` on the first beat of each sector, no output beat ahead of its input
+beat and the symmetric LLR range.
+
+Bring-up results
+----------------
+
+The unit testbench (``make test``, tests ``det`` to ``det_large_stress``)
+sends noiseless samples of random NRZ data through the default target with
+``S = 0x20``. It checks that every hard decision equals its bit, that every
+LLR has the sign of its bit and that there is exactly one output per input
+sample. The stress runs add erased samples (at least five apart) whose value
+is replaced by noise, a-priori LLRs that agree with the data, rare strong
+a-priori LLRs against the data (whose own extrinsic LLR must still follow the
+data, while the decisions within eight bits of them are not checked), a
+second target (taps 8, 32, 48, 24, -8) and scale (0x48) on every other sector
+with random values on ``target`` and ``llr_scale`` outside the start beats,
+input gaps, output stalls and a reset in mid-traffic followed by a new stream
+in the first cycle after it. The comparison with a model on noisy samples is not
+part of this testbench.
+
+==========================================  =======  =========================  ======
+Run                                         Cores    Input                      Result
+==========================================  =======  =========================  ======
+3 sectors, ``LLR_W`` 6                      10       as fast as taken           pass
+3 sectors, ``LLR_W`` 6                      10       one beat every 2 cycles    pass
+2 sectors, stress and reset, ``LLR_W`` 6    10       gaps, stalls               pass
+3 sectors, ``LLR_W`` 5                      6        as fast as taken           pass
+3 sectors, ``LLR_W`` 7                      12       as fast as taken           pass
+2 sectors, stress and reset, ``LLR_W`` 5    6        gaps, stalls               pass
+2 sectors, stress and reset, ``LLR_W`` 7    12       gaps, stalls               pass
+==========================================  =======  =========================  ======
+
+============================================  =====  ======  ===============
+Measurement                                   Cores  Target  Measured
+============================================  =====  ======  ===============
+Core, segment start to segment start, busy    any    288     288 cycles
+Bank input rate over 3 sectors, input ready   6                5.42 per cycle
+Bank input rate over 3 sectors, input ready   10               9.06 per cycle
+Bank input rate over 3 sectors, input ready   12              10.97 per cycle
+Last output after last input, media rate      10     ~320     349 cycles
+Last output after last input, media rate      12              337 cycles
+Last output after last input, media rate      6                552 cycles
+Last output after last input, input ready     10              574 cycles
+============================================  =====  ======  ===============
+
+The input rates over a few sectors are a little above the steady-state
+figures because the segment buffers fill at the start. The target lag is the
+inline lag of about 320 cycles that the budget uses (design review, finding
+R8). The measured lag at the media rate is 29 cycles longer, which the budget
+must absorb.

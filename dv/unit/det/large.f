@@ -1,0 +1,3 @@
+-GLLR_W=7
+-GDET_CORES=12
+-f dv/unit/det/files.f

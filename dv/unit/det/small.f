@@ -1,0 +1,3 @@
+-GLLR_W=5
+-GDET_CORES=6
+-f dv/unit/det/files.f

@@ -1,0 +1,53 @@
+// Checker binds for the detector bank
+bind kr_det kr_det_checker #(
+    .LLR_W      (LLR_W),
+    .SEGMENT_W  (SEGMENT_W),
+    .WORD_W     (WORD_W),
+    .QUEUE_W    (QUEUE_W),
+    .QUEUE_DEPTH(QUEUE_DEPTH)
+) u_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .start        (start),
+    .in_valid     (in_valid),
+    .in_ready     (in_ready),
+    .in_sample    (in_sample),
+    .in_erasure   (in_erasure),
+    .in_apriori   (in_apriori),
+    .out_valid    (out_valid),
+    .out_ready    (out_ready),
+    .out_llr      (out_llr),
+    .out_hard     (out_hard),
+    .in_segment_q (in_segment_q),
+    .in_word_q    (in_word_q),
+    .queue_count_q(queue_count_q),
+    .queue_push   (queue_push),
+    .queue_pop    (queue_pop)
+);
+
+bind kr_det_core kr_det_core_checker u_checker (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .bank_core_write_en   (bank_core_write_en),
+    .bank_core_write_slot (bank_core_write_slot),
+    .core_bank_writable   (core_bank_writable),
+    .bank_core_read_en    (bank_core_read_en),
+    .bank_core_read_slot  (bank_core_read_slot),
+    .bank_core_read_block (bank_core_read_word[3:1]),
+    .bank_core_release    (bank_core_release),
+    .core_bank_blocks_done(core_bank_blocks_done),
+    .seg_active_q         (seg_active_q),
+    .tail_active_q        (tail_active_q),
+    .seg_slot_q           (seg_slot_q),
+    .tail_slot_q          (tail_slot_q)
+);
+
+bind kr_det_acs kr_det_acs_checker #(
+    .STATES    (STATES),
+    .METRIC_W  (METRIC_W),
+    .SPREAD_MAX(SPREAD_MAX)
+) u_checker (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .metric_q(metric_q)
+);

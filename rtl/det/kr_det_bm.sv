@@ -1,0 +1,166 @@
+// Branch metrics of one detector recursion.
+// A sample enters with its erasure flag, a-priori LLR and LLR scale, and its
+// 32 branch metrics leave four cycles later. The ideal samples of the target
+// are computed once per block from the segment's taps; the 16 upper branches
+// are the complements of the lower 16, so only 16 ideal values are kept.
+module kr_det_bm
+  import kr_pkg::*;
+#(
+    parameter  int unsigned LLR_W    = 6,
+    localparam int unsigned BRANCHES = 32,
+    localparam int unsigned BM_W     = 10
+) (
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  logic                                        table_load,
+    input  logic        [TARGET_TAPS-1:0][TARGET_W-1:0] table_target,
+    input  logic                                        sample_valid,
+    input  logic signed [       EQ_W-1:0]               sample_value,
+    input  logic                                        sample_erased,
+    input  logic signed [      LLR_W-1:0]               sample_apriori,
+    input  logic        [            7:0]               sample_scale,
+    output logic        [   BRANCHES-1:0][    BM_W-1:0] metric_q,
+    output logic signed [      LLR_W-1:0]               apriori_q
+);
+
+  localparam int unsigned HALF = BRANCHES / 2;
+  localparam int unsigned IDEAL_W = 11;
+  localparam int unsigned DIFF_W = 12;
+  localparam int unsigned ERR_W = 8;
+  localparam int unsigned SQUARE_W = 2 * ERR_W;
+  localparam int unsigned PRODUCT_W = SQUARE_W + 8;
+  localparam int unsigned DIST_W = 8;
+  localparam int unsigned DIST_SHIFT = 13;
+  localparam logic [DIST_W-1:0] DIST_MAX = '1;
+  localparam logic [ERR_W-1:0] ERR_MAX = '1;
+
+  typedef logic signed [IDEAL_W-1:0] ideal_t;
+  typedef logic signed [DIFF_W-1:0] diff_t;
+
+  // Ideal samples of branches 0 to 15
+  ideal_t [HALF-1:0] ideal_q;
+  ideal_t [HALF-1:0] ideal_next;
+
+  always_comb begin
+    for (int j = 0; j < HALF; j++) begin
+      ideal_next[j] = '0;
+      for (int n = 0; n < TARGET_TAPS; n++) begin
+        if (((j >> n) & 1) != 0) begin
+          ideal_next[j] = ideal_next[j] + ideal_t'($signed(table_target[n]));
+        end else begin
+          ideal_next[j] = ideal_next[j] - ideal_t'($signed(table_target[n]));
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ideal_q <= '0;
+    end else if (table_load) begin
+      ideal_q <= ideal_next;
+    end
+  end
+
+  // Stage valids
+  logic valid_s2;
+  logic valid_s3;
+  logic valid_s4;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s2 <= 1'b0;
+      valid_s3 <= 1'b0;
+      valid_s4 <= 1'b0;
+    end else begin
+      valid_s2 <= sample_valid;
+      valid_s3 <= valid_s2;
+      valid_s4 <= valid_s3;
+    end
+  end
+
+  // Error magnitudes, clipped
+  function automatic logic [ERR_W-1:0] clip_magnitude(input diff_t value);
+    diff_t magnitude;
+    magnitude = (value < 0) ? -value : value;
+    return (magnitude > diff_t'(ERR_MAX)) ? ERR_MAX : magnitude[ERR_W-1:0];
+  endfunction
+
+  logic        [BRANCHES-1:0][ERR_W-1:0] err_s2;
+  logic                                  erased_s2;
+  logic signed [   LLR_W-1:0]            apriori_s2;
+  logic        [         7:0]            scale_s2;
+
+  always_ff @(posedge clk) begin
+    if (sample_valid) begin
+      for (int j = 0; j < HALF; j++) begin
+        err_s2[j] <= clip_magnitude(diff_t'(sample_value) - diff_t'(ideal_q[j]));
+        err_s2[BRANCHES-1-j] <= clip_magnitude(diff_t'(sample_value) + diff_t'(ideal_q[j]));
+      end
+      erased_s2  <= sample_erased;
+      apriori_s2 <= sample_apriori;
+      scale_s2   <= sample_scale;
+    end
+  end
+
+  // Squares
+  logic        [BRANCHES-1:0][SQUARE_W-1:0] square_s3;
+  logic                                     erased_s3;
+  logic signed [   LLR_W-1:0]               apriori_s3;
+  logic        [         7:0]               scale_s3;
+
+  always_ff @(posedge clk) begin
+    if (valid_s2) begin
+      for (int j = 0; j < BRANCHES; j++) begin
+        square_s3[j] <= SQUARE_W'(err_s2[j]) * SQUARE_W'(err_s2[j]);
+      end
+      erased_s3  <= erased_s2;
+      apriori_s3 <= apriori_s2;
+      scale_s3   <= scale_s2;
+    end
+  end
+
+  // Scaled distances
+  logic        [BRANCHES-1:0][PRODUCT_W-DIST_SHIFT-1:0] scaled_s3;
+  logic        [BRANCHES-1:0][              DIST_W-1:0] dist_s4;
+  logic signed [   LLR_W-1:0]                           apriori_s4;
+
+  always_comb begin
+    for (int j = 0; j < BRANCHES; j++) begin
+      scaled_s3[j] = (PRODUCT_W - DIST_SHIFT)'(
+          (PRODUCT_W'(square_s3[j]) * PRODUCT_W'(scale_s3)) >> DIST_SHIFT);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s3) begin
+      for (int j = 0; j < BRANCHES; j++) begin
+        if (erased_s3) begin
+          dist_s4[j] <= '0;
+        end else if (scaled_s3[j] > (PRODUCT_W - DIST_SHIFT)'(DIST_MAX)) begin
+          dist_s4[j] <= DIST_MAX;
+        end else begin
+          dist_s4[j] <= scaled_s3[j][DIST_W-1:0];
+        end
+      end
+      apriori_s4 <= apriori_s3;
+    end
+  end
+
+  // Branch metrics, a-priori term minus distance
+  logic signed [BM_W-1:0] prior_zero_s4;
+  logic signed [BM_W-1:0] prior_one_s4;
+
+  assign prior_zero_s4 = BM_W'(apriori_s4);
+  assign prior_one_s4  = -BM_W'(apriori_s4);
+
+  always_ff @(posedge clk) begin
+    if (valid_s4) begin
+      for (int j = 0; j < BRANCHES; j++) begin
+        metric_q[j] <= (((j & 1) == 0) ? prior_zero_s4 : prior_one_s4) - BM_W'(dist_s4[j]);
+      end
+      apriori_q <= apriori_s4;
+    end
+  end
+
+endmodule

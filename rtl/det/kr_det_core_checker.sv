@@ -1,0 +1,43 @@
+// Assertions for kr_det_core
+module kr_det_core_checker (
+    input logic            clk,
+    input logic            rst_n,
+    input logic            bank_core_write_en,
+    input logic            bank_core_write_slot,
+    input logic [1:0]      core_bank_writable,
+    input logic            bank_core_read_en,
+    input logic            bank_core_read_slot,
+    input logic [2:0]      bank_core_read_block,
+    input logic            bank_core_release,
+    input logic [1:0][3:0] core_bank_blocks_done,
+    input logic            seg_active_q,
+    input logic            tail_active_q,
+    input logic            seg_slot_q,
+    input logic            tail_slot_q
+);
+
+  // Assertions sample the reset that the design uses asynchronously
+  // verilator lint_off SYNCASYNCNET
+
+  a_write_open_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bank_core_write_en |-> core_bank_writable[bank_core_write_slot])
+  else $error("segment write into a buffer that holds an older segment");
+
+  a_read_finished_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bank_core_read_en |-> core_bank_blocks_done[bank_core_read_slot] > {1'b0, bank_core_read_block})
+  else $error("LLR word read before its block is finished");
+
+  a_release_with_read :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_core_release |-> bank_core_read_en)
+  else $error("output buffer released without its last read");
+
+  a_tail_other_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seg_active_q && tail_active_q |-> seg_slot_q != tail_slot_q)
+  else $error("segment and tail in the same buffer");
+
+  // verilator lint_on SYNCASYNCNET
+
+endmodule
