@@ -22,7 +22,7 @@ Timing recovery            ``kr_tr``    Zero-phase start, Mueller-Muller loop, P
 Sync-mark framer           ``kr_sync``  Dual mark search, framing delay line               boundary only
 Detector bank (x2)         ``kr_det``   Max-log-MAP cores, inline and global instances     built
 Interleave buffer          ``kr_ilv``   Four slots, transposers, erasure injection         boundary only
-LDPC decoder               ``kr_ldpc``  Layered normalized min-sum, extrinsic export       see README
+LDPC decoder               ``kr_ldpc``  Layered normalized min-sum, extrinsic export       built
 Scheduler and output       ``kr_sched`` Jobs, deadlines, result buffers, CRC and tag       boundary only
 Adaptation and statistics  ``kr_adapt`` LMS, histograms, capture and replay                boundary only
 =========================  ===========  =================================================  ==============

@@ -11,3 +11,4 @@ rtl/det/kr_det_checker.sv
 rtl/det/kr_det_core_checker.sv
 rtl/det/kr_det_acs_checker.sv
 rtl/det/kr_det_bind.sv
+-f rtl/ldpc/ldpc_sva.f
