@@ -19,7 +19,7 @@ Write formatter            ``kr_wrf``   CRC, tag, scrambler, encoder, interleave
                                         framing, precompensation
 Front-end conditioning     ``kr_fe``    Baseline, AGC, asperity detector, 8-way FIR        built
 Timing recovery            ``kr_tr``    Zero-phase start, Mueller-Muller loop, PI code     boundary only
-Sync-mark framer           ``kr_sync``  Dual mark search, framing delay line               boundary only
+Sync-mark framer           ``kr_sync``  Dual mark search, framing delay line               built
 Detector bank (x2)         ``kr_det``   Max-log-MAP cores, inline and global instances     built
 Interleave buffer          ``kr_ilv``   Four slots, transposers, erasure injection         boundary only
 LDPC decoder               ``kr_ldpc``  Layered normalized min-sum, extrinsic export       built

@@ -12,3 +12,5 @@ rtl/det/kr_det_core_checker.sv
 rtl/det/kr_det_acs_checker.sv
 rtl/det/kr_det_bind.sv
 -f rtl/ldpc/ldpc_sva.f
+rtl/sync/kr_sync_checker.sv
+rtl/sync/kr_sync_bind.sv
