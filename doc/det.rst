@@ -82,8 +82,9 @@ is +1. The noiseless sample for the target is
 
    yhat[k] = t0*x[k] + t1*x[k-1] + t2*x[k-2] + t3*x[k-3] + t4*x[k-4]
 
-in the units of ``in_sample``. The default target 0x10282810 (taps 16, 40,
-40, 16, 0) gives noiseless samples from -112 to 112.
+in the units of ``in_sample``. The target (16, 40, 40, 16, 0), used in the
+examples below, gives noiseless samples from -112 to 112. The reset target of
+the zone profiles, (16, 32, 0, -32, -16), gives -96 to 96.
 
 The state after bit ``k`` is ``s[k] = a[k] + 2a[k-1] + 4a[k-2] + 8a[k-3]``.
 A branch into step ``k`` is numbered by the five bits it spans,
@@ -116,7 +117,7 @@ of ``-2^(W-1)`` is read as ``-LMAX``. ``A_j`` differs by ``2La`` half units
 between the two bit values, so an a-priori LLR weighs as much as an output
 LLR of the same value.
 
-As an example, with the default target and ``S = 0x20``, a sample off by 64
+As an example, with the target (16, 40, 40, 16, 0) and ``S = 0x20``, a sample off by 64
 from a branch's ideal value gives ``D = (64*64*32) >> 13 = 16``, that is 8 LLR
 units. A single bit error against a noiseless sequence costs
 ``4 * (16^2 + 40^2 + 40^2 + 16^2) / 256 = 58`` half units summed over the
