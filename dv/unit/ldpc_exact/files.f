@@ -1,0 +1,6 @@
+rtl/pkg/kr_pkg.sv
+rtl/pkg/kr_code_pkg.sv
+-f rtl/common/common.f
+-f rtl/ldpc/ldpc.f
+-f rtl/ldpc/ldpc_sva.f
+dv/unit/ldpc_exact/tb_ldpc_exact.sv
