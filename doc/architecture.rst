@@ -21,7 +21,7 @@ Front-end conditioning     ``kr_fe``    Baseline, AGC, asperity detector, 8-way 
 Timing recovery            ``kr_tr``    Zero-phase start, Mueller-Muller loop, PI code     boundary only
 Sync-mark framer           ``kr_sync``  Dual mark search, framing delay line               built
 Detector bank (x2)         ``kr_det``   Max-log-MAP cores, inline and global instances     built
-Interleave buffer          ``kr_ilv``   Four slots, transposers, erasure injection         boundary only
+Interleave buffer          ``kr_ilv``   Four slots, transposers, erasure injection         built
 LDPC decoder               ``kr_ldpc``  Layered normalized min-sum, extrinsic export       built
 Scheduler and output       ``kr_sched`` Jobs, deadlines, result buffers, CRC and tag       boundary only
 Adaptation and statistics  ``kr_adapt`` LMS, histograms, capture and replay                boundary only

@@ -14,3 +14,5 @@ rtl/det/kr_det_bind.sv
 -f rtl/ldpc/ldpc_sva.f
 rtl/sync/kr_sync_checker.sv
 rtl/sync/kr_sync_bind.sv
+rtl/ilv/kr_ilv_checker.sv
+rtl/ilv/kr_ilv_bind.sv

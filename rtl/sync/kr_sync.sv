@@ -22,7 +22,8 @@ module kr_sync
     output logic  [  LANES-1:0][LLR_W-1:0] sync_ilv_llr,
     output logic  [       15:0]            sync_ilv_index,
     output logic                           sync_sched_done,
-    output mark_e                          sync_sched_mark
+    output mark_e                          sync_sched_mark,
+    output logic  [       15:0]            sync_sched_data_start
 );
 
   localparam int unsigned BEAT_LANES = 2 * LANES;
@@ -98,6 +99,7 @@ module kr_sync
 
   assign sync_sched_done = decide_valid;
   assign sync_sched_mark = decide_valid ? decide_mark : MARK_NONE;
+  assign sync_sched_data_start = decide_start;
 
   // Delay line and output
   kr_sync_frame #(

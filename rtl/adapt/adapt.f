@@ -1,0 +1,1 @@
+rtl/adapt/kr_adapt.sv

@@ -1,0 +1,553 @@
+// Interleave buffer: four sector slots with samples in stream order and LLRs
+// in circulant words. The front end writes the receiving slot, the inline bank
+// reads it behind the writer, and framed LLRs pass erasure injection and a
+// forward transposer into the words. The decoder loads and exports whole
+// circulants, and a global pass rewrites the words through two transposers.
+module kr_ilv
+  import kr_pkg::*;
+#(
+    parameter int unsigned LLR_W   = 6,
+    parameter int unsigned DEC_CPC = 2
+) (
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    // slot ownership from the scheduler
+    input  logic                                          sched_ilv_rx_start,
+    input  logic  [ SLOT_W-1:0]                           sched_ilv_rx_slot,
+    input  logic                                          sched_ilv_gdet_start,
+    input  logic  [ SLOT_W-1:0]                           sched_ilv_gdet_slot,
+    input  logic                                          sched_ilv_gdet_abort,
+    input  logic  [ SLOT_W-1:0]                           sched_ilv_ldpc_slot,
+    output logic                                          ilv_sched_rx_done,
+    output logic                                          ilv_sched_gdet_done,
+    // equalized samples from the front end
+    input  logic                                          fe_eq_valid,
+    input  logic  [  LANES-1:0][     EQ_W-1:0]            fe_eq_sample,
+    input  logic  [  LANES-1:0]                           fe_eq_erasure,
+    // inline detector bank
+    output logic                                          ilv_idet_valid,
+    input  logic                                          ilv_idet_ready,
+    output logic                                          ilv_idet_start,
+    output logic  [2*LANES-1:0][     EQ_W-1:0]            ilv_idet_sample,
+    output logic  [2*LANES-1:0]                           ilv_idet_erasure,
+    // framed LLRs in media order
+    input  logic                                          sync_ilv_valid,
+    output logic                                          sync_ilv_ready,
+    input  logic  [  LANES-1:0][    LLR_W-1:0]            sync_ilv_llr,
+    // verilator lint_off UNUSEDSIGNAL
+    // The index only feeds the checker, the unit counts beats itself
+    input  logic  [       15:0]                           sync_ilv_index,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                                          sync_ilv_frame_valid,
+    input  mark_e                                         sync_ilv_frame_mark,
+    input  logic  [       15:0]                           sync_ilv_frame_start,
+    // global detector bank
+    output logic                                          ilv_gdet_valid,
+    input  logic                                          ilv_gdet_ready,
+    output logic                                          ilv_gdet_start,
+    output logic  [2*LANES-1:0][     EQ_W-1:0]            ilv_gdet_sample,
+    output logic  [2*LANES-1:0]                           ilv_gdet_erasure,
+    output logic  [2*LANES-1:0][    LLR_W-1:0]            ilv_gdet_apriori,
+    input  logic                                          gdet_ilv_valid,
+    output logic                                          gdet_ilv_ready,
+    input  logic  [2*LANES-1:0][    LLR_W-1:0]            gdet_ilv_llr,
+    // decoder load and export
+    input  logic                                          ldpc_ilv_load_req,
+    output logic                                          ilv_ldpc_load_valid,
+    output logic  [        7:0]                           ilv_ldpc_load_circ,
+    output logic  [DEC_CPC-1:0][CIRC_BITS-1:0][LLR_W-1:0] ilv_ldpc_load_llr,
+    input  logic                                          ldpc_ilv_export_valid,
+    output logic                                          ilv_ldpc_export_ready,
+    input  logic  [        7:0]                           ldpc_ilv_export_circ,
+    input  logic  [DEC_CPC-1:0][CIRC_BITS-1:0][LLR_W-1:0] ldpc_ilv_export_llr
+);
+
+  localparam int unsigned WORDS = SECTOR_BITS / LANES;
+  localparam int unsigned PAIRS = WORDS / 2;
+  localparam int unsigned FRAMED_BEATS = MEDIA_BITS / LANES;
+  localparam int unsigned GROUP = ILV_GROUP_ROWS * MEDIA_CIRCS;
+  localparam int unsigned LLR_BANKS = 2 * LLR_BLOCKS;
+  localparam int unsigned LLR_ADDR_W = $clog2(CODE_CIRCS / 2);
+  localparam int unsigned LOAD_BEATS = CODE_CIRCS / DEC_CPC;
+  localparam int unsigned RX_ENTRIES = 4;
+  localparam int unsigned READ_FIFO_DEPTH = 4;
+
+  typedef logic [LLR_WORD_LANES-1:0][LLR_W-1:0] llr_word_t;
+  typedef logic [2:0] rx_pointer_t;
+
+  typedef struct packed {
+    logic                                 first;
+    logic [2*LANES-1:0][EQ_W-1:0] sample;
+    logic [2*LANES-1:0]                   erasure;
+  } read_beat_t;
+
+  // Two-cycle cadence for word transfers
+  logic cycle_phase_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_phase_q <= 1'b0;
+    end else begin
+      cycle_phase_q <= !cycle_phase_q;
+    end
+  end
+
+  // Slot memories
+  logic [SLOTS-1:0] slot_sample_write_en;
+  logic [SLOTS-1:0] slot_sample_read_en;
+  logic [SLOTS-1:0][11:0] slot_sample_read_pair;
+  logic [SLOTS-1:0][2*LANES-1:0][EQ_W-1:0] slot_sample_read_sample;
+  logic [SLOTS-1:0][2*LANES-1:0] slot_sample_read_erasure;
+  logic [SLOTS-1:0] slot_map_read_en;
+  logic [SLOTS-1:0][2*LANES-1:0] slot_map_read_flags;
+  logic [SLOTS-1:0][LLR_BANKS-1:0] slot_llr_en;
+  logic [SLOTS-1:0][LLR_BANKS-1:0] slot_llr_we;
+  logic [SLOTS-1:0][LLR_BANKS-1:0][LLR_ADDR_W-1:0] slot_llr_addr;
+  llr_word_t [SLOTS-1:0][LLR_BANKS-1:0] slot_llr_wdata;
+  llr_word_t [SLOTS-1:0][LLR_BANKS-1:0] slot_llr_rdata;
+  logic [12:0] writer_word_q;
+  logic [12:0] map_read_word;
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_slot
+    kr_ilv_slot #(
+        .LLR_W(LLR_W)
+    ) u_slot (
+        .clk                 (clk),
+        .sample_write_en     (slot_sample_write_en[s]),
+        .sample_write_word   (writer_word_q),
+        .sample_write_sample (fe_eq_sample),
+        .sample_write_erasure(fe_eq_erasure),
+        .sample_read_en      (slot_sample_read_en[s]),
+        .sample_read_pair    (slot_sample_read_pair[s]),
+        .sample_read_sample  (slot_sample_read_sample[s]),
+        .sample_read_erasure (slot_sample_read_erasure[s]),
+        .map_read_en         (slot_map_read_en[s]),
+        .map_read_word       (map_read_word),
+        .map_read_flags      (slot_map_read_flags[s]),
+        .llr_en              (slot_llr_en[s]),
+        .llr_we              (slot_llr_we[s]),
+        .llr_addr            (slot_llr_addr[s]),
+        .llr_wdata           (slot_llr_wdata[s]),
+        .llr_rdata           (slot_llr_rdata[s])
+    );
+  end
+
+  // Reception queue
+  logic [RX_ENTRIES-1:0][SLOT_W-1:0] rx_slot_q;
+  logic [RX_ENTRIES-1:0] rx_lost_q;
+  logic [RX_ENTRIES-1:0][15:0] rx_data_start_q;
+  logic [SLOTS-1:0][15:0] slot_data_start_q;
+  rx_pointer_t push_q, writer_q, reader_q, decide_q, llr_q;
+  logic [SLOT_W-1:0] writer_slot;
+  logic [SLOT_W-1:0] reader_slot;
+  logic [SLOT_W-1:0] llr_slot;
+  logic writer_active;
+  logic reader_active;
+  logic llr_active;
+  logic llr_decided;
+  logic llr_lost;
+  logic frame_take;
+
+  assign writer_slot = rx_slot_q[writer_q[1:0]];
+  assign reader_slot = rx_slot_q[reader_q[1:0]];
+  assign llr_slot = rx_slot_q[llr_q[1:0]];
+  assign writer_active = (writer_q != push_q);
+  assign reader_active = (reader_q != push_q);
+  assign llr_active = (llr_q != push_q);
+  assign llr_decided = llr_active && (llr_q != decide_q);
+  assign llr_lost = rx_lost_q[llr_q[1:0]];
+  assign frame_take = sync_ilv_frame_valid && (decide_q != push_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_slot_q         <= '0;
+      rx_lost_q         <= '0;
+      rx_data_start_q   <= '0;
+      slot_data_start_q <= '0;
+      push_q            <= '0;
+      decide_q          <= '0;
+    end else begin
+      if (sched_ilv_rx_start) begin
+        rx_slot_q[push_q[1:0]] <= sched_ilv_rx_slot;
+        push_q <= push_q + 3'd1;
+      end
+      if (frame_take) begin
+        rx_lost_q[decide_q[1:0]] <= (sync_ilv_frame_mark == MARK_NONE);
+        rx_data_start_q[decide_q[1:0]] <= sync_ilv_frame_start;
+        slot_data_start_q[rx_slot_q[decide_q[1:0]]] <= sync_ilv_frame_start;
+        decide_q <= decide_q + 3'd1;
+      end
+    end
+  end
+
+  // Sample writer
+  logic write_en;
+
+  assign write_en = fe_eq_valid && writer_active;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      writer_word_q <= '0;
+      writer_q      <= '0;
+    end else if (write_en) begin
+      if (writer_word_q == 13'(WORDS - 1)) begin
+        writer_word_q <= '0;
+        writer_q      <= writer_q + 3'd1;
+      end else begin
+        writer_word_q <= writer_word_q + 13'd1;
+      end
+    end
+  end
+
+  // Inline reader
+  logic [11:0] reader_pair_q;
+  logic reader_available;
+  logic reader_conflict;
+  logic reader_issue;
+  logic reader_issue_q;
+  logic [SLOT_W-1:0] reader_slot_q;
+  logic reader_first_q;
+  read_beat_t read_fifo_q[READ_FIFO_DEPTH];
+  logic [1:0] read_head_q;
+  logic [1:0] read_tail_q;
+  logic [2:0] read_count_q;
+  logic read_pop;
+
+  assign reader_available = (reader_q != writer_q) ||
+      (writer_word_q >= {reader_pair_q, 1'b1} + 13'd1);
+  assign reader_conflict = write_en && (writer_slot == reader_slot) &&
+      (writer_word_q[1] == reader_pair_q[0]);
+  assign reader_issue = reader_active && reader_available && !reader_conflict &&
+      ((read_count_q + 3'(reader_issue_q)) < 3'(READ_FIFO_DEPTH));
+  assign read_pop = ilv_idet_valid && ilv_idet_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reader_pair_q  <= '0;
+      reader_q       <= '0;
+      reader_issue_q <= 1'b0;
+      read_head_q    <= '0;
+      read_tail_q    <= '0;
+      read_count_q   <= '0;
+    end else begin
+      reader_issue_q <= reader_issue;
+      if (reader_issue) begin
+        if (reader_pair_q == 12'(PAIRS - 1)) begin
+          reader_pair_q <= '0;
+          reader_q      <= reader_q + 3'd1;
+        end else begin
+          reader_pair_q <= reader_pair_q + 12'd1;
+        end
+      end
+      read_count_q <= read_count_q + 3'(reader_issue_q) - 3'(read_pop);
+      if (reader_issue_q) begin
+        read_tail_q <= read_tail_q + 2'd1;
+      end
+      if (read_pop) begin
+        read_head_q <= read_head_q + 2'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (reader_issue) begin
+      reader_slot_q  <= reader_slot;
+      reader_first_q <= (reader_pair_q == '0);
+    end
+    if (reader_issue_q) begin
+      read_fifo_q[read_tail_q] <= '{
+          first: reader_first_q,
+          sample : slot_sample_read_sample[reader_slot_q],
+          erasure: slot_sample_read_erasure[reader_slot_q]
+      };
+    end
+  end
+
+  assign ilv_idet_valid   = (read_count_q != '0);
+  assign ilv_idet_start   = read_fifo_q[read_head_q].first;
+  assign ilv_idet_sample  = read_fifo_q[read_head_q].sample;
+  assign ilv_idet_erasure = read_fifo_q[read_head_q].erasure;
+
+  // Framed LLRs with erasure injection
+  logic [12:0] framed_beat_q;
+  logic [2:0] framed_group_q;
+  logic signed [13:0] framed_local_q;
+  logic framed_all_q;
+  logic framed_open;
+  logic framed_take;
+  logic rx_fwd_ready;
+  logic [15:0] framed_sample;
+  logic [2:0] framed_shift_q;
+  logic [SLOT_W-1:0] map_slot_q;
+  logic [LANES-1:0] framed_erase_s1;
+  logic rx_word_valid;
+  logic [7:0] rx_word_circ;
+  logic [2:0] rx_word_block;
+  logic rx_word_last;
+  llr_word_t rx_word_llr;
+  logic rx_fwd_idle_unused;
+  logic rx_done_framed;
+  logic rx_done_lost;
+
+  assign framed_open = llr_decided && !llr_lost && !framed_all_q;
+  assign sync_ilv_ready = framed_open && rx_fwd_ready;
+  assign framed_take = sync_ilv_valid && sync_ilv_ready;
+  assign framed_sample = rx_data_start_q[llr_q[1:0]] + {framed_beat_q, 3'b000} +
+      ((framed_beat_q >= 13'(BLOCK0_BITS / LANES)) ? 16'(MARK_BITS) : 16'd0);
+  assign map_read_word = framed_sample[15:3];
+
+  always_ff @(posedge clk) begin
+    if (framed_take) begin
+      framed_shift_q <= framed_sample[2:0];
+      map_slot_q     <= llr_slot;
+    end
+  end
+
+  assign framed_erase_s1 = LANES'(slot_map_read_flags[map_slot_q] >> framed_shift_q);
+
+  kr_ilv_fwd #(
+      .LLR_W      (LLR_W),
+      .MEDIA_LANES(LANES)
+  ) u_rx_fwd (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cycle_phase(cycle_phase_q),
+      .in_valid   (sync_ilv_valid && framed_open),
+      .in_ready   (rx_fwd_ready),
+      .in_group   (framed_group_q),
+      .in_local   (framed_local_q),
+      .in_mask    ('1),
+      .in_llr     (sync_ilv_llr),
+      .in_erase_s1(framed_erase_s1),
+      .word_valid (rx_word_valid),
+      .word_circ  (rx_word_circ),
+      .word_block (rx_word_block),
+      .word_last  (rx_word_last),
+      .word_llr   (rx_word_llr),
+      .idle       (rx_fwd_idle_unused)
+  );
+
+  assign rx_done_framed = rx_word_valid && rx_word_last;
+  assign rx_done_lost = llr_decided && llr_lost && (reader_q != llr_q);
+  assign ilv_sched_rx_done = rx_done_framed || rx_done_lost;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      framed_beat_q  <= '0;
+      framed_group_q <= '0;
+      framed_local_q <= '0;
+      framed_all_q   <= 1'b0;
+      llr_q          <= '0;
+    end else begin
+      if (framed_take) begin
+        framed_beat_q <= framed_beat_q + 13'd1;
+        if (framed_local_q == 14'(GROUP - LANES)) begin
+          framed_local_q <= '0;
+          framed_group_q <= framed_group_q + 3'd1;
+        end else begin
+          framed_local_q <= framed_local_q + 14'(LANES);
+        end
+        if (framed_beat_q == 13'(FRAMED_BEATS - 1)) begin
+          framed_all_q <= 1'b1;
+        end
+      end
+      if (ilv_sched_rx_done) begin
+        framed_beat_q  <= '0;
+        framed_group_q <= '0;
+        framed_local_q <= '0;
+        framed_all_q   <= 1'b0;
+        llr_q          <= llr_q + 3'd1;
+      end
+    end
+  end
+
+  // Decoder load
+  logic [7:0] load_count_q;
+  logic load_issue;
+  logic load_issue_q;
+  logic [7:0] load_circ_q;
+  logic [SLOT_W-1:0] load_slot_q;
+  logic [7:0] load_circ;
+
+  assign load_issue = ldpc_ilv_load_req && (load_count_q < 8'(LOAD_BEATS));
+  assign load_circ  = (DEC_CPC == 2) ? {load_count_q[6:0], 1'b0} : load_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_count_q        <= '0;
+      load_issue_q        <= 1'b0;
+      ilv_ldpc_load_valid <= 1'b0;
+    end else begin
+      load_issue_q        <= load_issue;
+      ilv_ldpc_load_valid <= load_issue_q;
+      if (!ldpc_ilv_load_req) begin
+        load_count_q <= '0;
+      end else if (load_issue) begin
+        load_count_q <= load_count_q + 8'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_issue) begin
+      load_circ_q <= load_circ;
+      load_slot_q <= sched_ilv_ldpc_slot;
+    end
+    if (load_issue_q) begin
+      ilv_ldpc_load_circ <= load_circ_q;
+      for (int d = 0; d < DEC_CPC; d++) begin
+        for (int b = 0; b < LLR_BLOCKS; b++) begin
+          logic [3:0] bank;
+          bank = 4'(2 * b) + 4'(load_circ_q[0] ^ 1'(d));
+          for (int i = 0; i < LLR_WORD_LANES; i++) begin
+            ilv_ldpc_load_llr[d][LLR_WORD_LANES*b+i] <= slot_llr_rdata[load_slot_q][bank][i];
+          end
+        end
+      end
+    end
+  end
+
+  // Decoder export, written the cycle after it is accepted
+  logic export_write_q;
+  logic [7:0] export_circ_q;
+  logic [DEC_CPC-1:0][CIRC_BITS-1:0][LLR_W-1:0] export_llr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      export_write_q        <= 1'b0;
+      ilv_ldpc_export_ready <= 1'b0;
+    end else begin
+      ilv_ldpc_export_ready <= 1'b1;
+      export_write_q <= ldpc_ilv_export_valid && ilv_ldpc_export_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ldpc_ilv_export_valid && ilv_ldpc_export_ready) begin
+      export_circ_q <= ldpc_ilv_export_circ;
+      export_llr_q  <= ldpc_ilv_export_llr;
+    end
+  end
+
+  // Global pass
+  logic gdet_active;
+  logic gdet_owns;
+  logic [SLOT_W-1:0] gdet_slot_q;
+  logic gdet_sample_req;
+  logic [11:0] gdet_sample_pair;
+  logic gdet_word_read_req;
+  logic [7:0] gdet_word_read_circ;
+  logic [2:0] gdet_word_read_block;
+  llr_word_t gdet_word_read_data_q;
+  logic [3:0] gdet_read_bank_q;
+  logic gdet_word_write_valid;
+  logic [7:0] gdet_word_write_circ;
+  logic [2:0] gdet_word_write_block;
+  llr_word_t gdet_word_write_llr;
+  logic gdet_start;
+
+  assign gdet_start = sched_ilv_gdet_start && !gdet_active;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gdet_slot_q <= '0;
+    end else if (gdet_start) begin
+      gdet_slot_q <= sched_ilv_gdet_slot;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    gdet_read_bank_q      <= {gdet_word_read_block, gdet_word_read_circ[0]};
+    gdet_word_read_data_q <= slot_llr_rdata[gdet_slot_q][gdet_read_bank_q];
+  end
+
+  kr_ilv_gdet #(
+      .LLR_W(LLR_W)
+  ) u_gdet (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cycle_phase     (cycle_phase_q),
+      .start           (gdet_start),
+      .abort           (sched_ilv_gdet_abort),
+      .data_start      (slot_data_start_q[sched_ilv_gdet_slot]),
+      .active          (gdet_active),
+      .owns_slot       (gdet_owns),
+      .done            (ilv_sched_gdet_done),
+      .sample_req      (gdet_sample_req),
+      .sample_pair     (gdet_sample_pair),
+      .sample_data     (slot_sample_read_sample[gdet_slot_q]),
+      .sample_erasure  (slot_sample_read_erasure[gdet_slot_q]),
+      .word_read_req   (gdet_word_read_req),
+      .word_read_circ  (gdet_word_read_circ),
+      .word_read_block (gdet_word_read_block),
+      .word_read_data  (gdet_word_read_data_q),
+      .word_write_valid(gdet_word_write_valid),
+      .word_write_circ (gdet_word_write_circ),
+      .word_write_block(gdet_word_write_block),
+      .word_write_llr  (gdet_word_write_llr),
+      .ilv_gdet_valid  (ilv_gdet_valid),
+      .ilv_gdet_ready  (ilv_gdet_ready),
+      .ilv_gdet_start  (ilv_gdet_start),
+      .ilv_gdet_sample (ilv_gdet_sample),
+      .ilv_gdet_erasure(ilv_gdet_erasure),
+      .ilv_gdet_apriori(ilv_gdet_apriori),
+      .gdet_ilv_valid  (gdet_ilv_valid),
+      .gdet_ilv_ready  (gdet_ilv_ready),
+      .gdet_ilv_llr    (gdet_ilv_llr)
+  );
+
+  // Slot ports
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_sample_write_en[s] = write_en && (writer_slot == SLOT_W'(s));
+      if (reader_issue && (reader_slot == SLOT_W'(s))) begin
+        slot_sample_read_en[s]   = 1'b1;
+        slot_sample_read_pair[s] = reader_pair_q;
+      end else begin
+        slot_sample_read_en[s]   = gdet_sample_req && (gdet_slot_q == SLOT_W'(s));
+        slot_sample_read_pair[s] = gdet_sample_pair;
+      end
+      slot_map_read_en[s] = framed_take && (llr_slot == SLOT_W'(s));
+
+      for (int k = 0; k < LLR_BANKS; k++) begin
+        logic [3:0] bank;
+        bank = 4'(k);
+        slot_llr_en[s][k]    = 1'b0;
+        slot_llr_we[s][k]    = 1'b0;
+        slot_llr_addr[s][k]  = '0;
+        slot_llr_wdata[s][k] = '0;
+        if (rx_word_valid && (llr_slot == SLOT_W'(s)) &&
+            ({rx_word_block, rx_word_circ[0]} == bank)) begin
+          slot_llr_en[s][k]    = 1'b1;
+          slot_llr_we[s][k]    = 1'b1;
+          slot_llr_addr[s][k]  = LLR_ADDR_W'(rx_word_circ >> 1);
+          slot_llr_wdata[s][k] = rx_word_llr;
+        end else if (load_issue && (sched_ilv_ldpc_slot == SLOT_W'(s)) &&
+                     ((DEC_CPC == 2) || (bank[0] == load_circ[0]))) begin
+          slot_llr_en[s][k]   = 1'b1;
+          slot_llr_addr[s][k] = LLR_ADDR_W'(load_circ >> 1);
+        end else if (export_write_q && (sched_ilv_ldpc_slot == SLOT_W'(s)) &&
+                     ((DEC_CPC == 2) || (bank[0] == export_circ_q[0]))) begin
+          slot_llr_en[s][k]   = 1'b1;
+          slot_llr_we[s][k]   = 1'b1;
+          slot_llr_addr[s][k] = LLR_ADDR_W'(export_circ_q >> 1);
+          for (int i = 0; i < LLR_WORD_LANES; i++) begin
+            slot_llr_wdata[s][k][i] =
+                export_llr_q[(DEC_CPC==2)?32'(bank[0]^export_circ_q[0]):0][LLR_WORD_LANES*(k/2)+i];
+          end
+        end else if (gdet_word_read_req && gdet_owns && (gdet_slot_q == SLOT_W'(s)) &&
+                     ({gdet_word_read_block, gdet_word_read_circ[0]} == bank)) begin
+          slot_llr_en[s][k]   = 1'b1;
+          slot_llr_addr[s][k] = LLR_ADDR_W'(gdet_word_read_circ >> 1);
+        end else if (gdet_word_write_valid && (gdet_slot_q == SLOT_W'(s)) &&
+                     ({gdet_word_write_block, gdet_word_write_circ[0]} == bank)) begin
+          slot_llr_en[s][k]    = 1'b1;
+          slot_llr_we[s][k]    = 1'b1;
+          slot_llr_addr[s][k]  = LLR_ADDR_W'(gdet_word_write_circ >> 1);
+          slot_llr_wdata[s][k] = gdet_word_write_llr;
+        end
+      end
+    end
+  end
+
+endmodule

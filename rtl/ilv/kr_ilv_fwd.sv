@@ -1,0 +1,234 @@
+// Forward transposer: media-order LLR beats in, whole LLR words out.
+// A beat is accepted when the halves of its lanes take its group, passes a
+// two-stage pipe where the caller's erasure flags zero lanes, and is written on
+// the media side. A full half is drained column by column, one word per two
+// cycles on the even phase of cycle_phase, and becomes free for group g + 2.
+module kr_ilv_fwd
+  import kr_pkg::*;
+  import kr_code_pkg::*;
+#(
+    parameter int unsigned LLR_W       = 6,
+    parameter int unsigned MEDIA_LANES = 8
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic cycle_phase,
+
+    // media-order beats
+    input  logic                                     in_valid,
+    output logic                                     in_ready,
+    input  logic        [            2:0]            in_group,
+    input  logic signed [           13:0]            in_local,
+    input  logic        [MEDIA_LANES-1:0]            in_mask,
+    input  logic        [MEDIA_LANES-1:0][LLR_W-1:0] in_llr,
+    input  logic        [MEDIA_LANES-1:0]            in_erase_s1,
+
+    // words
+    output logic                                 word_valid,
+    output logic [               7:0]            word_circ,
+    output logic [               2:0]            word_block,
+    output logic                                 word_last,
+    output logic [LLR_WORD_LANES-1:0][LLR_W-1:0] word_llr,
+    output logic                                 idle
+);
+
+  localparam int unsigned GROUP = ILV_GROUP_ROWS * MEDIA_CIRCS;
+  localparam logic [7:0] LAST_COLUMN = 8'(MEDIA_CIRCS - 1);
+
+  // Half state
+  logic [1:0][2:0] half_group_q;
+  logic [1:0] half_full_q;
+
+  // Media pipe
+  logic valid_s1_q, valid_s2_q;
+  logic half_s1_q;
+  logic half_s2_q;
+  logic signed [13:0] local_s1_q, local_s2_q;
+  logic [MEDIA_LANES-1:0] mask_s1_q, mask_s2_q;
+  logic [MEDIA_LANES-1:0][LLR_W-1:0] llr_s1_q, llr_s2_q;
+  logic complete_s1_q, complete_s2_q;
+
+  logic straddle;
+  logic complete;
+  logic in_take;
+  logic half_now;
+  logic half_next;
+
+  assign half_now = in_group[0];
+  assign half_next = !in_group[0];
+  assign in_ready = rst_n && (half_group_q[half_now] == in_group) && !half_full_q[half_now] &&
+      (!straddle || ((half_group_q[half_next] == 3'(in_group + 3'd1)) && !half_full_q[half_next]));
+  assign in_take = in_valid && in_ready;
+
+  // Lanes past the group, and entry 4679, which completes it
+  always_comb begin
+    complete = 1'b0;
+    straddle = 1'b0;
+    for (int i = 0; i < MEDIA_LANES; i++) begin
+      if (in_mask[i] && (in_local + 14'(i) >= $signed(14'(GROUP)))) begin
+        straddle = 1'b1;
+      end
+      if (in_mask[i] && (in_local + 14'(i) == $signed(14'(GROUP - 1)))) begin
+        complete = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1_q <= 1'b0;
+      valid_s2_q <= 1'b0;
+    end else begin
+      valid_s1_q <= in_take;
+      valid_s2_q <= valid_s1_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_take) begin
+      half_s1_q     <= in_group[0];
+      local_s1_q    <= in_local;
+      mask_s1_q     <= in_mask;
+      llr_s1_q      <= in_llr;
+      complete_s1_q <= complete;
+    end
+    if (valid_s1_q) begin
+      half_s2_q     <= half_s1_q;
+      local_s2_q    <= local_s1_q;
+      mask_s2_q     <= mask_s1_q;
+      complete_s2_q <= complete_s1_q;
+      for (int i = 0; i < MEDIA_LANES; i++) begin
+        llr_s2_q[i] <= in_erase_s1[i] ? '0 : llr_s1_q[i];
+      end
+    end
+  end
+
+  // Drain
+  logic drain_active_q;
+  logic drain_phase_q;
+  logic [7:0] drain_column_q;
+  logic [2:0] drain_group_q;
+  logic drain_half;
+  logic drain_start;
+  logic drain_end;
+
+  assign drain_half = drain_group_q[0];
+  assign drain_start = !drain_active_q && half_full_q[drain_half] &&
+      (half_group_q[drain_half] == drain_group_q) && !cycle_phase;
+  assign drain_end = drain_active_q && drain_phase_q && (drain_column_q == LAST_COLUMN);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_active_q <= 1'b0;
+      drain_phase_q  <= 1'b0;
+      drain_column_q <= '0;
+      drain_group_q  <= '0;
+    end else begin
+      if (drain_start) begin
+        drain_active_q <= 1'b1;
+        drain_phase_q  <= 1'b1;
+        drain_column_q <= '0;
+      end else if (drain_active_q) begin
+        drain_phase_q <= !drain_phase_q;
+        if (drain_phase_q) begin
+          if (drain_end) begin
+            drain_active_q <= 1'b0;
+            drain_group_q  <= drain_group_q + 3'd1;
+          end else begin
+            drain_column_q <= drain_column_q + 8'd1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      half_group_q <= {3'd1, 3'd0};
+      half_full_q  <= '0;
+    end else begin
+      if (valid_s2_q && complete_s2_q) begin
+        half_full_q[half_s2_q] <= 1'b1;
+      end
+      if (drain_end) begin
+        half_full_q[drain_half]  <= 1'b0;
+        half_group_q[drain_half] <= half_group_q[drain_half] + 3'd2;
+      end
+    end
+  end
+
+  // Storage
+  logic word_en;
+  logic word_phase;
+  logic [7:0] word_column;
+  logic [LLR_WORD_LANES-1:0][LLR_W-1:0] word_rdata;
+  logic [MEDIA_LANES-1:0][LLR_W-1:0] media_rdata_unused;
+
+  assign word_en = drain_start || drain_active_q;
+  assign word_phase = drain_active_q && drain_phase_q;
+  assign word_column = drain_start ? 8'd0 : drain_column_q;
+
+  kr_ilv_transpose #(
+      .LLR_W      (LLR_W),
+      .MEDIA_LANES(MEDIA_LANES)
+  ) u_transpose (
+      .clk        (clk),
+      .media_en   (valid_s2_q),
+      .media_we   (1'b1),
+      .media_half (half_s2_q),
+      .media_local(local_s2_q),
+      .media_mask (mask_s2_q),
+      .media_wdata(llr_s2_q),
+      .media_rdata(media_rdata_unused),
+      .word_en    (word_en),
+      .word_we    (1'b0),
+      .word_half  (drain_half),
+      .word_phase (word_phase),
+      .word_column(word_column),
+      .word_wdata ('0),
+      .word_rdata (word_rdata)
+  );
+
+  // Word assembly: rows 0 to 15 one cycle, rows 16 to 23 the next
+  logic read_low_q, read_high_q;
+  logic [7:0] read_column_q;
+  logic [2:0] read_group_q;
+  logic [15:0][LLR_W-1:0] rows_low_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_low_q  <= 1'b0;
+      read_high_q <= 1'b0;
+      word_valid  <= 1'b0;
+    end else begin
+      read_low_q  <= word_en && !word_phase;
+      read_high_q <= word_en && word_phase;
+      word_valid  <= read_high_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (word_en) begin
+      read_column_q <= word_column;
+      read_group_q  <= drain_group_q;
+    end
+    if (read_low_q) begin
+      for (int r = 0; r < 16; r++) begin
+        rows_low_q[r] <= word_rdata[r];
+      end
+    end
+    if (read_high_q) begin
+      logic [7:0] circ;
+      circ = (read_column_q < 8'(SHORT_CIRC)) ? read_column_q : read_column_q + 8'd1;
+      word_circ  <= circ;
+      word_block <= read_group_q + ILV_SKEW[circ];
+      word_last  <= (read_column_q == LAST_COLUMN) && (read_group_q == 3'd7);
+      for (int r = 0; r < LLR_WORD_LANES; r++) begin
+        word_llr[r] <= (r < 16) ? rows_low_q[r] : word_rdata[r];
+      end
+    end
+  end
+
+  assign idle = !valid_s1_q && !valid_s2_q && !drain_active_q && !half_full_q[0] && !half_full_q[1];
+
+endmodule

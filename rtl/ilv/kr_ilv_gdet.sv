@@ -1,0 +1,299 @@
+// Global pass: streams a slot's samples with the slot's LLRs as a-priori input
+// to the global bank, and writes the bank's new channel LLRs back into the
+// slot. The a-priori LLRs come out of the reverse transposer and the new LLRs
+// go through a forward transposer. After an abort the pass stops touching the
+// slot but still feeds and drains the bank to the end of the sector, because
+// the bank counts beats from reset.
+module kr_ilv_gdet
+  import kr_pkg::*;
+#(
+    parameter int unsigned LLR_W = 6
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic cycle_phase,
+
+    // control
+    input  logic        start,
+    input  logic        abort,
+    input  logic [15:0] data_start,
+    output logic        active,
+    output logic        owns_slot,
+    output logic        done,
+
+    // slot samples, data one cycle after the request
+    output logic                         sample_req,
+    output logic [       11:0]           sample_pair,
+    input  logic [2*LANES-1:0][EQ_W-1:0] sample_data,
+    input  logic [2*LANES-1:0]           sample_erasure,
+
+    // slot LLR words
+    output logic                                 word_read_req,
+    output logic [               7:0]            word_read_circ,
+    output logic [               2:0]            word_read_block,
+    input  logic [LLR_WORD_LANES-1:0][LLR_W-1:0] word_read_data,
+    output logic                                 word_write_valid,
+    output logic [               7:0]            word_write_circ,
+    output logic [               2:0]            word_write_block,
+    output logic [LLR_WORD_LANES-1:0][LLR_W-1:0] word_write_llr,
+
+    // global bank
+    output logic                          ilv_gdet_valid,
+    input  logic                          ilv_gdet_ready,
+    output logic                          ilv_gdet_start,
+    output logic [2*LANES-1:0][ EQ_W-1:0] ilv_gdet_sample,
+    output logic [2*LANES-1:0]            ilv_gdet_erasure,
+    output logic [2*LANES-1:0][LLR_W-1:0] ilv_gdet_apriori,
+    input  logic                          gdet_ilv_valid,
+    output logic                          gdet_ilv_ready,
+    input  logic [2*LANES-1:0][LLR_W-1:0] gdet_ilv_llr
+);
+
+  localparam int unsigned MEDIA_LANES = 2 * LANES;
+  localparam int unsigned FIFO_DEPTH = 4;
+  localparam logic signed [LLR_W-1:0] LMAX = LLR_W'((1 << (LLR_W - 1)) - 1);
+
+  typedef struct packed {
+    logic                                     first;
+    logic [MEDIA_LANES-1:0][EQ_W-1:0] sample;
+    logic [MEDIA_LANES-1:0]                   erasure;
+    logic [MEDIA_LANES-1:0][LLR_W-1:0]        apriori;
+  } beat_t;
+
+  logic issue_active_q;
+  logic drain_active_q;
+  logic aborted_q;
+  logic fwd_done_q;
+  logic pass_open_q;
+
+  // Input side position
+  logic [11:0] in_beat;
+  logic in_first;
+  logic in_last;
+  logic [2:0] in_group;
+  logic signed [13:0] in_local;
+  logic [MEDIA_LANES-1:0] in_data_mask;
+  logic [MEDIA_LANES-1:0] in_mark_mask;
+  logic [MEDIA_LANES-1:0] in_mark_bit;
+  logic issue;
+  logic rev_ready;
+  logic [MEDIA_LANES-1:0][LLR_W-1:0] rev_llr;
+  logic [2:0] fifo_count_q;
+  logic fifo_push_q;
+
+  assign issue = issue_active_q && ((3'(fifo_count_q) + 3'(fifo_push_q)) < 3'(FIFO_DEPTH)) &&
+      (aborted_q || (in_data_mask == '0) || rev_ready);
+
+  kr_ilv_media_map u_in_map (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .restart    (start),
+      .data_start (data_start),
+      .advance    (issue),
+      .beat       (in_beat),
+      .beat_first (in_first),
+      .beat_last  (in_last),
+      .group      (in_group),
+      .local_index(in_local),
+      .data_mask  (in_data_mask),
+      .mark_mask  (in_mark_mask),
+      .mark_bit   (in_mark_bit)
+  );
+
+  kr_ilv_rev #(
+      .LLR_W(LLR_W)
+  ) u_rev (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cycle_phase(cycle_phase),
+      .restart    (start),
+      .word_req   (word_read_req),
+      .word_circ  (word_read_circ),
+      .word_block (word_read_block),
+      .word_data  (word_read_data),
+      .media_valid(issue && !aborted_q && (in_data_mask != '0)),
+      .media_ready(rev_ready),
+      .media_group(in_group),
+      .media_local(in_local),
+      .media_mask (in_data_mask),
+      .media_llr  (rev_llr)
+  );
+
+  assign sample_req  = issue && !aborted_q;
+  assign sample_pair = in_beat;
+
+  // Beat assembly, one cycle after the issue
+  logic first_s1_q;
+  logic aborted_s1_q;
+  logic [MEDIA_LANES-1:0] data_mask_s1_q;
+  logic [MEDIA_LANES-1:0] mark_mask_s1_q;
+  logic [MEDIA_LANES-1:0] mark_bit_s1_q;
+  beat_t push_beat;
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      first_s1_q     <= in_first;
+      aborted_s1_q   <= aborted_q;
+      data_mask_s1_q <= in_data_mask;
+      mark_mask_s1_q <= in_mark_mask;
+      mark_bit_s1_q  <= in_mark_bit;
+    end
+  end
+
+  always_comb begin
+    push_beat.first   = first_s1_q;
+    push_beat.sample  = aborted_s1_q ? '0 : sample_data;
+    push_beat.erasure = aborted_s1_q ? '1 : sample_erasure;
+    for (int i = 0; i < MEDIA_LANES; i++) begin
+      if (aborted_s1_q) begin
+        push_beat.apriori[i] = '0;
+      end else if (data_mask_s1_q[i]) begin
+        push_beat.apriori[i] = rev_llr[i];
+      end else if (mark_mask_s1_q[i]) begin
+        push_beat.apriori[i] = mark_bit_s1_q[i] ? -LMAX : LMAX;
+      end else begin
+        push_beat.apriori[i] = '0;
+      end
+    end
+  end
+
+  // Output queue
+  beat_t fifo_q[FIFO_DEPTH];
+  logic [1:0] fifo_head_q;
+  logic [1:0] fifo_tail_q;
+  logic fifo_pop;
+
+  assign fifo_pop = ilv_gdet_valid && ilv_gdet_ready;
+  assign ilv_gdet_valid = (fifo_count_q != '0);
+  assign ilv_gdet_start = fifo_q[fifo_head_q].first;
+  assign ilv_gdet_sample = fifo_q[fifo_head_q].sample;
+  assign ilv_gdet_erasure = fifo_q[fifo_head_q].erasure;
+  assign ilv_gdet_apriori = fifo_q[fifo_head_q].apriori;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fifo_push_q  <= 1'b0;
+      fifo_count_q <= '0;
+      fifo_head_q  <= '0;
+      fifo_tail_q  <= '0;
+    end else begin
+      fifo_push_q  <= issue;
+      fifo_count_q <= fifo_count_q + 3'(fifo_push_q) - 3'(fifo_pop);
+      if (fifo_push_q) begin
+        fifo_tail_q <= fifo_tail_q + 2'd1;
+      end
+      if (fifo_pop) begin
+        fifo_head_q <= fifo_head_q + 2'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fifo_push_q) begin
+      fifo_q[fifo_tail_q] <= push_beat;
+    end
+  end
+
+  // Output side position
+  logic [11:0] out_beat_unused;
+  logic out_first_unused;
+  logic out_last;
+  logic [2:0] out_group;
+  logic signed [13:0] out_local;
+  logic [MEDIA_LANES-1:0] out_data_mask;
+  logic [MEDIA_LANES-1:0] out_mark_mask_unused;
+  logic [MEDIA_LANES-1:0] out_mark_bit_unused;
+  logic out_take;
+  logic fwd_ready;
+  logic fwd_word_valid;
+  logic fwd_word_last;
+  logic fwd_idle_unused;
+
+  assign gdet_ilv_ready = drain_active_q && ((out_data_mask == '0) || fwd_ready);
+  assign out_take = gdet_ilv_valid && gdet_ilv_ready;
+
+  kr_ilv_media_map u_out_map (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .restart    (start),
+      .data_start (data_start),
+      .advance    (out_take),
+      .beat       (out_beat_unused),
+      .beat_first (out_first_unused),
+      .beat_last  (out_last),
+      .group      (out_group),
+      .local_index(out_local),
+      .data_mask  (out_data_mask),
+      .mark_mask  (out_mark_mask_unused),
+      .mark_bit   (out_mark_bit_unused)
+  );
+
+  kr_ilv_fwd #(
+      .LLR_W      (LLR_W),
+      .MEDIA_LANES(MEDIA_LANES)
+  ) u_fwd (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cycle_phase(cycle_phase),
+      .in_valid   (gdet_ilv_valid && drain_active_q && (out_data_mask != '0)),
+      .in_ready   (fwd_ready),
+      .in_group   (out_group),
+      .in_local   (out_local),
+      .in_mask    (out_data_mask),
+      .in_llr     (gdet_ilv_llr),
+      .in_erase_s1('0),
+      .word_valid (fwd_word_valid),
+      .word_circ  (word_write_circ),
+      .word_block (word_write_block),
+      .word_last  (fwd_word_last),
+      .word_llr   (word_write_llr),
+      .idle       (fwd_idle_unused)
+  );
+
+  assign word_write_valid = fwd_word_valid && !aborted_q;
+
+  // Pass control
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_active_q <= 1'b0;
+      drain_active_q <= 1'b0;
+      aborted_q      <= 1'b0;
+      fwd_done_q     <= 1'b0;
+    end else if (start) begin
+      issue_active_q <= 1'b1;
+      drain_active_q <= 1'b1;
+      aborted_q      <= 1'b0;
+      fwd_done_q     <= 1'b0;
+    end else begin
+      if (issue && in_last) begin
+        issue_active_q <= 1'b0;
+      end
+      if (out_take && out_last) begin
+        drain_active_q <= 1'b0;
+      end
+      if (fwd_word_valid && fwd_word_last) begin
+        fwd_done_q <= 1'b1;
+      end
+      if (abort && pass_open_q) begin
+        aborted_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_open_q <= 1'b0;
+    end else if (start) begin
+      pass_open_q <= 1'b1;
+    end else if (done) begin
+      pass_open_q <= 1'b0;
+    end
+  end
+
+  assign active = pass_open_q;
+  assign owns_slot = pass_open_q && !aborted_q;
+
+  assign done = pass_open_q && !issue_active_q && !drain_active_q && (fifo_count_q == '0) &&
+      (fwd_done_q || (fwd_word_valid && fwd_word_last));
+
+endmodule

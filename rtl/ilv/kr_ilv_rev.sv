@@ -1,0 +1,190 @@
+// Reverse transposer: LLR words in, media-order LLRs out.
+// The fill reads the words of groups 0 to 7 in order, one word per two cycles
+// on the even phase of cycle_phase, into the free half. The media side reads a
+// beat only when the halves of its lanes hold its groups, and a half is freed
+// for group g + 2 by the read of its entry 4679.
+module kr_ilv_rev
+  import kr_pkg::*;
+  import kr_code_pkg::*;
+#(
+    parameter int unsigned LLR_W = 6
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic cycle_phase,
+    input logic restart,
+
+    // word reads, data back two cycles after the request
+    output logic                                 word_req,
+    output logic [               7:0]            word_circ,
+    output logic [               2:0]            word_block,
+    input  logic [LLR_WORD_LANES-1:0][LLR_W-1:0] word_data,
+
+    // media side
+    input  logic                                 media_valid,
+    output logic                                 media_ready,
+    input  logic        [        2:0]            media_group,
+    input  logic signed [       13:0]            media_local,
+    input  logic        [2*LANES-1:0]            media_mask,
+    output logic        [2*LANES-1:0][LLR_W-1:0] media_llr
+);
+
+  localparam int unsigned GROUP = ILV_GROUP_ROWS * MEDIA_CIRCS;
+  localparam int unsigned MEDIA_LANES = 2 * LANES;
+  localparam logic [7:0] LAST_COLUMN = 8'(MEDIA_CIRCS - 1);
+
+  logic [1:0][2:0] half_group_q;
+  logic [1:0] half_full_q;
+
+  // Fill control
+  logic fill_active_q;
+  logic fill_done_q;
+  logic [2:0] fill_group_q;
+  logic [7:0] fill_column_q;
+  logic fill_half;
+  logic fill_issue;
+  logic fill_last;
+
+  assign fill_half  = fill_group_q[0];
+  assign fill_issue = fill_active_q && !cycle_phase && !restart;
+  assign fill_last  = fill_issue && (fill_column_q == LAST_COLUMN);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_active_q <= 1'b0;
+      fill_done_q   <= 1'b1;
+      fill_group_q  <= '0;
+      fill_column_q <= '0;
+    end else if (restart) begin
+      fill_active_q <= 1'b0;
+      fill_done_q   <= 1'b0;
+      fill_group_q  <= '0;
+      fill_column_q <= '0;
+    end else if (!fill_active_q) begin
+      if (!fill_done_q && !half_full_q[fill_half] &&
+          (half_group_q[fill_half] == fill_group_q)) begin
+        fill_active_q <= 1'b1;
+        fill_column_q <= '0;
+      end
+    end else if (fill_issue) begin
+      if (fill_last) begin
+        fill_active_q <= 1'b0;
+        fill_group_q  <= fill_group_q + 3'd1;
+        fill_done_q   <= (fill_group_q == 3'd7);
+      end else begin
+        fill_column_q <= fill_column_q + 8'd1;
+      end
+    end
+  end
+
+  always_comb begin
+    logic [7:0] circ;
+    circ = (fill_column_q < 8'(SHORT_CIRC)) ? fill_column_q : fill_column_q + 8'd1;
+    word_req = fill_issue;
+    word_circ = circ;
+    word_block = fill_group_q + ILV_SKEW[circ];
+  end
+
+  // Word writes two and three cycles after the request
+  logic [2:0] write_pending_q;
+  logic [2:0][7:0] write_column_q;
+  logic [2:0][2:0] write_group_q;
+  logic [2:0] write_last_q;
+  logic [LLR_WORD_LANES-1:0][LLR_W-1:0] word_hold_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_pending_q <= '0;
+    end else begin
+      write_pending_q <= {write_pending_q[1:0], fill_issue};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    write_column_q <= {write_column_q[1:0], fill_column_q};
+    write_group_q  <= {write_group_q[1:0], fill_group_q};
+    write_last_q   <= {write_last_q[1:0], fill_last};
+    if (write_pending_q[1]) begin
+      word_hold_q <= word_data;
+    end
+  end
+
+  logic word_en;
+  logic word_phase;
+  logic [7:0] word_column;
+  logic word_half;
+  logic [LLR_WORD_LANES-1:0][LLR_W-1:0] word_wdata;
+  logic [LLR_WORD_LANES-1:0][LLR_W-1:0] word_rdata_unused;
+
+  assign word_en = write_pending_q[1] || write_pending_q[2];
+  assign word_phase = write_pending_q[2];
+  assign word_column = write_pending_q[2] ? write_column_q[2] : write_column_q[1];
+  assign word_half = write_pending_q[2] ? write_group_q[2][0] : write_group_q[1][0];
+  assign word_wdata = write_pending_q[2] ? word_hold_q : word_data;
+
+  // Media side
+  logic straddle;
+  logic half_now;
+  logic half_next;
+  logic release_now;
+
+  assign half_now = media_group[0];
+  assign half_next = !media_group[0];
+  assign media_ready = rst_n && !restart && (half_group_q[half_now] == media_group) &&
+      half_full_q[half_now] &&
+      (!straddle || ((half_group_q[half_next] == 3'(media_group + 3'd1)) &&
+      half_full_q[half_next]));
+
+  always_comb begin
+    release_now = 1'b0;
+    straddle = 1'b0;
+    for (int i = 0; i < MEDIA_LANES; i++) begin
+      if (media_mask[i] && (media_local + 14'(i) >= $signed(14'(GROUP)))) begin
+        straddle = 1'b1;
+      end
+      if (media_mask[i] && (media_local + 14'(i) == $signed(14'(GROUP - 1)))) begin
+        release_now = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      half_group_q <= {3'd1, 3'd0};
+      half_full_q  <= '0;
+    end else if (restart) begin
+      half_group_q <= {3'd1, 3'd0};
+      half_full_q  <= '0;
+    end else begin
+      if (write_pending_q[2] && write_last_q[2]) begin
+        half_full_q[write_group_q[2][0]] <= 1'b1;
+      end
+      if (media_valid && media_ready && release_now) begin
+        half_full_q[half_now]  <= 1'b0;
+        half_group_q[half_now] <= half_group_q[half_now] + 3'd2;
+      end
+    end
+  end
+
+  kr_ilv_transpose #(
+      .LLR_W      (LLR_W),
+      .MEDIA_LANES(MEDIA_LANES)
+  ) u_transpose (
+      .clk        (clk),
+      .media_en   (media_valid && media_ready),
+      .media_we   (1'b0),
+      .media_half (half_now),
+      .media_local(media_local),
+      .media_mask (media_mask),
+      .media_wdata('0),
+      .media_rdata(media_llr),
+      .word_en    (word_en),
+      .word_we    (1'b1),
+      .word_half  (word_half),
+      .word_phase (word_phase),
+      .word_column(word_column),
+      .word_wdata (word_wdata),
+      .word_rdata (word_rdata_unused)
+  );
+
+endmodule

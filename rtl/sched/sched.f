@@ -1,0 +1,1 @@
+rtl/sched/kr_sched.sv

@@ -1,0 +1,564 @@
+// Krafla-RDC read channel top level
+module kr_rdc
+  import kr_pkg::*;
+#(
+    parameter int unsigned LLR_W     = 6,
+    parameter int unsigned FIR_TAPS  = 12,
+    parameter int unsigned DET_CORES = 10,
+    parameter int unsigned DEC_CPC   = 2
+) (
+    input  logic                                 clk_ch,
+    input  logic                                 rst_ch_n,
+    input  logic                                 clk_host,
+    input  logic                                 rst_host_n,
+    // analog front end
+    input  logic [     LANES-1:0][    ADC_W-1:0] adc_sample,
+    output logic [      PI_W-1:0]                pi_code,
+    output logic [     LANES-1:0]                write_nrz,
+    output logic [     LANES-1:0][PRECOMP_W-1:0] write_precomp,
+    // servo timing
+    input  logic                                 read_gate,
+    input  logic                                 write_gate,
+    input  logic                                 sector_pulse,
+    // registers
+    input  logic                                 apb_psel,
+    input  logic                                 apb_penable,
+    input  logic                                 apb_pwrite,
+    input  logic [APB_ADDR_W-1:0]                apb_paddr,
+    input  logic [APB_DATA_W-1:0]                apb_pwdata,
+    input  logic [APB_STRB_W-1:0]                apb_pstrb,
+    input  logic [           2:0]                apb_pprot,
+    output logic [APB_DATA_W-1:0]                apb_prdata,
+    output logic                                 apb_pready,
+    output logic                                 apb_pslverr,
+    // command stream
+    input  logic [    AXIS_W-1:0]                cmd_axis_tdata,
+    input  logic                                 cmd_axis_tvalid,
+    output logic                                 cmd_axis_tready,
+    input  logic                                 cmd_axis_tlast,
+    // completion stream
+    output logic [    AXIS_W-1:0]                cpl_axis_tdata,
+    output logic                                 cpl_axis_tvalid,
+    input  logic                                 cpl_axis_tready,
+    output logic                                 cpl_axis_tlast,
+    output logic                                 cpl_axis_tuser,
+    output logic                                 irq
+);
+
+  // Channel resets
+  logic ch_core_rst_n;
+  logic ch_port_rst_n;
+
+  // Host interface to sequencer
+  logic hif_seq_cmd_valid;
+  logic hif_seq_cmd_ready;
+  logic [AXIS_W-1:0] hif_seq_cmd_data;
+  logic hif_seq_cmd_last;
+  logic seq_hif_cpl_valid;
+  logic seq_hif_cpl_ready;
+  logic [AXIS_W-1:0] seq_hif_cpl_data;
+  logic seq_hif_cpl_last;
+  logic hif_seq_reg_valid;
+  logic seq_hif_reg_ready;
+  reg_req_t hif_seq_reg_req;
+  logic seq_hif_rsp_valid;
+  reg_rsp_t seq_hif_rsp;
+  logic hif_seq_host_reset;
+  logic seq_hif_error_event;
+
+  // Sequencer to write formatter
+  logic seq_wrf_hdr_valid;
+  logic seq_wrf_hdr_ready;
+  wrf_hdr_t seq_wrf_hdr;
+  logic seq_wrf_data_valid;
+  logic seq_wrf_data_ready;
+  logic [AXIS_W-1:0] seq_wrf_data;
+  logic seq_wrf_data_last;
+  logic seq_wrf_data_bad;
+  logic wrf_seq_cw_ready;
+  logic seq_wrf_start;
+  logic [PRECOMP_ENTRIES-1:0][PRECOMP_W-1:0] seq_wrf_precomp;
+  logic seq_wrf_drop;
+  logic wrf_seq_done;
+  logic wrf_seq_done_short;
+  logic wrf_seq_busy;
+
+  // Sequencer to receive path and scheduler
+  logic sched_seq_admit;
+  logic [SLOT_W-1:0] sched_seq_slot;
+  logic seq_rx_start;
+  rx_cmd_t seq_rx_cmd;
+  profile_t seq_rx_profile;
+  logic rx_seq_busy;
+  logic rx_seq_replay_busy;
+  logic sched_seq_cpl_valid;
+  logic seq_sched_cpl_ready;
+  rd_cpl_t sched_seq_cpl;
+  logic seq_sched_data_req;
+  logic [RBUF_W-1:0] seq_sched_data_rbuf;
+  logic sched_seq_data_valid;
+  logic seq_sched_data_ready;
+  logic [AXIS_W-1:0] sched_seq_data;
+  logic sched_seq_data_last;
+  logic [EPOCH_W-1:0] seq_sched_epoch;
+
+  // Adaptation registers
+  logic seq_adapt_reg_valid;
+  logic adapt_seq_reg_ready;
+  reg_req_t seq_adapt_reg_req;
+  logic adapt_seq_rsp_valid;
+  reg_rsp_t adapt_seq_rsp;
+
+  // Front end, timing and adaptation
+  logic fe_eq_valid;
+  logic [LANES-1:0][EQ_W-1:0] fe_eq_sample;
+  logic [LANES-1:0] fe_eq_erasure;
+  logic fe_ta_flag;
+  logic adapt_fe_replay_valid;
+  logic [LANES-1:0][ADC_W-1:0] adapt_fe_replay_sample;
+  logic adapt_fe_tap_valid;
+  logic [FIR_TAPS_MAX-1:0][FIR_COEF_W-1:0] adapt_fe_tap;
+  logic tr_adapt_valid;
+  logic [LANES-1:0] tr_adapt_decision;
+  logic [LANES-1:0][EQ_W-1:0] tr_adapt_error;
+
+  // Detector banks, framer and interleave buffer
+  logic ilv_idet_valid;
+  logic ilv_idet_ready;
+  logic [2*LANES-1:0][EQ_W-1:0] ilv_idet_sample;
+  logic [2*LANES-1:0] ilv_idet_erasure;
+  logic idet_sync_valid;
+  logic idet_sync_ready;
+  logic [2*LANES-1:0][LLR_W-1:0] idet_sync_llr;
+  logic [2*LANES-1:0] idet_sync_hard;
+  logic sync_ilv_valid;
+  logic sync_ilv_ready;
+  logic [LANES-1:0][LLR_W-1:0] sync_ilv_llr;
+  logic [15:0] sync_ilv_index;
+  logic sync_sched_done;
+  mark_e sync_sched_mark;
+  logic [15:0] sync_sched_data_start;
+  logic ilv_idet_start;
+  logic ilv_gdet_start;
+  logic sched_ilv_gdet_abort;
+  logic ilv_gdet_valid;
+  logic ilv_gdet_ready;
+  logic [2*LANES-1:0][EQ_W-1:0] ilv_gdet_sample;
+  logic [2*LANES-1:0] ilv_gdet_erasure;
+  logic [2*LANES-1:0][LLR_W-1:0] ilv_gdet_apriori;
+  logic gdet_ilv_valid;
+  logic gdet_ilv_ready;
+  logic [2*LANES-1:0][LLR_W-1:0] gdet_ilv_llr;
+  // The decoder makes the final decisions, so the global bank's are unused
+  // verilator lint_off UNUSEDSIGNAL
+  logic [2*LANES-1:0] gdet_ilv_hard;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Scheduler control
+  logic sched_ilv_rx_start;
+  logic [SLOT_W-1:0] sched_ilv_rx_slot;
+  logic sched_ilv_gdet_start;
+  logic [SLOT_W-1:0] sched_ilv_gdet_slot;
+  logic [SLOT_W-1:0] sched_ilv_ldpc_slot;
+  logic ilv_sched_rx_done;
+  logic ilv_sched_gdet_done;
+  logic [TARGET_TAPS-1:0][TARGET_W-1:0] sched_gdet_target;
+  logic [7:0] sched_gdet_llr_scale;
+
+  // Decoder
+  logic sched_ldpc_start;
+  logic [2:0] sched_ldpc_local_iters;
+  logic sched_ldpc_abort;
+  logic ldpc_sched_busy;
+  logic ldpc_sched_done;
+  logic ldpc_sched_converged;
+  logic [2:0] ldpc_sched_iters;
+  logic ldpc_ilv_load_req;
+  logic ilv_ldpc_load_valid;
+  logic [7:0] ilv_ldpc_load_circ;
+  logic [DEC_CPC-1:0][CIRC_BITS-1:0][LLR_W-1:0] ilv_ldpc_load_llr;
+  logic ldpc_ilv_export_valid;
+  logic ilv_ldpc_export_ready;
+  logic [7:0] ldpc_ilv_export_circ;
+  logic [DEC_CPC-1:0][CIRC_BITS-1:0][LLR_W-1:0] ldpc_ilv_export_llr;
+  logic ldpc_sched_hd_valid;
+  logic [7:0] ldpc_sched_hd_circ;
+  logic [DEC_CPC-1:0][CIRC_BITS-1:0] ldpc_sched_hd;
+  logic sched_ldpc_hd_ready;
+
+  kr_hif u_hif (
+      .clk_host           (clk_host),
+      .rst_host_n         (rst_host_n),
+      .clk_ch             (clk_ch),
+      .rst_ch_n           (rst_ch_n),
+      .ch_core_rst_n      (ch_core_rst_n),
+      .ch_port_rst_n      (ch_port_rst_n),
+      .apb_psel           (apb_psel),
+      .apb_penable        (apb_penable),
+      .apb_pwrite         (apb_pwrite),
+      .apb_paddr          (apb_paddr),
+      .apb_pwdata         (apb_pwdata),
+      .apb_pstrb          (apb_pstrb),
+      .apb_pprot          (apb_pprot),
+      .apb_prdata         (apb_prdata),
+      .apb_pready         (apb_pready),
+      .apb_pslverr        (apb_pslverr),
+      .cmd_axis_tdata     (cmd_axis_tdata),
+      .cmd_axis_tvalid    (cmd_axis_tvalid),
+      .cmd_axis_tready    (cmd_axis_tready),
+      .cmd_axis_tlast     (cmd_axis_tlast),
+      .cpl_axis_tdata     (cpl_axis_tdata),
+      .cpl_axis_tvalid    (cpl_axis_tvalid),
+      .cpl_axis_tready    (cpl_axis_tready),
+      .cpl_axis_tlast     (cpl_axis_tlast),
+      .cpl_axis_tuser     (cpl_axis_tuser),
+      .irq                (irq),
+      .hif_seq_cmd_valid  (hif_seq_cmd_valid),
+      .hif_seq_cmd_ready  (hif_seq_cmd_ready),
+      .hif_seq_cmd_data   (hif_seq_cmd_data),
+      .hif_seq_cmd_last   (hif_seq_cmd_last),
+      .seq_hif_cpl_valid  (seq_hif_cpl_valid),
+      .seq_hif_cpl_ready  (seq_hif_cpl_ready),
+      .seq_hif_cpl_data   (seq_hif_cpl_data),
+      .seq_hif_cpl_last   (seq_hif_cpl_last),
+      .hif_seq_reg_valid  (hif_seq_reg_valid),
+      .seq_hif_reg_ready  (seq_hif_reg_ready),
+      .hif_seq_reg_req    (hif_seq_reg_req),
+      .seq_hif_rsp_valid  (seq_hif_rsp_valid),
+      .seq_hif_rsp        (seq_hif_rsp),
+      .hif_seq_host_reset (hif_seq_host_reset),
+      .seq_hif_error_event(seq_hif_error_event)
+  );
+
+  kr_seq #(
+      .FIR_TAPS(FIR_TAPS)
+  ) u_seq (
+      .clk                 (clk_ch),
+      .rst_n               (ch_core_rst_n),
+      .hif_seq_cmd_valid   (hif_seq_cmd_valid),
+      .hif_seq_cmd_ready   (hif_seq_cmd_ready),
+      .hif_seq_cmd_data    (hif_seq_cmd_data),
+      .hif_seq_cmd_last    (hif_seq_cmd_last),
+      .seq_hif_cpl_valid   (seq_hif_cpl_valid),
+      .seq_hif_cpl_ready   (seq_hif_cpl_ready),
+      .seq_hif_cpl_data    (seq_hif_cpl_data),
+      .seq_hif_cpl_last    (seq_hif_cpl_last),
+      .hif_seq_reg_valid   (hif_seq_reg_valid),
+      .seq_hif_reg_ready   (seq_hif_reg_ready),
+      .hif_seq_reg_req     (hif_seq_reg_req),
+      .seq_hif_rsp_valid   (seq_hif_rsp_valid),
+      .seq_hif_rsp         (seq_hif_rsp),
+      .hif_seq_host_reset  (hif_seq_host_reset),
+      .seq_hif_error_event (seq_hif_error_event),
+      .read_gate           (read_gate),
+      .write_gate          (write_gate),
+      .sector_pulse        (sector_pulse),
+      .seq_wrf_hdr_valid   (seq_wrf_hdr_valid),
+      .seq_wrf_hdr_ready   (seq_wrf_hdr_ready),
+      .seq_wrf_hdr         (seq_wrf_hdr),
+      .seq_wrf_data_valid  (seq_wrf_data_valid),
+      .seq_wrf_data_ready  (seq_wrf_data_ready),
+      .seq_wrf_data        (seq_wrf_data),
+      .seq_wrf_data_last   (seq_wrf_data_last),
+      .seq_wrf_data_bad    (seq_wrf_data_bad),
+      .wrf_seq_cw_ready    (wrf_seq_cw_ready),
+      .seq_wrf_start       (seq_wrf_start),
+      .seq_wrf_precomp     (seq_wrf_precomp),
+      .seq_wrf_drop        (seq_wrf_drop),
+      .wrf_seq_done        (wrf_seq_done),
+      .wrf_seq_done_short  (wrf_seq_done_short),
+      .wrf_seq_busy        (wrf_seq_busy),
+      .sched_seq_admit     (sched_seq_admit),
+      .sched_seq_slot      (sched_seq_slot),
+      .seq_rx_start        (seq_rx_start),
+      .seq_rx_cmd          (seq_rx_cmd),
+      .seq_rx_profile      (seq_rx_profile),
+      .rx_seq_busy         (rx_seq_busy),
+      .rx_seq_replay_busy  (rx_seq_replay_busy),
+      .sched_seq_cpl_valid (sched_seq_cpl_valid),
+      .seq_sched_cpl_ready (seq_sched_cpl_ready),
+      .sched_seq_cpl       (sched_seq_cpl),
+      .seq_sched_data_req  (seq_sched_data_req),
+      .seq_sched_data_rbuf (seq_sched_data_rbuf),
+      .sched_seq_data_valid(sched_seq_data_valid),
+      .seq_sched_data_ready(seq_sched_data_ready),
+      .sched_seq_data      (sched_seq_data),
+      .sched_seq_data_last (sched_seq_data_last),
+      .seq_sched_epoch     (seq_sched_epoch),
+      .seq_adapt_reg_valid (seq_adapt_reg_valid),
+      .adapt_seq_reg_ready (adapt_seq_reg_ready),
+      .seq_adapt_reg_req   (seq_adapt_reg_req),
+      .adapt_seq_rsp_valid (adapt_seq_rsp_valid),
+      .adapt_seq_rsp       (adapt_seq_rsp)
+  );
+
+  kr_wrf u_wrf (
+      .clk               (clk_ch),
+      .rst_n             (ch_core_rst_n),
+      .port_rst_n        (ch_port_rst_n),
+      .seq_wrf_hdr_valid (seq_wrf_hdr_valid),
+      .seq_wrf_hdr_ready (seq_wrf_hdr_ready),
+      .seq_wrf_hdr       (seq_wrf_hdr),
+      .seq_wrf_data_valid(seq_wrf_data_valid),
+      .seq_wrf_data_ready(seq_wrf_data_ready),
+      .seq_wrf_data      (seq_wrf_data),
+      .seq_wrf_data_last (seq_wrf_data_last),
+      .seq_wrf_data_bad  (seq_wrf_data_bad),
+      .wrf_seq_cw_ready  (wrf_seq_cw_ready),
+      .seq_wrf_start     (seq_wrf_start),
+      .seq_wrf_precomp   (seq_wrf_precomp),
+      .seq_wrf_drop      (seq_wrf_drop),
+      .wrf_seq_done      (wrf_seq_done),
+      .wrf_seq_done_short(wrf_seq_done_short),
+      .wrf_seq_busy      (wrf_seq_busy),
+      .write_gate        (write_gate),
+      .write_nrz         (write_nrz),
+      .write_precomp     (write_precomp)
+  );
+
+  kr_fe #(
+      .FIR_TAPS(FIR_TAPS)
+  ) u_fe (
+      .clk                   (clk_ch),
+      .rst_n                 (ch_core_rst_n),
+      .adc_sample            (adc_sample),
+      .read_gate             (read_gate),
+      .seq_rx_start          (seq_rx_start),
+      .seq_rx_profile        (seq_rx_profile),
+      .adapt_fe_replay_valid (adapt_fe_replay_valid),
+      .adapt_fe_replay_sample(adapt_fe_replay_sample),
+      .adapt_fe_tap_valid    (adapt_fe_tap_valid),
+      .adapt_fe_tap          (adapt_fe_tap),
+      .fe_eq_valid           (fe_eq_valid),
+      .fe_eq_sample          (fe_eq_sample),
+      .fe_eq_erasure         (fe_eq_erasure),
+      .fe_ta_flag            (fe_ta_flag)
+  );
+
+  kr_tr u_tr (
+      .clk              (clk_ch),
+      .rst_n            (ch_core_rst_n),
+      .adc_sample       (adc_sample),
+      .read_gate        (read_gate),
+      .seq_rx_start     (seq_rx_start),
+      .seq_rx_cmd       (seq_rx_cmd),
+      .seq_rx_profile   (seq_rx_profile),
+      .fe_eq_valid      (fe_eq_valid),
+      .fe_eq_sample     (fe_eq_sample),
+      .fe_ta_flag       (fe_ta_flag),
+      .pi_code          (pi_code),
+      .tr_adapt_valid   (tr_adapt_valid),
+      .tr_adapt_decision(tr_adapt_decision),
+      .tr_adapt_error   (tr_adapt_error)
+  );
+
+  kr_det #(
+      .LLR_W    (LLR_W),
+      .DET_CORES(DET_CORES)
+  ) u_det_inline (
+      .clk       (clk_ch),
+      .rst_n     (ch_core_rst_n),
+      .start     (ilv_idet_start),
+      .target    (seq_rx_profile.target),
+      .llr_scale (seq_rx_profile.llr_scale),
+      .in_valid  (ilv_idet_valid),
+      .in_ready  (ilv_idet_ready),
+      .in_sample (ilv_idet_sample),
+      .in_erasure(ilv_idet_erasure),
+      .in_apriori('0),
+      .out_valid (idet_sync_valid),
+      .out_ready (idet_sync_ready),
+      .out_llr   (idet_sync_llr),
+      .out_hard  (idet_sync_hard)
+  );
+
+  kr_det #(
+      .LLR_W    (LLR_W),
+      .DET_CORES(DET_CORES)
+  ) u_det_global (
+      .clk       (clk_ch),
+      .rst_n     (ch_core_rst_n),
+      .start     (ilv_gdet_start),
+      .target    (sched_gdet_target),
+      .llr_scale (sched_gdet_llr_scale),
+      .in_valid  (ilv_gdet_valid),
+      .in_ready  (ilv_gdet_ready),
+      .in_sample (ilv_gdet_sample),
+      .in_erasure(ilv_gdet_erasure),
+      .in_apriori(ilv_gdet_apriori),
+      .out_valid (gdet_ilv_valid),
+      .out_ready (gdet_ilv_ready),
+      .out_llr   (gdet_ilv_llr),
+      .out_hard  (gdet_ilv_hard)
+  );
+
+  kr_sync #(
+      .LLR_W(LLR_W)
+  ) u_sync (
+      .clk                  (clk_ch),
+      .rst_n                (ch_core_rst_n),
+      .seq_rx_start         (seq_rx_start),
+      .idet_sync_valid      (idet_sync_valid),
+      .idet_sync_ready      (idet_sync_ready),
+      .idet_sync_llr        (idet_sync_llr),
+      .idet_sync_hard       (idet_sync_hard),
+      .sync_ilv_valid       (sync_ilv_valid),
+      .sync_ilv_ready       (sync_ilv_ready),
+      .sync_ilv_llr         (sync_ilv_llr),
+      .sync_ilv_index       (sync_ilv_index),
+      .sync_sched_done      (sync_sched_done),
+      .sync_sched_mark      (sync_sched_mark),
+      .sync_sched_data_start(sync_sched_data_start)
+  );
+
+  kr_ilv #(
+      .LLR_W  (LLR_W),
+      .DEC_CPC(DEC_CPC)
+  ) u_ilv (
+      .clk                  (clk_ch),
+      .rst_n                (ch_core_rst_n),
+      .sched_ilv_rx_start   (sched_ilv_rx_start),
+      .sched_ilv_rx_slot    (sched_ilv_rx_slot),
+      .sched_ilv_gdet_start (sched_ilv_gdet_start),
+      .sched_ilv_gdet_slot  (sched_ilv_gdet_slot),
+      .sched_ilv_gdet_abort (sched_ilv_gdet_abort),
+      .sched_ilv_ldpc_slot  (sched_ilv_ldpc_slot),
+      .ilv_sched_rx_done    (ilv_sched_rx_done),
+      .ilv_sched_gdet_done  (ilv_sched_gdet_done),
+      .fe_eq_valid          (fe_eq_valid),
+      .fe_eq_sample         (fe_eq_sample),
+      .fe_eq_erasure        (fe_eq_erasure),
+      .ilv_idet_valid       (ilv_idet_valid),
+      .ilv_idet_ready       (ilv_idet_ready),
+      .ilv_idet_start       (ilv_idet_start),
+      .ilv_idet_sample      (ilv_idet_sample),
+      .ilv_idet_erasure     (ilv_idet_erasure),
+      .sync_ilv_valid       (sync_ilv_valid),
+      .sync_ilv_ready       (sync_ilv_ready),
+      .sync_ilv_llr         (sync_ilv_llr),
+      .sync_ilv_index       (sync_ilv_index),
+      .sync_ilv_frame_valid (sync_sched_done),
+      .sync_ilv_frame_mark  (sync_sched_mark),
+      .sync_ilv_frame_start (sync_sched_data_start),
+      .ilv_gdet_valid       (ilv_gdet_valid),
+      .ilv_gdet_ready       (ilv_gdet_ready),
+      .ilv_gdet_start       (ilv_gdet_start),
+      .ilv_gdet_sample      (ilv_gdet_sample),
+      .ilv_gdet_erasure     (ilv_gdet_erasure),
+      .ilv_gdet_apriori     (ilv_gdet_apriori),
+      .gdet_ilv_valid       (gdet_ilv_valid),
+      .gdet_ilv_ready       (gdet_ilv_ready),
+      .gdet_ilv_llr         (gdet_ilv_llr),
+      .ldpc_ilv_load_req    (ldpc_ilv_load_req),
+      .ilv_ldpc_load_valid  (ilv_ldpc_load_valid),
+      .ilv_ldpc_load_circ   (ilv_ldpc_load_circ),
+      .ilv_ldpc_load_llr    (ilv_ldpc_load_llr),
+      .ldpc_ilv_export_valid(ldpc_ilv_export_valid),
+      .ilv_ldpc_export_ready(ilv_ldpc_export_ready),
+      .ldpc_ilv_export_circ (ldpc_ilv_export_circ),
+      .ldpc_ilv_export_llr  (ldpc_ilv_export_llr)
+  );
+
+  kr_ldpc #(
+      .LLR_W  (LLR_W),
+      .DEC_CPC(DEC_CPC)
+  ) u_ldpc (
+      .clk                   (clk_ch),
+      .rst_n                 (ch_core_rst_n),
+      .sched_ldpc_start      (sched_ldpc_start),
+      .sched_ldpc_local_iters(sched_ldpc_local_iters),
+      .sched_ldpc_abort      (sched_ldpc_abort),
+      .ldpc_sched_busy       (ldpc_sched_busy),
+      .ldpc_sched_done       (ldpc_sched_done),
+      .ldpc_sched_converged  (ldpc_sched_converged),
+      .ldpc_sched_iters      (ldpc_sched_iters),
+      .ldpc_ilv_load_req     (ldpc_ilv_load_req),
+      .ilv_ldpc_load_valid   (ilv_ldpc_load_valid),
+      .ilv_ldpc_load_circ    (ilv_ldpc_load_circ),
+      .ilv_ldpc_load_llr     (ilv_ldpc_load_llr),
+      .ldpc_ilv_export_valid (ldpc_ilv_export_valid),
+      .ilv_ldpc_export_ready (ilv_ldpc_export_ready),
+      .ldpc_ilv_export_circ  (ldpc_ilv_export_circ),
+      .ldpc_ilv_export_llr   (ldpc_ilv_export_llr),
+      .ldpc_sched_hd_valid   (ldpc_sched_hd_valid),
+      .ldpc_sched_hd_circ    (ldpc_sched_hd_circ),
+      .ldpc_sched_hd         (ldpc_sched_hd),
+      .sched_ldpc_hd_ready   (sched_ldpc_hd_ready)
+  );
+
+  kr_sched #(
+      .LLR_W  (LLR_W),
+      .DEC_CPC(DEC_CPC)
+  ) u_sched (
+      .clk                   (clk_ch),
+      .rst_n                 (ch_core_rst_n),
+      .sector_pulse          (sector_pulse),
+      .sched_seq_admit       (sched_seq_admit),
+      .sched_seq_slot        (sched_seq_slot),
+      .seq_rx_start          (seq_rx_start),
+      .seq_rx_cmd            (seq_rx_cmd),
+      .seq_rx_profile        (seq_rx_profile),
+      .rx_seq_busy           (rx_seq_busy),
+      .sched_seq_cpl_valid   (sched_seq_cpl_valid),
+      .seq_sched_cpl_ready   (seq_sched_cpl_ready),
+      .sched_seq_cpl         (sched_seq_cpl),
+      .seq_sched_data_req    (seq_sched_data_req),
+      .seq_sched_data_rbuf   (seq_sched_data_rbuf),
+      .sched_seq_data_valid  (sched_seq_data_valid),
+      .seq_sched_data_ready  (seq_sched_data_ready),
+      .sched_seq_data        (sched_seq_data),
+      .sched_seq_data_last   (sched_seq_data_last),
+      .seq_sched_epoch       (seq_sched_epoch),
+      .sync_sched_done       (sync_sched_done),
+      .sync_sched_mark       (sync_sched_mark),
+      .sync_sched_data_start (sync_sched_data_start),
+      .ilv_sched_rx_done     (ilv_sched_rx_done),
+      .ilv_sched_gdet_done   (ilv_sched_gdet_done),
+      .sched_ilv_rx_start    (sched_ilv_rx_start),
+      .sched_ilv_rx_slot     (sched_ilv_rx_slot),
+      .sched_ilv_gdet_start  (sched_ilv_gdet_start),
+      .sched_ilv_gdet_slot   (sched_ilv_gdet_slot),
+      .sched_ilv_gdet_abort  (sched_ilv_gdet_abort),
+      .sched_ilv_ldpc_slot   (sched_ilv_ldpc_slot),
+      .sched_gdet_target     (sched_gdet_target),
+      .sched_gdet_llr_scale  (sched_gdet_llr_scale),
+      .sched_ldpc_start      (sched_ldpc_start),
+      .sched_ldpc_local_iters(sched_ldpc_local_iters),
+      .sched_ldpc_abort      (sched_ldpc_abort),
+      .ldpc_sched_busy       (ldpc_sched_busy),
+      .ldpc_sched_done       (ldpc_sched_done),
+      .ldpc_sched_converged  (ldpc_sched_converged),
+      .ldpc_sched_iters      (ldpc_sched_iters),
+      .ldpc_sched_hd_valid   (ldpc_sched_hd_valid),
+      .ldpc_sched_hd_circ    (ldpc_sched_hd_circ),
+      .ldpc_sched_hd         (ldpc_sched_hd),
+      .sched_ldpc_hd_ready   (sched_ldpc_hd_ready)
+  );
+
+  kr_adapt #(
+      .FIR_TAPS(FIR_TAPS)
+  ) u_adapt (
+      .clk                   (clk_ch),
+      .rst_n                 (ch_core_rst_n),
+      .seq_adapt_reg_valid   (seq_adapt_reg_valid),
+      .adapt_seq_reg_ready   (adapt_seq_reg_ready),
+      .seq_adapt_reg_req     (seq_adapt_reg_req),
+      .adapt_seq_rsp_valid   (adapt_seq_rsp_valid),
+      .adapt_seq_rsp         (adapt_seq_rsp),
+      .adc_sample            (adc_sample),
+      .read_gate             (read_gate),
+      .seq_rx_start          (seq_rx_start),
+      .seq_rx_cmd            (seq_rx_cmd),
+      .rx_seq_replay_busy    (rx_seq_replay_busy),
+      .adapt_fe_replay_valid (adapt_fe_replay_valid),
+      .adapt_fe_replay_sample(adapt_fe_replay_sample),
+      .fe_eq_valid           (fe_eq_valid),
+      .fe_eq_sample          (fe_eq_sample),
+      .tr_adapt_valid        (tr_adapt_valid),
+      .tr_adapt_decision     (tr_adapt_decision),
+      .tr_adapt_error        (tr_adapt_error),
+      .adapt_fe_tap_valid    (adapt_fe_tap_valid),
+      .adapt_fe_tap          (adapt_fe_tap)
+  );
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/tr/kr_tr.sv
