@@ -103,11 +103,16 @@ or the length is wrong. A refused packet is discarded up to and including its
 ``tlast`` beat. Its completion is sent in order like any other.
 
 The block accepts commands while its descriptor queue has room. The queue
-holds 16 entries. An entry is taken when a descriptor is accepted and is freed
-when its completion has been sent in full, so a full queue holds
-``cmd_axis_tready`` low. A WRITE's data also waits for a free codeword buffer
-of the write formatter (two buffers), which can hold ``cmd_axis_tready`` low
-in the middle of a packet.
+holds 16 entries. An entry is taken when a descriptor is accepted, and it is
+freed when the last beat of its completion has entered the completion FIFO
+toward the host, so completions always leave in command order and a full queue
+holds ``cmd_axis_tready`` low. The completion FIFO holds 16 beats, and the
+command FIFO holds 16 beats ahead of the queue. With ``cpl_axis_tready`` held
+low the block therefore takes up to 16 queued commands, 16 status-only
+completions waiting in the completion FIFO and 16 command beats, and then
+holds ``cmd_axis_tready`` low. ``CH_STATUS`` counts the queue entries only. A
+WRITE's data also waits for a free codeword buffer of the write formatter (two
+buffers), which can hold ``cmd_axis_tready`` low in the middle of a packet.
 
 Completions
 -----------
@@ -130,8 +135,9 @@ Bits          Field
 127:112       Reserved, zero
 ============  ======================================================
 
-A READ or REDECODE with status OK is followed by 256 data beats, the 4,096
-user bytes. Every other completion is the status beat alone. ``tlast`` is set
+The iteration, mark and erasure fields are zero in the completion of any
+command other than a READ or REDECODE that started. A READ or REDECODE with
+status OK is followed by 256 data beats, the 4,096 user bytes. Every other completion is the status beat alone. ``tlast`` is set
 on the last beat of the packet.
 
 =====  ================  ============================================================
@@ -154,8 +160,9 @@ Data is delivered only with a zero syndrome, a good CRC and the right tag.
 Gates and the sector pulse
 --------------------------
 
-A rising edge of ``write_gate`` starts the oldest queued command if it is a
-WRITE whose codeword is encoded. The first NRZ bit of the sector leaves on
+A rising edge of ``write_gate`` starts the oldest command that has not
+started, if it is a WRITE. If that WRITE's codeword is not yet encoded, the
+gate is not ignored: the command completes WRITE_UNDERRUN. The first NRZ bit of the sector leaves on
 ``write_nrz[0]`` exactly 6 cycles after the first clock edge that samples
 ``write_gate`` high (``WRITE_LATENCY``). The sector then runs for 4,714 cycles
 with no stall. The command completes on the edge after the last group has
@@ -207,7 +214,7 @@ A gate that cannot start the head command is ignored and raises an error bit:
 =================================================  ===================
 Case                                               Error bit
 =================================================  ===================
-Queue empty, or head is a REDECODE                 GATE_EMPTY
+No command waiting to start, or head is a REDECODE  GATE_EMPTY
 Head is a command of the other type                GATE_TYPE
 Read gate during a replay, or both gates at once   GATE_CONFLICT
 Read gate with no free slot or result buffer       OVERFLOW
@@ -233,6 +240,11 @@ gate is ignored and when a packet is refused:
   stands.
 * A refused packet completes BAD_COMMAND even when it arrives while the queue
   is halted.
+* A refused packet halts the queue at once, so older WRITEs still queued
+  cannot start, and the BAD_COMMAND completion waits behind them until the
+  restart. Software must therefore restart the queue on the BAD_COMMAND error
+  bit or interrupt, not on the completion.
+* Commands dropped by a host reset are not counted in CNT_FLUSHED.
 
 A WRITE that is flushed still passes its data beats through the command
 stream, and its codeword is dropped.
@@ -265,7 +277,7 @@ Address     Name                 Type  Reset          Fields
 0x01C       CNT_OUT_CUT          RO    0              Completion packets cut by a channel reset
 ==========  ===================  ====  =============  =================================================
 
-Counters are 32 bits and wrap. ``irq`` is the OR of ``IRQ_STATUS`` and
+Bits outside the listed fields read as zero. Counters are 32 bits and wrap. ``irq`` is the OR of ``IRQ_STATUS`` and
 ``IRQ_ENABLE``, bit by bit, from a flop.
 
 ====  ===========  =============================================================
@@ -341,7 +353,8 @@ Offset   Name         Fields                                                    
 0x60     PRECOMP_HI   entry n of 8 to 15 at [3(n-8)+2:3(n-8)]                             0
 0x64     LLR_SCALE    [7:0] detector LLR scale, 5 fraction bits                           0x20
 0x68     DECODE       [1:0] global iterations (1 to 3, 0 means 3), [6:4] local            0x0000_0443
-                      iterations (1 to 4, 0 means 4), [10:8] deadline in sector pulses
+                      iterations (1 to 4, 0 means 4), [10:8] deadline in sector
+                      pulses (0 means 4)
 =======  ===========  ==================================================================  =============
 
 FIR tap reset values are 0 except the tap at index ``FIR_TAPS/2``, which
@@ -391,7 +404,8 @@ buffers and every sector in flight. The host side samples ``rst_ch_n``
 through a synchronizer and closes its ports from its own registers:
 ``cmd_axis_tready`` goes low after the handshake in progress,
 ``cpl_axis_tvalid`` is only lowered once any beat it offers has been taken,
-and APB accesses to channel registers complete at once with ``apb_pslverr``.
+and APB accesses to channel registers complete with ``apb_pslverr`` after one
+wait state, like a host register.
 The channel logic is held out of reset until the host side has closed its
 ports (or while the host domain is itself in reset), so no transfer is taken
 by logic in reset. The write driver outputs are cleared asynchronously by
