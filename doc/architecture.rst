@@ -23,13 +23,13 @@ Sync-mark framer           ``kr_sync``  Dual mark search, framing delay line    
 Detector bank (x2)         ``kr_det``   Max-log-MAP cores, inline and global instances     built
 Interleave buffer          ``kr_ilv``   Four slots, transposers, erasure injection         built
 LDPC decoder               ``kr_ldpc``  Layered normalized min-sum, extrinsic export       built
-Scheduler and output       ``kr_sched`` Jobs, deadlines, result buffers, CRC and tag       boundary only
+Scheduler and output       ``kr_sched`` Jobs, deadlines, result buffers, CRC and tag       built
 Adaptation and statistics  ``kr_adapt`` LMS, histograms, capture and replay                boundary only
 =========================  ===========  =================================================  ==============
 
 A unit marked "boundary only" has its final ports and holds its outputs idle.
-The sequencer sees no free slot from the placeholder scheduler, so a read gate
-is refused with OVERFLOW until the read path is built.
+Every other unit has passed its own testbench, but the read path has not yet
+been run end to end at the top level.
 
 Shared definitions live in two packages. ``kr_pkg`` holds widths, the sector
 layout, the host formats, the register map and the seed and scrambler
@@ -111,9 +111,13 @@ spacing. For a REDECODE the replay starts one cycle after a sector pulse, and
 that pulse counts as the sector's own.
 
 The global detector bank is granted in deadline order among the sectors that
-are waiting for it and the sectors whose decoder round is running and will
-need it if the round fails. A later sector does not take a free bank while
-an earlier sector is in such a round. Without this, a later sector that asks
+are waiting for it and the sectors that will need it if their next or running
+decoder round fails, which are the sectors running or waiting for a round that
+is not their last. A later sector does not take a free bank while an earlier
+sector is in that state. Reserving the bank only during a running round is not
+enough: in the review case, the earlier sector's pass ends while the later
+sector's round still holds the decoder, so the earlier one waits for the
+decoder with the bank idle, and the later one takes the bank first. Without this, a later sector that asks
 first holds the bank for a whole pass and the earlier sector misses its
 deadline even with the engines otherwise free. The scheduling part of the
 reference model follows the same rule.

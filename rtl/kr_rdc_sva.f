@@ -16,3 +16,5 @@ rtl/sync/kr_sync_checker.sv
 rtl/sync/kr_sync_bind.sv
 rtl/ilv/kr_ilv_checker.sv
 rtl/ilv/kr_ilv_bind.sv
+rtl/sched/kr_sched_checker.sv
+rtl/sched/kr_sched_bind.sv

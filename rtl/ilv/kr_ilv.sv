@@ -18,6 +18,7 @@ module kr_ilv
     input  logic  [ SLOT_W-1:0]                           sched_ilv_gdet_slot,
     input  logic                                          sched_ilv_gdet_abort,
     input  logic  [ SLOT_W-1:0]                           sched_ilv_ldpc_slot,
+    input  logic                                          sched_ilv_ldpc_export,
     output logic                                          ilv_sched_rx_done,
     output logic                                          ilv_sched_gdet_done,
     // equalized samples from the front end
@@ -407,7 +408,8 @@ module kr_ilv
     end
   end
 
-  // Decoder export, written the cycle after it is accepted
+  // Decoder export, written the cycle after it is accepted. A last round has
+  // already given its slot away, so its beats are taken and dropped.
   logic export_write_q;
   logic [7:0] export_circ_q;
   logic [DEC_CPC-1:0][CIRC_BITS-1:0][LLR_W-1:0] export_llr_q;
@@ -418,7 +420,7 @@ module kr_ilv
       ilv_ldpc_export_ready <= 1'b0;
     end else begin
       ilv_ldpc_export_ready <= 1'b1;
-      export_write_q <= ldpc_ilv_export_valid && ilv_ldpc_export_ready;
+      export_write_q <= ldpc_ilv_export_valid && ilv_ldpc_export_ready && sched_ilv_ldpc_export;
     end
   end
 

@@ -12,6 +12,7 @@ bind kr_ilv kr_ilv_checker u_checker (
     .sched_ilv_ldpc_slot  (sched_ilv_ldpc_slot),
     .ldpc_ilv_load_req    (ldpc_ilv_load_req),
     .ldpc_ilv_export_valid(ldpc_ilv_export_valid),
+    .sched_ilv_ldpc_export(sched_ilv_ldpc_export),
     .ilv_ldpc_load_valid  (ilv_ldpc_load_valid),
     .sync_ilv_valid       (sync_ilv_valid),
     .sync_ilv_ready       (sync_ilv_ready),

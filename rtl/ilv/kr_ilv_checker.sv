@@ -14,6 +14,7 @@ module kr_ilv_checker
     input logic [SLOT_W-1:0]             sched_ilv_ldpc_slot,
     input logic                          ldpc_ilv_load_req,
     input logic                          ldpc_ilv_export_valid,
+    input logic                          sched_ilv_ldpc_export,
     input logic                          ilv_ldpc_load_valid,
     input logic                          sync_ilv_valid,
     input logic                          sync_ilv_ready,
@@ -45,7 +46,7 @@ module kr_ilv_checker
     end
   end
 
-  assign ldpc_uses = ldpc_ilv_load_req || ldpc_ilv_export_valid;
+  assign ldpc_uses = ldpc_ilv_load_req || (ldpc_ilv_export_valid && sched_ilv_ldpc_export);
 
   // One owner per slot
   rx_start_free :

@@ -1,14 +1,17 @@
-// Iteration scheduler and output: placeholder boundary, the unit body is not built yet
-// Parameters belong to the boundary and stay unused until the body is built
-// verilator lint_off UNUSEDPARAM
+// Iteration scheduler and output. Job records follow every admitted read
+// through reception and its global iterations, granting the decoder and the
+// global bank in deadline order, and six result buffers take converged
+// sectors through the descrambler, the CRC and tag check and out to the
+// sequencer.
 module kr_sched
   import kr_pkg::*;
 #(
+    // LLR width belongs to the boundary shared with the other units
+    // verilator lint_off UNUSEDPARAM
     parameter int unsigned LLR_W   = 6,
+    // verilator lint_on UNUSEDPARAM
     parameter int unsigned DEC_CPC = 2
 ) (
-    // verilator lint_off UNUSEDSIGNAL
-    // Boundary inputs stay unused until the unit body is built
     input  logic                                      clk,
     input  logic                                      rst_n,
     input  logic                                      sector_pulse,
@@ -28,11 +31,16 @@ module kr_sched
     input  logic                                      seq_sched_data_ready,
     output logic     [     AXIS_W-1:0]                sched_seq_data,
     output logic                                      sched_seq_data_last,
+    // Old-epoch data is drained by the sequencer like any other
+    // verilator lint_off UNUSEDSIGNAL
     input  logic     [    EPOCH_W-1:0]                seq_sched_epoch,
+    // verilator lint_on UNUSEDSIGNAL
+    // front end
+    input  logic                                      fe_eq_valid,
+    input  logic     [      LANES-1:0]                fe_eq_erasure,
     // receive path
     input  logic                                      sync_sched_done,
     input  mark_e                                     sync_sched_mark,
-    input  logic     [           15:0]                sync_sched_data_start,
     input  logic                                      ilv_sched_rx_done,
     input  logic                                      ilv_sched_gdet_done,
     output logic                                      sched_ilv_rx_start,
@@ -41,6 +49,7 @@ module kr_sched
     output logic     [     SLOT_W-1:0]                sched_ilv_gdet_slot,
     output logic                                      sched_ilv_gdet_abort,
     output logic     [     SLOT_W-1:0]                sched_ilv_ldpc_slot,
+    output logic                                      sched_ilv_ldpc_export,
     output logic     [TARGET_TAPS-1:0][ TARGET_W-1:0] sched_gdet_target,
     output logic     [            7:0]                sched_gdet_llr_scale,
     // decoder
@@ -48,6 +57,7 @@ module kr_sched
     output logic     [            2:0]                sched_ldpc_local_iters,
     output logic                                      sched_ldpc_abort,
     input  logic                                      ldpc_sched_busy,
+    input  logic                                      ldpc_ilv_load_req,
     input  logic                                      ldpc_sched_done,
     input  logic                                      ldpc_sched_converged,
     input  logic     [            2:0]                ldpc_sched_iters,
@@ -55,29 +65,111 @@ module kr_sched
     input  logic     [            7:0]                ldpc_sched_hd_circ,
     input  logic     [    DEC_CPC-1:0][CIRC_BITS-1:0] ldpc_sched_hd,
     output logic                                      sched_ldpc_hd_ready
-    // verilator lint_on UNUSEDSIGNAL
 );
 
-  // Outputs idle until the unit is built; no read is admitted
-  assign sched_seq_admit        = 1'b0;
-  assign sched_seq_slot         = '0;
-  assign rx_seq_busy            = 1'b0;
-  assign sched_seq_cpl_valid    = 1'b0;
-  assign sched_seq_cpl          = '0;
-  assign sched_seq_data_valid   = 1'b0;
-  assign sched_seq_data         = '0;
-  assign sched_seq_data_last    = 1'b0;
-  assign sched_ilv_rx_start     = 1'b0;
-  assign sched_ilv_rx_slot      = '0;
-  assign sched_ilv_gdet_start   = 1'b0;
-  assign sched_ilv_gdet_slot    = '0;
-  assign sched_ilv_ldpc_slot    = '0;
-  assign sched_ilv_gdet_abort   = 1'b0;
-  assign sched_gdet_target      = '0;
-  assign sched_gdet_llr_scale   = '0;
-  assign sched_ldpc_start       = 1'b0;
-  assign sched_ldpc_local_iters = '0;
-  assign sched_ldpc_abort       = 1'b0;
-  assign sched_ldpc_hd_ready    = 1'b0;
+  localparam int unsigned JOBS = 8;
+  localparam int unsigned JOB_W = $clog2(JOBS);
+
+  // The slot goes to the interleave buffer in the cycle of the start
+  assign sched_ilv_rx_start = seq_rx_start;
+  assign sched_ilv_rx_slot  = seq_rx_cmd.slot;
+
+  logic dec_live;
+  logic [JOB_W-1:0] dec_job;
+  logic [LFSR_W-1:0] dec_seed;
+  logic [TAG_W-1:0] dec_tag;
+  logic [RBUF_W-1:0] bind_rbuf;
+  logic [$clog2(RESULT_BUFFERS+1)-1:0] free_count;
+  logic check_done;
+  logic [JOB_W-1:0] check_job;
+  status_e check_status;
+  logic cpl_take;
+  logic cpl_has_rbuf;
+  logic cpl_ok;
+  logic [RBUF_W-1:0] cpl_rbuf;
+
+  kr_sched_jobs #(
+      .JOBS(JOBS)
+  ) u_jobs (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .sector_pulse          (sector_pulse),
+      .sched_seq_admit       (sched_seq_admit),
+      .sched_seq_slot        (sched_seq_slot),
+      .seq_rx_start          (seq_rx_start),
+      .seq_rx_cmd            (seq_rx_cmd),
+      .seq_rx_profile        (seq_rx_profile),
+      .rx_seq_busy           (rx_seq_busy),
+      .sched_seq_cpl_valid   (sched_seq_cpl_valid),
+      .seq_sched_cpl_ready   (seq_sched_cpl_ready),
+      .sched_seq_cpl         (sched_seq_cpl),
+      .fe_eq_valid           (fe_eq_valid),
+      .fe_eq_erasure         (fe_eq_erasure),
+      .sync_sched_done       (sync_sched_done),
+      .sync_sched_mark       (sync_sched_mark),
+      .ilv_sched_rx_done     (ilv_sched_rx_done),
+      .ilv_sched_gdet_done   (ilv_sched_gdet_done),
+      .sched_ilv_gdet_start  (sched_ilv_gdet_start),
+      .sched_ilv_gdet_slot   (sched_ilv_gdet_slot),
+      .sched_ilv_gdet_abort  (sched_ilv_gdet_abort),
+      .sched_ilv_ldpc_slot   (sched_ilv_ldpc_slot),
+      .sched_ilv_ldpc_export (sched_ilv_ldpc_export),
+      .sched_gdet_target     (sched_gdet_target),
+      .sched_gdet_llr_scale  (sched_gdet_llr_scale),
+      .sched_ldpc_start      (sched_ldpc_start),
+      .sched_ldpc_local_iters(sched_ldpc_local_iters),
+      .sched_ldpc_abort      (sched_ldpc_abort),
+      .ldpc_sched_busy       (ldpc_sched_busy),
+      .ldpc_ilv_load_req     (ldpc_ilv_load_req),
+      .ldpc_sched_done       (ldpc_sched_done),
+      .ldpc_sched_iters      (ldpc_sched_iters),
+      .ldpc_sched_hd_valid   (ldpc_sched_hd_valid),
+      .dec_live              (dec_live),
+      .dec_job               (dec_job),
+      .dec_seed              (dec_seed),
+      .dec_tag               (dec_tag),
+      .bind_rbuf             (bind_rbuf),
+      .free_count            (free_count),
+      .check_done            (check_done),
+      .check_job             (check_job),
+      .check_status          (check_status),
+      .cpl_take              (cpl_take),
+      .cpl_has_rbuf          (cpl_has_rbuf),
+      .cpl_ok                (cpl_ok),
+      .cpl_rbuf              (cpl_rbuf)
+  );
+
+  kr_sched_rbuf #(
+      .DEC_CPC(DEC_CPC),
+      .JOB_W  (JOB_W)
+  ) u_rbuf (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .dec_live            (dec_live),
+      .dec_job             (dec_job),
+      .dec_seed            (dec_seed),
+      .dec_tag             (dec_tag),
+      .ldpc_sched_done     (ldpc_sched_done),
+      .ldpc_sched_converged(ldpc_sched_converged),
+      .ldpc_sched_hd_valid (ldpc_sched_hd_valid),
+      .ldpc_sched_hd_circ  (ldpc_sched_hd_circ),
+      .ldpc_sched_hd       (ldpc_sched_hd),
+      .sched_ldpc_hd_ready (sched_ldpc_hd_ready),
+      .bind_rbuf           (bind_rbuf),
+      .free_count          (free_count),
+      .check_done          (check_done),
+      .check_job           (check_job),
+      .check_status        (check_status),
+      .cpl_take            (cpl_take),
+      .cpl_has_rbuf        (cpl_has_rbuf),
+      .cpl_ok              (cpl_ok),
+      .cpl_rbuf            (cpl_rbuf),
+      .seq_sched_data_req  (seq_sched_data_req),
+      .seq_sched_data_rbuf (seq_sched_data_rbuf),
+      .sched_seq_data_valid(sched_seq_data_valid),
+      .seq_sched_data_ready(seq_sched_data_ready),
+      .sched_seq_data      (sched_seq_data),
+      .sched_seq_data_last (sched_seq_data_last)
+  );
 
 endmodule

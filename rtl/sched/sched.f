@@ -1,1 +1,8 @@
+rtl/sched/kr_sched_descramble.sv
+rtl/sched/kr_sched_crc.sv
+rtl/sched/kr_sched_read.sv
+rtl/sched/kr_sched_check.sv
+rtl/sched/kr_sched_rbuf.sv
+rtl/sched/kr_sched_grant.sv
+rtl/sched/kr_sched_jobs.sv
 rtl/sched/kr_sched.sv

@@ -141,6 +141,7 @@ module kr_rdc
   logic ilv_idet_start;
   logic ilv_gdet_start;
   logic sched_ilv_gdet_abort;
+  logic sched_ilv_ldpc_export;
   logic ilv_gdet_valid;
   logic ilv_gdet_ready;
   logic [2*LANES-1:0][EQ_W-1:0] ilv_gdet_sample;
@@ -423,6 +424,7 @@ module kr_rdc
       .sched_ilv_gdet_slot  (sched_ilv_gdet_slot),
       .sched_ilv_gdet_abort (sched_ilv_gdet_abort),
       .sched_ilv_ldpc_slot  (sched_ilv_ldpc_slot),
+      .sched_ilv_ldpc_export(sched_ilv_ldpc_export),
       .ilv_sched_rx_done    (ilv_sched_rx_done),
       .ilv_sched_gdet_done  (ilv_sched_gdet_done),
       .fe_eq_valid          (fe_eq_valid),
@@ -509,9 +511,10 @@ module kr_rdc
       .sched_seq_data        (sched_seq_data),
       .sched_seq_data_last   (sched_seq_data_last),
       .seq_sched_epoch       (seq_sched_epoch),
+      .fe_eq_valid           (fe_eq_valid),
+      .fe_eq_erasure         (fe_eq_erasure),
       .sync_sched_done       (sync_sched_done),
       .sync_sched_mark       (sync_sched_mark),
-      .sync_sched_data_start (sync_sched_data_start),
       .ilv_sched_rx_done     (ilv_sched_rx_done),
       .ilv_sched_gdet_done   (ilv_sched_gdet_done),
       .sched_ilv_rx_start    (sched_ilv_rx_start),
@@ -520,12 +523,14 @@ module kr_rdc
       .sched_ilv_gdet_slot   (sched_ilv_gdet_slot),
       .sched_ilv_gdet_abort  (sched_ilv_gdet_abort),
       .sched_ilv_ldpc_slot   (sched_ilv_ldpc_slot),
+      .sched_ilv_ldpc_export (sched_ilv_ldpc_export),
       .sched_gdet_target     (sched_gdet_target),
       .sched_gdet_llr_scale  (sched_gdet_llr_scale),
       .sched_ldpc_start      (sched_ldpc_start),
       .sched_ldpc_local_iters(sched_ldpc_local_iters),
       .sched_ldpc_abort      (sched_ldpc_abort),
       .ldpc_sched_busy       (ldpc_sched_busy),
+      .ldpc_ilv_load_req     (ldpc_ilv_load_req),
       .ldpc_sched_done       (ldpc_sched_done),
       .ldpc_sched_converged  (ldpc_sched_converged),
       .ldpc_sched_iters      (ldpc_sched_iters),

@@ -22,6 +22,7 @@ module tb_kr_ilv;
   logic [SLOT_W-1:0] sched_ilv_gdet_slot = '0;
   logic sched_ilv_gdet_abort = 1'b0;
   logic [SLOT_W-1:0] sched_ilv_ldpc_slot = '0;
+  logic sched_ilv_ldpc_export = 1'b1;
   logic ilv_sched_rx_done, ilv_sched_gdet_done;
   logic fe_eq_valid = 1'b0;
   logic [LANES-1:0][EQ_W-1:0] fe_eq_sample = '0;

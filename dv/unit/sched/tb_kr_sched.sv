@@ -1,0 +1,726 @@
+// Bring-up testbench for the iteration scheduler, with behavioural stand-ins
+// for the sequencer, the receive path, the decoder and the global bank
+module tb_kr_sched;
+  import kr_pkg::*;
+
+  localparam int unsigned DEC_CPC = 2;
+  localparam int unsigned TAGS = CMD_QUEUE_DEPTH;
+  localparam int unsigned PAYLOAD_BYTES = PAYLOAD_BITS / 8;
+  localparam int unsigned PERIOD = FULL_RATE_CYCLES;
+  localparam int unsigned GATE_DELAY = 8;
+  localparam int unsigned RX_CYCLES = 5425;
+  localparam int unsigned DECIDE_CYCLES = 4000;
+  localparam int unsigned LOAD_CYCLES = 100;
+  localparam int unsigned EXPORT_CYCLES = 98;
+  localparam int unsigned HD_BEATS = (PAYLOAD_CIRCS + 1) / 2;
+  localparam int unsigned WATCHDOG = 400_000;
+
+  logic clk;
+  logic rst_n;
+  logic sector_pulse;
+
+  logic sched_seq_admit;
+  logic [SLOT_W-1:0] sched_seq_slot;
+  logic seq_rx_start;
+  rx_cmd_t seq_rx_cmd;
+  profile_t seq_rx_profile;
+  logic rx_seq_busy;
+  logic sched_seq_cpl_valid;
+  logic seq_sched_cpl_ready;
+  rd_cpl_t sched_seq_cpl;
+  logic seq_sched_data_req;
+  logic [RBUF_W-1:0] seq_sched_data_rbuf;
+  logic sched_seq_data_valid;
+  logic seq_sched_data_ready;
+  logic [AXIS_W-1:0] sched_seq_data;
+  logic sched_seq_data_last;
+  logic fe_eq_valid;
+  logic [LANES-1:0] fe_eq_erasure;
+  logic sync_sched_done;
+  mark_e sync_sched_mark;
+  logic ilv_sched_rx_done;
+  logic ilv_sched_gdet_done;
+  logic sched_ilv_rx_start;
+  logic [SLOT_W-1:0] sched_ilv_rx_slot;
+  logic sched_ilv_gdet_start;
+  logic [SLOT_W-1:0] sched_ilv_gdet_slot;
+  logic sched_ilv_gdet_abort;
+  logic [SLOT_W-1:0] sched_ilv_ldpc_slot;
+  logic sched_ilv_ldpc_export;
+  logic [TARGET_TAPS-1:0][TARGET_W-1:0] sched_gdet_target;
+  logic [7:0] sched_gdet_llr_scale;
+  logic sched_ldpc_start;
+  logic [2:0] sched_ldpc_local_iters;
+  logic sched_ldpc_abort;
+  logic ldpc_sched_busy;
+  logic ldpc_ilv_load_req;
+  logic ldpc_sched_done;
+  logic ldpc_sched_converged;
+  logic [2:0] ldpc_sched_iters;
+  logic ldpc_sched_hd_valid;
+  logic [7:0] ldpc_sched_hd_circ;
+  logic [DEC_CPC-1:0][CIRC_BITS-1:0] ldpc_sched_hd;
+  logic sched_ldpc_hd_ready;
+
+  kr_sched #(
+      .LLR_W  (6),
+      .DEC_CPC(DEC_CPC)
+  ) u_dut (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .sector_pulse          (sector_pulse),
+      .sched_seq_admit       (sched_seq_admit),
+      .sched_seq_slot        (sched_seq_slot),
+      .seq_rx_start          (seq_rx_start),
+      .seq_rx_cmd            (seq_rx_cmd),
+      .seq_rx_profile        (seq_rx_profile),
+      .rx_seq_busy           (rx_seq_busy),
+      .sched_seq_cpl_valid   (sched_seq_cpl_valid),
+      .seq_sched_cpl_ready   (seq_sched_cpl_ready),
+      .sched_seq_cpl         (sched_seq_cpl),
+      .seq_sched_data_req    (seq_sched_data_req),
+      .seq_sched_data_rbuf   (seq_sched_data_rbuf),
+      .sched_seq_data_valid  (sched_seq_data_valid),
+      .seq_sched_data_ready  (seq_sched_data_ready),
+      .sched_seq_data        (sched_seq_data),
+      .sched_seq_data_last   (sched_seq_data_last),
+      .seq_sched_epoch       (2'd0),
+      .fe_eq_valid           (fe_eq_valid),
+      .fe_eq_erasure         (fe_eq_erasure),
+      .sync_sched_done       (sync_sched_done),
+      .sync_sched_mark       (sync_sched_mark),
+      .ilv_sched_rx_done     (ilv_sched_rx_done),
+      .ilv_sched_gdet_done   (ilv_sched_gdet_done),
+      .sched_ilv_rx_start    (sched_ilv_rx_start),
+      .sched_ilv_rx_slot     (sched_ilv_rx_slot),
+      .sched_ilv_gdet_start  (sched_ilv_gdet_start),
+      .sched_ilv_gdet_slot   (sched_ilv_gdet_slot),
+      .sched_ilv_gdet_abort  (sched_ilv_gdet_abort),
+      .sched_ilv_ldpc_slot   (sched_ilv_ldpc_slot),
+      .sched_ilv_ldpc_export (sched_ilv_ldpc_export),
+      .sched_gdet_target     (sched_gdet_target),
+      .sched_gdet_llr_scale  (sched_gdet_llr_scale),
+      .sched_ldpc_start      (sched_ldpc_start),
+      .sched_ldpc_local_iters(sched_ldpc_local_iters),
+      .sched_ldpc_abort      (sched_ldpc_abort),
+      .ldpc_sched_busy       (ldpc_sched_busy),
+      .ldpc_ilv_load_req     (ldpc_ilv_load_req),
+      .ldpc_sched_done       (ldpc_sched_done),
+      .ldpc_sched_converged  (ldpc_sched_converged),
+      .ldpc_sched_iters      (ldpc_sched_iters),
+      .ldpc_sched_hd_valid   (ldpc_sched_hd_valid),
+      .ldpc_sched_hd_circ    (ldpc_sched_hd_circ),
+      .ldpc_sched_hd         (ldpc_sched_hd),
+      .sched_ldpc_hd_ready   (sched_ldpc_hd_ready)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  int unsigned cycle;
+  int errors;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $error("watchdog: %0d cycles", cycle);
+      $finish;
+    end
+  end
+
+  task automatic fail(input string message);
+    errors++;
+    $error("%0d: %s", cycle, message);
+  endtask
+
+  // Sector plan, by tag
+  typedef struct {
+    logic [47:0] lba;
+    logic [31:0] seed;
+    logic [1:0]  global_iters;
+    logic [2:0]  local_iters;
+    int          converge_round;
+    int          converge_iters;
+    int          round_cycles;
+    int          pass_cycles;
+    mark_e       mark;
+    int          erasure_percent;
+    bit          bad_crc;
+    bit          bad_tag;
+    status_e     expect_status;
+    int          expect_global;
+    int          expect_local;
+  } plan_t;
+
+  plan_t plan[TAGS];
+  logic [7:0] payload[TAGS][PAYLOAD_BYTES];
+  logic [CIRC_BITS*(PAYLOAD_CIRCS+1)-1:0] codeword[TAGS];
+  int expect_erasures[TAGS];
+  bit done_tag[TAGS];
+  status_e seen_status[TAGS];
+  int rounds_run[TAGS];
+
+  // Reference CRC, byte-wise as zlib defines it
+  function automatic logic [31:0] crc32_bytes(input logic [7:0] data[PAYLOAD_BYTES],
+                                              input int count);
+    logic [31:0] crc;
+    crc = 32'hFFFF_FFFF;
+    for (int i = 0; i < count; i++) begin
+      crc = crc ^ {24'h0, data[i]};
+      for (int k = 0; k < 8; k++) begin
+        crc = crc[0] ? ((crc >> 1) ^ 32'hEDB8_8320) : (crc >> 1);
+      end
+    end
+    return ~crc;
+  endfunction
+
+  // Scrambler sequence from the recurrence m[k+32] = m[k+31]^m[k+30]^m[k+10]^m[k]
+  function automatic void build_codeword(input int tag);
+    logic m[PAYLOAD_BITS];
+    logic [31:0] seed;
+    seed = plan[tag].seed;
+    for (int k = 0; k < 32; k++) begin
+      m[k] = seed[31-k];
+    end
+    for (int k = 32; k < PAYLOAD_BITS; k++) begin
+      m[k] = m[k-1] ^ m[k-2] ^ m[k-22] ^ m[k-32];
+    end
+    codeword[tag] = '0;
+    for (int j = 0; j < PAYLOAD_BITS; j++) begin
+      codeword[tag][j] = payload[tag][j/8][j%8] ^ m[j];
+    end
+  endfunction
+
+  function automatic void make_sector(input int tag, input logic [47:0] lba);
+    logic [31:0] crc;
+    logic [31:0] tag_field;
+    plan[tag].lba  = lba;
+    plan[tag].seed = $urandom();
+    if (plan[tag].seed == 0) plan[tag].seed = 32'h1;
+    for (int i = 0; i < USER_BYTES; i++) begin
+      payload[tag][i] = 8'($urandom());
+    end
+    crc = crc32_bytes(payload[tag], USER_BYTES);
+    tag_field = plan[tag].bad_tag ? (lba[31:0] ^ 32'h0000_0100) : lba[31:0];
+    for (int i = 0; i < 4; i++) begin
+      payload[tag][USER_BYTES+i]   = crc[8*i+:8];
+      payload[tag][USER_BYTES+4+i] = tag_field[8*i+:8];
+    end
+    if (plan[tag].bad_crc) begin
+      payload[tag][17] = payload[tag][17] ^ 8'h20;
+    end
+    build_codeword(tag);
+  endfunction
+
+  function automatic void plan_sector(input int tag, input int converge_round,
+                                      input int round_cycles, input int pass_cycles,
+                                      input status_e expect_status, input int expect_global);
+    plan[tag] = '{default: '0, mark: MARK_SM1, expect_status: ST_OK};
+    plan[tag].global_iters = 2'd3;
+    plan[tag].local_iters = 3'd4;
+    plan[tag].converge_round = converge_round;
+    plan[tag].converge_iters = 2;
+    plan[tag].round_cycles = round_cycles;
+    plan[tag].pass_cycles = pass_cycles;
+    plan[tag].mark = MARK_SM1;
+    plan[tag].erasure_percent = 3;
+    plan[tag].expect_status = expect_status;
+    plan[tag].expect_global = expect_global;
+    plan[tag].expect_local = (expect_global == 0) ? 0 :
+        (converge_round == expect_global ? 4 * (expect_global - 1) + 2 : 4 * expect_global);
+    done_tag[tag] = 1'b0;
+    rounds_run[tag] = 0;
+  endfunction
+
+  // Receive path stand-in: framing decision and receive end at fixed delays
+  int rx_start_cycle[$];
+  int rx_start_tag[$];
+  int rx_decide_cycle[$];
+  int rx_decide_tag[$];
+  int slot_tag[SLOTS];
+
+  always @(posedge clk) begin
+    sync_sched_done   <= 1'b0;
+    sync_sched_mark   <= MARK_NONE;
+    ilv_sched_rx_done <= 1'b0;
+    if (sched_ilv_rx_start) begin
+      rx_start_cycle.push_back(cycle);
+      rx_start_tag.push_back(seq_rx_cmd.tag);
+      rx_decide_cycle.push_back(cycle);
+      rx_decide_tag.push_back(seq_rx_cmd.tag);
+      slot_tag[sched_ilv_rx_slot] <= seq_rx_cmd.tag;
+    end
+    if (rx_decide_cycle.size() != 0 && cycle == rx_decide_cycle[0] + DECIDE_CYCLES) begin
+      sync_sched_done <= 1'b1;
+      sync_sched_mark <= plan[rx_decide_tag[0]].mark;
+      void'(rx_decide_cycle.pop_front());
+      void'(rx_decide_tag.pop_front());
+    end
+    if (rx_start_cycle.size() != 0 && cycle == rx_start_cycle[0] + RX_CYCLES) begin
+      ilv_sched_rx_done <= 1'b1;
+      void'(rx_start_cycle.pop_front());
+      void'(rx_start_tag.pop_front());
+    end
+  end
+
+  // Front-end words with erasure flags, counted per reception
+  int erasure_words;
+  int erasure_tag;
+  int erasure_count;
+
+  always @(posedge clk) begin
+    logic [LANES-1:0] flags;
+    int percent;
+    percent = (erasure_tag >= 0) ? plan[erasure_tag].erasure_percent : 5;
+    for (int i = 0; i < LANES; i++) begin
+      flags[i] = ($urandom_range(99) < percent);
+    end
+    fe_eq_valid   <= ($urandom_range(9) != 0);
+    fe_eq_erasure <= flags;
+    if (seq_rx_start) begin
+      erasure_words <= 0;
+      erasure_count <= 0;
+      erasure_tag   <= seq_rx_cmd.tag;
+    end else if (fe_eq_valid && erasure_words < int'(SECTOR_CYCLES)) begin
+      erasure_words <= erasure_words + 1;
+      erasure_count <= erasure_count + $countones(fe_eq_erasure);
+      if (erasure_words == int'(SECTOR_CYCLES) - 1) begin
+        expect_erasures[erasure_tag] <= erasure_count + $countones(fe_eq_erasure);
+      end
+    end
+  end
+
+  // Global bank stand-in, a pass of programmed length that always runs to its end
+  int det_left;
+  int det_tag;
+  bit det_aborted;
+  int det_order[$];
+  int det_start_cycle[TAGS][$];
+
+  always @(posedge clk) begin
+    ilv_sched_gdet_done <= 1'b0;
+    if (sched_ilv_gdet_start) begin
+      if (det_left != 0) fail("global pass started while one runs");
+      det_tag <= slot_tag[sched_ilv_gdet_slot];
+      det_left <= plan[slot_tag[sched_ilv_gdet_slot]].pass_cycles;
+      det_aborted <= 1'b0;
+      det_order.push_back(slot_tag[sched_ilv_gdet_slot]);
+      det_start_cycle[slot_tag[sched_ilv_gdet_slot]].push_back(cycle);
+      if (sched_gdet_llr_scale != 8'(8'h20 + slot_tag[sched_ilv_gdet_slot]))
+        fail("pass LLR scale is not the sector's");
+    end else if (det_left > 1) begin
+      det_left <= det_left - 1;
+    end else if (det_left == 1) begin
+      det_left <= 0;
+      ilv_sched_gdet_done <= 1'b1;
+    end
+    if (sched_ilv_gdet_abort) begin
+      if (det_left == 0) fail("pass abort with no pass");
+      det_aborted <= 1'b1;
+    end
+  end
+
+  // Decoder stand-in
+  typedef enum int {
+    D_IDLE,
+    D_LOAD,
+    D_RUN,
+    D_HARD,
+    D_EXPORT,
+    D_DONE,
+    D_DRAIN
+  } dec_phase_e;
+
+  dec_phase_e dec_phase;
+  int dec_left;
+  int dec_tag;
+  int dec_beat;
+  bit dec_converge;
+  bit dec_export_enable;
+  int load_end_cycle;
+  int load_end_slot;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_phase            <= D_IDLE;
+      ldpc_sched_busy      <= 1'b0;
+      ldpc_ilv_load_req    <= 1'b0;
+      ldpc_sched_done      <= 1'b0;
+      ldpc_sched_converged <= 1'b0;
+      ldpc_sched_iters     <= '0;
+      ldpc_sched_hd_valid  <= 1'b0;
+      load_end_cycle       <= -1;
+    end else begin
+      ldpc_sched_done     <= 1'b0;
+      ldpc_sched_hd_valid <= 1'b0;
+      if (sched_ldpc_abort && dec_phase != D_IDLE && dec_phase != D_DRAIN) begin
+        dec_phase         <= D_DRAIN;
+        dec_left          <= 12;
+        ldpc_ilv_load_req <= 1'b0;
+      end else begin
+        case (dec_phase)
+          D_IDLE: begin
+            if (sched_ldpc_start) begin
+              int tag;
+              tag = slot_tag[sched_ilv_ldpc_slot];
+              dec_tag <= tag;
+              rounds_run[tag] <= rounds_run[tag] + 1;
+              dec_converge <= (plan[tag].converge_round == rounds_run[tag] + 1);
+              dec_export_enable <= sched_ilv_ldpc_export;
+              ldpc_sched_busy <= 1'b1;
+              ldpc_ilv_load_req <= 1'b1;
+              dec_left <= LOAD_CYCLES;
+              dec_phase <= D_LOAD;
+              if (sched_ldpc_local_iters != plan[tag].local_iters)
+                fail("round limit is not the sector's");
+            end
+          end
+          D_LOAD: begin
+            if (dec_left == 1) begin
+              ldpc_ilv_load_req <= 1'b0;
+              load_end_cycle <= cycle;
+              load_end_slot <= sched_ilv_ldpc_slot;
+              dec_phase <= D_RUN;
+              dec_left <= plan[dec_tag].round_cycles - LOAD_CYCLES - EXPORT_CYCLES;
+            end else begin
+              dec_left <= dec_left - 1;
+            end
+          end
+          D_RUN: begin
+            if (dec_left <= 1) begin
+              dec_phase <= dec_converge ? D_HARD : D_EXPORT;
+              dec_beat  <= 0;
+              dec_left  <= EXPORT_CYCLES;
+            end else begin
+              dec_left <= dec_left - 1;
+            end
+          end
+          D_HARD: begin
+            ldpc_sched_hd_valid <= 1'b1;
+            ldpc_sched_hd_circ <= 8'(2 * dec_beat);
+            ldpc_sched_hd[0] <= codeword[dec_tag][CIRC_BITS*2*dec_beat+:CIRC_BITS];
+            ldpc_sched_hd[1] <= codeword[dec_tag][CIRC_BITS*(2*dec_beat+1)+:CIRC_BITS];
+            if (dec_beat == HD_BEATS - 1) begin
+              dec_phase <= D_DONE;
+              dec_left  <= 2;
+            end else begin
+              dec_beat <= dec_beat + 1;
+            end
+          end
+          D_EXPORT: begin
+            // The slot of a last round may already belong to a new reception
+            if (dec_left == EXPORT_CYCLES && dec_export_enable != sched_ilv_ldpc_export)
+              fail("export enable changed during the round");
+            if (dec_left == 1) begin
+              dec_phase <= D_DONE;
+              dec_left  <= 2;
+            end else begin
+              dec_left <= dec_left - 1;
+            end
+          end
+          D_DONE: begin
+            if (dec_left == 1) begin
+              ldpc_sched_done      <= 1'b1;
+              ldpc_sched_converged <= dec_converge;
+              ldpc_sched_iters     <= dec_converge ? 3'(plan[dec_tag].converge_iters) : 3'd4;
+              ldpc_sched_busy      <= 1'b0;
+              dec_phase            <= D_IDLE;
+            end else begin
+              dec_left <= dec_left - 1;
+            end
+          end
+          D_DRAIN: begin
+            if (dec_left == 1) begin
+              ldpc_sched_busy <= 1'b0;
+              dec_phase       <= D_IDLE;
+            end else begin
+              dec_left <= dec_left - 1;
+            end
+          end
+          default: dec_phase <= D_IDLE;
+        endcase
+      end
+    end
+  end
+
+  // Slot release at the last load: two cycles after the load of a round
+  // without export, the slot is no longer held
+  always @(posedge clk) begin
+    if (load_end_cycle >= 0 && cycle == load_end_cycle + 2 && !dec_export_enable) begin
+      if (u_dut.u_jobs.slot_held[load_end_slot]) fail("slot still held after the last load");
+    end
+  end
+
+  // Sequencer stand-in: completions and data
+  int data_queue_tag [$];
+  int data_queue_rbuf[$];
+  int completions;
+  int stall_cpl;
+  int data_tag;
+  int data_beat;
+  bit data_active;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_sched_cpl_ready  <= 1'b0;
+      seq_sched_data_req   <= 1'b0;
+      seq_sched_data_ready <= 1'b0;
+      data_active          <= 1'b0;
+    end else begin
+      seq_sched_cpl_ready  <= (stall_cpl == 0) && ($urandom_range(3) != 0);
+      seq_sched_data_ready <= ($urandom_range(4) != 0);
+      seq_sched_data_req   <= 1'b0;
+      if (sched_seq_cpl_valid && seq_sched_cpl_ready) begin
+        int tag;
+        tag = sched_seq_cpl.tag;
+        completions <= completions + 1;
+        if (done_tag[tag]) fail($sformatf("second completion for tag %0d", tag));
+        done_tag[tag] <= 1'b1;
+        seen_status[tag] <= sched_seq_cpl.status;
+        if (sched_seq_cpl.status != plan[tag].expect_status)
+          fail($sformatf(
+               "tag %0d status %s, expected %s",
+               tag,
+               sched_seq_cpl.status.name(),
+               plan[tag].expect_status.name()
+               ));
+        if (int'(sched_seq_cpl.global_iters) != plan[tag].expect_global)
+          fail($sformatf(
+               "tag %0d global iterations %0d, expected %0d",
+               tag,
+               sched_seq_cpl.global_iters,
+               plan[tag].expect_global
+               ));
+        if (int'(sched_seq_cpl.local_iters) != plan[tag].expect_local)
+          fail($sformatf(
+               "tag %0d local iterations %0d, expected %0d",
+               tag,
+               sched_seq_cpl.local_iters,
+               plan[tag].expect_local
+               ));
+        if (sched_seq_cpl.mark != plan[tag].mark)
+          fail($sformatf("tag %0d mark %0d", tag, sched_seq_cpl.mark));
+        if (int'(sched_seq_cpl.erasures) != expect_erasures[tag])
+          fail($sformatf(
+               "tag %0d erasures %0d, expected %0d",
+               tag,
+               sched_seq_cpl.erasures,
+               expect_erasures[tag]
+               ));
+        if (sched_seq_cpl.status == ST_OK) begin
+          data_queue_tag.push_back(tag);
+          data_queue_rbuf.push_back(sched_seq_cpl.rbuf);
+        end
+        $display("%0d: completion tag %0d %s global %0d local %0d", cycle, tag,
+                 sched_seq_cpl.status.name(), sched_seq_cpl.global_iters,
+                 sched_seq_cpl.local_iters);
+      end
+      if (!data_active && data_queue_tag.size() != 0 && $urandom_range(7) == 0) begin
+        seq_sched_data_req  <= 1'b1;
+        seq_sched_data_rbuf <= RBUF_W'(data_queue_rbuf[0]);
+        data_tag            <= data_queue_tag[0];
+        data_beat           <= 0;
+        data_active         <= 1'b1;
+        void'(data_queue_tag.pop_front());
+        void'(data_queue_rbuf.pop_front());
+      end
+      if (sched_seq_data_valid && seq_sched_data_ready) begin
+        logic [AXIS_W-1:0] want;
+        if (!data_active) fail("data beat with no request");
+        for (int i = 0; i < AXIS_BYTES; i++) begin
+          want[8*i+:8] = payload[data_tag][AXIS_BYTES*data_beat+i];
+        end
+        if (sched_seq_data != want)
+          fail($sformatf("tag %0d data beat %0d differs", data_tag, data_beat));
+        if (sched_seq_data_last != (data_beat == int'(USER_BEATS) - 1))
+          fail($sformatf("tag %0d last on beat %0d", data_tag, data_beat));
+        data_beat <= data_beat + 1;
+        if (sched_seq_data_last) data_active <= 1'b0;
+      end
+    end
+  end
+
+  // Aborts come in the cycle after a deadline pulse
+  logic pulse_q;
+  int   det_aborts;
+  int   dec_aborts;
+  int   aborts_while_streaming;
+
+  always @(posedge clk) begin
+    pulse_q <= sector_pulse;
+    if (sched_ilv_gdet_abort || sched_ldpc_abort) begin
+      if (!pulse_q) fail("abort not in the cycle after a sector pulse");
+      if (sched_ilv_gdet_abort) det_aborts++;
+      if (sched_ldpc_abort) dec_aborts++;
+      if (rx_seq_busy) aborts_while_streaming++;
+      $display("%0d: abort, pass %0b decoder %0b, reception open %0b", cycle, sched_ilv_gdet_abort,
+               sched_ldpc_abort, rx_seq_busy);
+    end
+  end
+
+  // Read starts and sector pulses
+  int admitted;
+  int refused;
+
+  task automatic sector(input int tag, input bit expect_admit);
+    sector_pulse <= 1'b1;
+    @(posedge clk);
+    sector_pulse <= 1'b0;
+    repeat (GATE_DELAY - 1) @(posedge clk);
+    if (sched_seq_admit) begin
+      seq_rx_start <= 1'b1;
+      seq_rx_cmd.tag <= CMD_TAG_W'(tag);
+      seq_rx_cmd.slot <= sched_seq_slot;
+      seq_rx_cmd.lba <= plan[tag].lba;
+      seq_rx_cmd.seed <= plan[tag].seed;
+      seq_rx_profile.global_iters <= plan[tag].global_iters;
+      seq_rx_profile.local_iters <= plan[tag].local_iters;
+      seq_rx_profile.deadline_pulses <= 3'd4;
+      seq_rx_profile.llr_scale <= 8'(8'h20 + tag);
+      admitted++;
+      @(posedge clk);
+      seq_rx_start <= 1'b0;
+      if (!expect_admit) fail($sformatf("tag %0d admitted, expected a refusal", tag));
+      repeat (PERIOD - GATE_DELAY - 1) @(posedge clk);
+    end else begin
+      refused++;
+      if (expect_admit) fail($sformatf("tag %0d refused", tag));
+      done_tag[tag] = 1'b1;
+      repeat (PERIOD - GATE_DELAY) @(posedge clk);
+    end
+  endtask
+
+  task automatic idle_pulses(input int count);
+    repeat (count) begin
+      sector_pulse <= 1'b1;
+      @(posedge clk);
+      sector_pulse <= 1'b0;
+      repeat (PERIOD - 1) @(posedge clk);
+    end
+  endtask
+
+  task automatic wait_all(input int first, input int last);
+    bit all;
+    do begin
+      @(posedge clk);
+      all = 1'b1;
+      for (int t = first; t <= last; t++) all &= done_tag[t];
+    end while (!all || data_active || data_queue_tag.size() != 0);
+  endtask
+
+  initial begin
+    errors = 0;
+    cycle = 0;
+    rst_n = 1'b0;
+    sector_pulse = 1'b0;
+    seq_rx_start = 1'b0;
+    seq_rx_cmd = '0;
+    seq_rx_profile = '0;
+    erasure_tag = -1;
+    det_left = 0;
+    stall_cpl = 0;
+    completions = 0;
+    admitted = 0;
+    refused = 0;
+    det_aborts = 0;
+    dec_aborts = 0;
+    aborts_while_streaming = 0;
+    foreach (slot_tag[s]) slot_tag[s] = 0;
+
+    // Reference CRC against the zlib check value
+    begin
+      logic [7:0] text[PAYLOAD_BYTES];
+      for (int i = 0; i < 9; i++) text[i] = 8'h31 + 8'(i);
+      if (crc32_bytes(text, 9) != 32'hCBF4_3926) fail("reference CRC is wrong");
+    end
+
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(posedge clk);
+
+    // Output checks at full rate: good, bad CRC, wrong tag, lost, SM2, second round
+    plan_sector(0, 1, 521, 4600, ST_OK, 1);
+    plan_sector(1, 1, 521, 4600, ST_CRC_FAIL, 1);
+    plan[1].bad_crc = 1'b1;
+    plan_sector(2, 1, 521, 4600, ST_TAG_MISMATCH, 1);
+    plan[2].bad_tag = 1'b1;
+    plan_sector(3, 1, 521, 4600, ST_SYNC_LOST, 0);
+    plan[3].mark = MARK_NONE;
+    plan_sector(4, 1, 521, 4600, ST_OK, 1);
+    plan[4].mark = MARK_SM2;
+    plan[4].erasure_percent = 40;
+    plan_sector(5, 2, 1761, 4600, ST_OK, 2);
+    for (int t = 0; t <= 5; t++) make_sector(t, 48'h1234_0000_0000 + 48'(t * 977));
+    for (int t = 0; t <= 5; t++) sector(t, 1'b1);
+    idle_pulses(2);
+    wait_all(0, 5);
+    $display("%0d: output checks done", cycle);
+
+    // Reservation: A and B both fail their first two rounds
+    plan_sector(6, 3, 1761, 4600, ST_OK, 3);
+    plan_sector(7, 3, 1761, 4600, ST_DEADLINE, 1);
+    make_sector(6, 48'h0000_0000_0100);
+    make_sector(7, 48'h0000_0000_0101);
+    det_order.delete();
+    sector(6, 1'b1);
+    sector(7, 1'b1);
+    idle_pulses(6);
+    wait_all(6, 7);
+    // A reserves the bank through its second round, so it passes twice before
+    // B, and B's second round is cut by its deadline
+    if (det_order.size() != 3 || det_order[0] != 6 || det_order[1] != 6 || det_order[2] != 7)
+      fail($sformatf("global bank order %p, expected A A B", det_order));
+    $display("%0d: reservation done, bank order %p", cycle, det_order);
+
+    // Deadline: C's passes are too long, so its third pass is aborted while
+    // D to G stream; H's first round outlasts its deadline; J fails all rounds
+    plan_sector(8, 0, 1761, 7000, ST_DEADLINE, 2);
+    for (int t = 9; t <= 12; t++) plan_sector(t, 1, 521, 4600, ST_OK, 1);
+    plan_sector(13, 1, 30000, 4600, ST_DEADLINE, 0);
+    for (int t = 8; t <= 13; t++) make_sector(t, 48'h0000_0200_0000 + 48'(t));
+    for (int t = 8; t <= 12; t++) sector(t, 1'b1);
+    idle_pulses(6);
+    wait_all(8, 12);
+    sector(13, 1'b1);
+    idle_pulses(5);
+    wait_all(13, 13);
+    plan_sector(14, 0, 1761, 4600, ST_DECODE_FAIL, 3);
+    make_sector(14, 48'h0000_0300_0000);
+    sector(14, 1'b1);
+    idle_pulses(5);
+    wait_all(14, 14);
+    $display("%0d: deadline done", cycle);
+
+    // Admission: completions held, so result buffers run out
+    stall_cpl = 1;
+    for (int t = 0; t <= 7; t++) begin
+      plan_sector(t, 1, 521, 4600, ST_OK, 1);
+      make_sector(t, 48'h0000_0400_0000 + 48'(t));
+    end
+    for (int t = 0; t <= 5; t++) sector(t, 1'b1);
+    sector(6, 1'b0);
+    sector(7, 1'b0);
+    stall_cpl = 0;
+    idle_pulses(2);
+    wait_all(0, 7);
+    $display("%0d: admission done, %0d admitted, %0d refused", cycle, admitted, refused);
+
+    if (det_aborts == 0 || dec_aborts == 0 || aborts_while_streaming == 0)
+      fail($sformatf(
+           "aborts: pass %0d, decoder %0d, while streaming %0d",
+           det_aborts,
+           dec_aborts,
+           aborts_while_streaming
+           ));
+    if (completions != admitted)
+      fail($sformatf("%0d completions for %0d reads", completions, admitted));
+    if (errors == 0) begin
+      $display("PASS tb_kr_sched: %0d reads, %0d completions, %0d refused, %0d aborts, %0d cycles",
+               admitted, completions, refused, det_aborts + dec_aborts, cycle);
+    end else begin
+      $error("FAIL tb_kr_sched: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,35 @@
+// Checker binding for the iteration scheduler
+bind kr_sched kr_sched_checker #(
+    .JOBS (JOBS),
+    .JOB_W(JOB_W)
+) u_checker (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .seq_rx_start         (seq_rx_start),
+    .seq_rx_cmd           (seq_rx_cmd),
+    .sched_seq_cpl_valid  (sched_seq_cpl_valid),
+    .seq_sched_cpl_ready  (seq_sched_cpl_ready),
+    .sched_seq_cpl        (sched_seq_cpl),
+    .sched_seq_data_valid (sched_seq_data_valid),
+    .seq_sched_data_ready (seq_sched_data_ready),
+    .sched_seq_data       (sched_seq_data),
+    .sched_seq_data_last  (sched_seq_data_last),
+    .sched_ldpc_start     (sched_ldpc_start),
+    .ldpc_sched_busy      (ldpc_sched_busy),
+    .sched_ilv_ldpc_export(sched_ilv_ldpc_export),
+    .sched_ilv_gdet_start (sched_ilv_gdet_start),
+    .ldpc_sched_hd_valid  (ldpc_sched_hd_valid),
+    .holds_slot           (u_jobs.holds_slot),
+    .is_idle              (u_jobs.is_idle),
+    .job_state            (u_jobs.state_q),
+    .job_slot             (u_jobs.job_slot),
+    .job_rbuf             (u_jobs.job_rbuf),
+    .job_remain           (u_jobs.remain_q),
+    .dec_job              (u_jobs.dec_job_q),
+    .det_job              (u_jobs.det_job_q),
+    .rbuf_state           (u_rbuf.state_q),
+    .seq_sched_data_req   (seq_sched_data_req),
+    .seq_sched_data_rbuf  (seq_sched_data_rbuf),
+    .bind_now             (u_rbuf.bind_now),
+    .bind_rbuf            (u_rbuf.lowest_free)
+);

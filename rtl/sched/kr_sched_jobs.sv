@@ -1,0 +1,666 @@
+// Job records and engine grants. Every admitted read gets a record at its
+// receive start that follows it through reception, its global iterations and
+// the output check until its completion is taken. The decoder and the global
+// bank are granted in deadline order, and the sector pulse that is a job's
+// deadline aborts it while it still holds its slot.
+module kr_sched_jobs
+  import kr_pkg::*;
+#(
+    parameter  int unsigned JOBS  = 8,
+    localparam int unsigned JOB_W = $clog2(JOBS)
+) (
+    input  logic                                                  clk,
+    input  logic                                                  rst_n,
+    input  logic                                                  sector_pulse,
+    // sequencer
+    output logic                                                  sched_seq_admit,
+    output logic     [                  SLOT_W-1:0]               sched_seq_slot,
+    input  logic                                                  seq_rx_start,
+    // Only the fields of a job record are taken from the command and profile
+    // verilator lint_off UNUSEDSIGNAL
+    input  rx_cmd_t                                               seq_rx_cmd,
+    input  profile_t                                              seq_rx_profile,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                                                  rx_seq_busy,
+    output logic                                                  sched_seq_cpl_valid,
+    input  logic                                                  seq_sched_cpl_ready,
+    output rd_cpl_t                                               sched_seq_cpl,
+    // receive path
+    input  logic                                                  fe_eq_valid,
+    input  logic     [                   LANES-1:0]               fe_eq_erasure,
+    input  logic                                                  sync_sched_done,
+    input  mark_e                                                 sync_sched_mark,
+    input  logic                                                  ilv_sched_rx_done,
+    input  logic                                                  ilv_sched_gdet_done,
+    output logic                                                  sched_ilv_gdet_start,
+    output logic     [                  SLOT_W-1:0]               sched_ilv_gdet_slot,
+    output logic                                                  sched_ilv_gdet_abort,
+    output logic     [                  SLOT_W-1:0]               sched_ilv_ldpc_slot,
+    output logic                                                  sched_ilv_ldpc_export,
+    output logic     [             TARGET_TAPS-1:0][TARGET_W-1:0] sched_gdet_target,
+    output logic     [                         7:0]               sched_gdet_llr_scale,
+    // decoder
+    output logic                                                  sched_ldpc_start,
+    output logic     [                         2:0]               sched_ldpc_local_iters,
+    output logic                                                  sched_ldpc_abort,
+    input  logic                                                  ldpc_sched_busy,
+    input  logic                                                  ldpc_ilv_load_req,
+    input  logic                                                  ldpc_sched_done,
+    input  logic     [                         2:0]               ldpc_sched_iters,
+    input  logic                                                  ldpc_sched_hd_valid,
+    // result buffers
+    output logic                                                  dec_live,
+    output logic     [                   JOB_W-1:0]               dec_job,
+    output logic     [                  LFSR_W-1:0]               dec_seed,
+    output logic     [                   TAG_W-1:0]               dec_tag,
+    input  logic     [                  RBUF_W-1:0]               bind_rbuf,
+    input  logic     [$clog2(RESULT_BUFFERS+1)-1:0]               free_count,
+    input  logic                                                  check_done,
+    input  logic     [                   JOB_W-1:0]               check_job,
+    input  status_e                                               check_status,
+    output logic                                                  cpl_take,
+    output logic                                                  cpl_has_rbuf,
+    output logic                                                  cpl_ok,
+    output logic     [                  RBUF_W-1:0]               cpl_rbuf
+);
+
+  localparam int unsigned REMAIN_W = 3;
+  localparam int unsigned RX_ORDER = 4;
+  localparam int unsigned WORD_COUNT_W = $clog2(SECTOR_CYCLES);
+  localparam int unsigned COUNT_W = $clog2(RESULT_BUFFERS + 1);
+
+  typedef enum logic [3:0] {
+    JOB_IDLE,
+    JOB_RX,
+    JOB_WAIT_DEC,
+    JOB_DEC,
+    JOB_WAIT_DET,
+    JOB_DET,
+    JOB_LAST_LOAD,
+    JOB_LAST,
+    JOB_HARD,
+    JOB_CHECK,
+    JOB_CPL
+  } job_state_e;
+
+  typedef enum logic [1:0] {
+    DEC_IDLE,
+    DEC_ARM,
+    DEC_RUN,
+    DEC_DRAIN
+  } dec_state_e;
+
+  typedef struct packed {
+    logic [CMD_TAG_W-1:0]                 tag;
+    logic [SLOT_W-1:0]                    slot;
+    logic [TAG_W-1:0]                     lba;
+    logic [LFSR_W-1:0]                    seed;
+    logic [TARGET_TAPS-1:0][TARGET_W-1:0] target;
+    logic [7:0]                           llr_scale;
+    logic [1:0]                           rounds_max;
+    logic [2:0]                           local_max;
+    mark_e                                mark;
+    logic                                 expired;
+    logic [1:0]                           rounds;
+    logic [3:0]                           local_sum;
+    logic [15:0]                          erasures;
+    status_e                              status;
+    logic [RBUF_W-1:0]                    rbuf;
+    logic                                 has_rbuf;
+  } job_t;
+
+  job_state_e [JOBS-1:0] state_q;
+  job_t [JOBS-1:0] job_q;
+  logic [JOBS-1:0][REMAIN_W-1:0] remain_q;
+  logic [JOBS-1:0][JOBS-1:0] older_q;
+
+  // State classes
+  logic [JOBS-1:0][SLOT_W-1:0] job_slot;
+  logic [JOBS-1:0][RBUF_W-1:0] job_rbuf;
+  logic [JOBS-1:0] holds_slot;
+  logic [JOBS-1:0] in_flight;
+  logic [JOBS-1:0] is_idle;
+
+  always_comb begin
+    for (int j = 0; j < JOBS; j++) begin
+      holds_slot[j] = (state_q[j] == JOB_RX) || (state_q[j] == JOB_WAIT_DEC) ||
+          (state_q[j] == JOB_DEC) || (state_q[j] == JOB_WAIT_DET) ||
+          (state_q[j] == JOB_DET) || (state_q[j] == JOB_LAST_LOAD);
+      in_flight[j] = holds_slot[j] || (state_q[j] == JOB_LAST);
+      is_idle[j] = (state_q[j] == JOB_IDLE);
+      job_slot[j] = job_q[j].slot;
+      job_rbuf[j] = job_q[j].rbuf;
+    end
+  end
+
+  // Record for the next receive start
+  logic [JOB_W-1:0] alloc_job;
+  logic [REMAIN_W-1:0] deadline;
+
+  always_comb begin
+    alloc_job = '0;
+    for (int j = JOBS - 1; j >= 0; j--) begin
+      if (is_idle[j]) begin
+        alloc_job = JOB_W'(j);
+      end
+    end
+  end
+
+  assign deadline = (seq_rx_profile.deadline_pulses == '0) ? REMAIN_W'(4) :
+      seq_rx_profile.deadline_pulses;
+
+  // Reception order
+  logic [RX_ORDER-1:0][JOB_W-1:0] rx_order_q;
+  logic [2:0] rx_push_q;
+  logic [2:0] rx_decide_q;
+  logic [2:0] rx_end_q;
+  logic decide_event;
+  logic rx_end_event;
+  logic [JOB_W-1:0] decide_job;
+  logic [JOB_W-1:0] rx_end_job;
+
+  assign decide_event = sync_sched_done && (rx_decide_q != rx_push_q);
+  assign rx_end_event = ilv_sched_rx_done && (rx_end_q != rx_push_q);
+  assign decide_job   = rx_order_q[rx_decide_q[1:0]];
+  assign rx_end_job   = rx_order_q[rx_end_q[1:0]];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_order_q  <= '0;
+      rx_push_q   <= '0;
+      rx_decide_q <= '0;
+      rx_end_q    <= '0;
+    end else begin
+      if (seq_rx_start) begin
+        rx_order_q[rx_push_q[1:0]] <= alloc_job;
+        rx_push_q <= rx_push_q + 3'd1;
+      end
+      if (decide_event) begin
+        rx_decide_q <= rx_decide_q + 3'd1;
+      end
+      if (rx_end_event) begin
+        rx_end_q <= rx_end_q + 3'd1;
+      end
+    end
+  end
+
+  // Erased samples of the sector being written
+  logic erasure_active_q;
+  logic [WORD_COUNT_W-1:0] erasure_words_q;
+  logic [15:0] erasure_sum_q;
+  logic [JOB_W-1:0] erasure_job_q;
+  logic [3:0] erasure_word;
+  logic erasure_end;
+
+  always_comb begin
+    erasure_word = '0;
+    for (int i = 0; i < LANES; i++) begin
+      erasure_word = erasure_word + 4'(fe_eq_erasure[i]);
+    end
+  end
+
+  assign erasure_end = erasure_active_q && fe_eq_valid &&
+      (erasure_words_q == WORD_COUNT_W'(SECTOR_CYCLES - 1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      erasure_active_q <= 1'b0;
+      erasure_words_q  <= '0;
+      erasure_sum_q    <= '0;
+      erasure_job_q    <= '0;
+    end else if (seq_rx_start) begin
+      erasure_active_q <= 1'b1;
+      erasure_words_q  <= '0;
+      erasure_sum_q    <= '0;
+      erasure_job_q    <= alloc_job;
+    end else if (erasure_active_q && fe_eq_valid) begin
+      erasure_words_q <= erasure_words_q + WORD_COUNT_W'(1);
+      erasure_sum_q   <= erasure_sum_q + 16'(erasure_word);
+      if (erasure_end) begin
+        erasure_active_q <= 1'b0;
+      end
+    end
+  end
+
+  // Deadline pulse
+  logic [JOBS-1:0] expire;
+
+  always_comb begin
+    for (int j = 0; j < JOBS; j++) begin
+      expire[j] = sector_pulse && !is_idle[j] && (remain_q[j] == REMAIN_W'(1));
+    end
+  end
+
+  // Grants
+  logic [JOBS-1:0] dec_request;
+  logic [JOBS-1:0] det_request;
+  logic [JOBS-1:0] det_reserve;
+  logic dec_pick_valid;
+  logic [JOB_W-1:0] dec_pick;
+  logic det_pick_valid;
+  logic [JOB_W-1:0] det_pick;
+
+  // A job that waits for the decoder for a round other than its last will
+  // need the bank as much as one whose round runs. Reserving only for running
+  // rounds lets a later job take the bank while the earlier one waits for the
+  // decoder, even for a single cycle between its pass and its next round.
+  logic [JOBS-1:0] next_round_last;
+
+  always_comb begin
+    for (int j = 0; j < JOBS; j++) begin
+      next_round_last[j] = (32'(job_q[j].rounds) + 1 >=
+                            ((job_q[j].rounds_max == 2'd0) ? 32'd3 : 32'(job_q[j].rounds_max)));
+      dec_request[j] = (state_q[j] == JOB_WAIT_DEC);
+      det_request[j] = (state_q[j] == JOB_WAIT_DET);
+      det_reserve[j] = (state_q[j] == JOB_DEC) ||
+          ((state_q[j] == JOB_WAIT_DEC) && !next_round_last[j]);
+    end
+  end
+
+  kr_sched_grant #(
+      .JOBS    (JOBS),
+      .REMAIN_W(REMAIN_W)
+  ) u_dec_grant (
+      .request    (dec_request),
+      .reserve    ('0),
+      .remain     (remain_q),
+      .older      (older_q),
+      .grant_valid(dec_pick_valid),
+      .grant_index(dec_pick)
+  );
+
+  kr_sched_grant #(
+      .JOBS    (JOBS),
+      .REMAIN_W(REMAIN_W)
+  ) u_det_grant (
+      .request    (det_request),
+      .reserve    (det_reserve),
+      .remain     (remain_q),
+      .older      (older_q),
+      .grant_valid(det_pick_valid),
+      .grant_index(det_pick)
+  );
+
+  // Decoder engine
+  dec_state_e dec_state_q;
+  logic [JOB_W-1:0] dec_job_q;
+  logic dec_live_q;
+  logic [1:0] drain_count_q;
+  logic load_req_q;
+  logic dec_grant;
+  logic dec_last;
+  logic hard_first;
+  logic dec_done;
+  logic load_end;
+  logic dec_abort;
+  job_state_e dec_job_state;
+
+  assign dec_grant = (dec_state_q == DEC_IDLE) && dec_pick_valid && !sector_pulse;
+  assign dec_last = next_round_last[dec_pick];
+  assign dec_job_state = state_q[dec_job_q];
+  assign hard_first = ldpc_sched_hd_valid && dec_live_q && (dec_job_state != JOB_HARD);
+  assign dec_done = ldpc_sched_done && (dec_state_q == DEC_RUN);
+  assign load_end = load_req_q && !ldpc_ilv_load_req && (dec_state_q == DEC_RUN);
+  assign dec_abort = (dec_state_q == DEC_RUN) && expire[dec_job_q] && !hard_first && !dec_done &&
+      ((dec_job_state == JOB_DEC) || ((dec_job_state == JOB_LAST_LOAD) && !load_end));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_state_q            <= DEC_IDLE;
+      dec_job_q              <= '0;
+      dec_live_q             <= 1'b0;
+      drain_count_q          <= '0;
+      load_req_q             <= 1'b0;
+      sched_ldpc_start       <= 1'b0;
+      sched_ldpc_abort       <= 1'b0;
+      sched_ldpc_local_iters <= '0;
+      sched_ilv_ldpc_slot    <= '0;
+      sched_ilv_ldpc_export  <= 1'b0;
+      dec_seed               <= '0;
+      dec_tag                <= '0;
+    end else begin
+      load_req_q       <= ldpc_ilv_load_req;
+      sched_ldpc_start <= 1'b0;
+      sched_ldpc_abort <= 1'b0;
+      unique case (dec_state_q)
+        DEC_IDLE: begin
+          if (dec_grant) begin
+            dec_state_q            <= DEC_ARM;
+            dec_job_q              <= dec_pick;
+            dec_live_q             <= 1'b1;
+            sched_ilv_ldpc_slot    <= job_q[dec_pick].slot;
+            sched_ilv_ldpc_export  <= !dec_last;
+            sched_ldpc_local_iters <= job_q[dec_pick].local_max;
+            dec_seed               <= job_q[dec_pick].seed;
+            dec_tag                <= job_q[dec_pick].lba;
+          end
+        end
+        DEC_ARM: begin
+          if (expire[dec_job_q]) begin
+            dec_state_q <= DEC_IDLE;
+            dec_live_q  <= 1'b0;
+          end else begin
+            dec_state_q      <= DEC_RUN;
+            sched_ldpc_start <= 1'b1;
+          end
+        end
+        DEC_RUN: begin
+          if (ldpc_sched_done) begin
+            dec_state_q <= DEC_IDLE;
+            dec_live_q  <= 1'b0;
+          end else if (dec_abort) begin
+            dec_state_q      <= DEC_DRAIN;
+            dec_live_q       <= 1'b0;
+            drain_count_q    <= '0;
+            sched_ldpc_abort <= 1'b1;
+          end
+        end
+        DEC_DRAIN: begin
+          if (drain_count_q != 2'd3) begin
+            drain_count_q <= drain_count_q + 2'd1;
+          end
+          if ((drain_count_q >= 2'd2) && !ldpc_sched_busy) begin
+            dec_state_q <= DEC_IDLE;
+          end
+        end
+        default: dec_state_q <= DEC_IDLE;
+      endcase
+    end
+  end
+
+  assign dec_live = dec_live_q;
+  assign dec_job  = dec_job_q;
+
+  // Global bank engine
+  logic det_busy_q;
+  logic det_live_q;
+  logic [JOB_W-1:0] det_job_q;
+  logic det_grant;
+  logic det_done;
+  logic det_abort;
+
+  assign det_grant = !det_busy_q && det_pick_valid && !sector_pulse;
+  assign det_done  = det_busy_q && ilv_sched_gdet_done;
+  assign det_abort = det_busy_q && det_live_q && expire[det_job_q] && !ilv_sched_gdet_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      det_busy_q           <= 1'b0;
+      det_live_q           <= 1'b0;
+      det_job_q            <= '0;
+      sched_ilv_gdet_start <= 1'b0;
+      sched_ilv_gdet_abort <= 1'b0;
+      sched_ilv_gdet_slot  <= '0;
+      sched_gdet_target    <= '0;
+      sched_gdet_llr_scale <= '0;
+    end else begin
+      sched_ilv_gdet_start <= 1'b0;
+      sched_ilv_gdet_abort <= 1'b0;
+      if (det_grant) begin
+        det_busy_q           <= 1'b1;
+        det_live_q           <= 1'b1;
+        det_job_q            <= det_pick;
+        sched_ilv_gdet_start <= 1'b1;
+        sched_ilv_gdet_slot  <= job_q[det_pick].slot;
+        sched_gdet_target    <= job_q[det_pick].target;
+        sched_gdet_llr_scale <= job_q[det_pick].llr_scale;
+      end else if (det_done) begin
+        det_busy_q <= 1'b0;
+        det_live_q <= 1'b0;
+      end else if (det_abort) begin
+        det_live_q           <= 1'b0;
+        sched_ilv_gdet_abort <= 1'b1;
+      end
+    end
+  end
+
+
+  // Completion register
+  logic cpl_valid_q;
+  logic [JOB_W-1:0] cpl_job_q;
+  logic cpl_pick_valid;
+  logic [JOB_W-1:0] cpl_pick;
+
+  always_comb begin
+    cpl_pick_valid = 1'b0;
+    cpl_pick = '0;
+    for (int j = JOBS - 1; j >= 0; j--) begin
+      if ((state_q[j] == JOB_CPL) && !(cpl_valid_q && (cpl_job_q == JOB_W'(j)))) begin
+        cpl_pick_valid = 1'b1;
+        cpl_pick = JOB_W'(j);
+      end
+    end
+  end
+
+  assign cpl_take = cpl_valid_q && seq_sched_cpl_ready;
+  assign cpl_has_rbuf = job_q[cpl_job_q].has_rbuf;
+  assign cpl_ok = (job_q[cpl_job_q].status == ST_OK);
+  assign cpl_rbuf = job_rbuf[cpl_job_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpl_valid_q   <= 1'b0;
+      cpl_job_q     <= '0;
+      sched_seq_cpl <= '0;
+    end else if (!cpl_valid_q) begin
+      if (cpl_pick_valid) begin
+        cpl_valid_q <= 1'b1;
+        cpl_job_q <= cpl_pick;
+        sched_seq_cpl.tag <= job_q[cpl_pick].tag;
+        sched_seq_cpl.status <= job_q[cpl_pick].status;
+        sched_seq_cpl.global_iters <= job_q[cpl_pick].rounds;
+        sched_seq_cpl.local_iters <= job_q[cpl_pick].local_sum;
+        sched_seq_cpl.mark <= job_q[cpl_pick].mark;
+        sched_seq_cpl.erasures <= job_q[cpl_pick].erasures;
+        sched_seq_cpl.rbuf <= job_q[cpl_pick].rbuf;
+      end
+    end else if (seq_sched_cpl_ready) begin
+      cpl_valid_q <= 1'b0;
+    end
+  end
+
+  assign sched_seq_cpl_valid = cpl_valid_q;
+
+  // Admission
+  logic [SLOTS-1:0] slot_held;
+  logic [SLOT_W-1:0] free_slot;
+  logic free_slot_valid;
+  logic [COUNT_W-1:0] flight_count;
+
+  always_comb begin
+    slot_held = '0;
+    flight_count = '0;
+    for (int j = 0; j < JOBS; j++) begin
+      if (holds_slot[j]) begin
+        slot_held[job_slot[j]] = 1'b1;
+      end
+      flight_count = flight_count + COUNT_W'(in_flight[j]);
+    end
+    free_slot = '0;
+    free_slot_valid = 1'b0;
+    for (int s = SLOTS - 1; s >= 0; s--) begin
+      if (!slot_held[s]) begin
+        free_slot = SLOT_W'(s);
+        free_slot_valid = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_seq_admit <= 1'b0;
+      sched_seq_slot  <= '0;
+      rx_seq_busy     <= 1'b0;
+    end else begin
+      sched_seq_admit <= free_slot_valid && (|is_idle) && (free_count > flight_count) &&
+          !seq_rx_start;
+      sched_seq_slot <= free_slot;
+      rx_seq_busy <= seq_rx_start;
+      for (int j = 0; j < JOBS; j++) begin
+        if (state_q[j] == JOB_RX) begin
+          rx_seq_busy <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Records
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q  <= {JOBS{JOB_IDLE}};
+      job_q    <= '0;
+      remain_q <= '0;
+      older_q  <= '0;
+    end else begin
+      for (int j = 0; j < JOBS; j++) begin
+        logic  mine_decide;
+        logic  mine_dec;
+        mark_e final_mark;
+
+        mine_decide = decide_event && (decide_job == JOB_W'(j));
+        mine_dec = (dec_job_q == JOB_W'(j));
+        final_mark = mine_decide ? sync_sched_mark : job_q[j].mark;
+
+        if (sector_pulse && (remain_q[j] != '0)) begin
+          remain_q[j] <= remain_q[j] - REMAIN_W'(1);
+        end
+        if (erasure_end && (erasure_job_q == JOB_W'(j))) begin
+          job_q[j].erasures <= erasure_sum_q + 16'(erasure_word);
+        end
+
+        unique case (state_q[j])
+          JOB_IDLE: begin
+            if (seq_rx_start && (alloc_job == JOB_W'(j))) begin
+              state_q[j]          <= JOB_RX;
+              job_q[j]            <= '0;
+              job_q[j].tag        <= seq_rx_cmd.tag;
+              job_q[j].slot       <= seq_rx_cmd.slot;
+              job_q[j].lba        <= seq_rx_cmd.lba[TAG_W-1:0];
+              job_q[j].seed       <= seq_rx_cmd.seed;
+              job_q[j].target     <= seq_rx_profile.target;
+              job_q[j].llr_scale  <= seq_rx_profile.llr_scale;
+              job_q[j].rounds_max <= seq_rx_profile.global_iters;
+              job_q[j].local_max  <= seq_rx_profile.local_iters;
+              job_q[j].mark       <= MARK_NONE;
+              job_q[j].status     <= ST_OK;
+              job_q[j].expired    <= sector_pulse && (deadline == REMAIN_W'(1));
+              remain_q[j]         <= deadline - REMAIN_W'(sector_pulse);
+              for (int k = 0; k < JOBS; k++) begin
+                older_q[j][k] <= 1'b0;
+                if (k != j) begin
+                  older_q[k][j] <= 1'b1;
+                end
+              end
+            end
+          end
+          JOB_RX: begin
+            if (mine_decide) begin
+              job_q[j].mark <= sync_sched_mark;
+            end
+            if (expire[j]) begin
+              job_q[j].expired <= 1'b1;
+            end
+            if (rx_end_event && (rx_end_job == JOB_W'(j))) begin
+              if (job_q[j].expired || expire[j]) begin
+                state_q[j] <= JOB_CPL;
+                job_q[j].status <= ST_DEADLINE;
+              end else if (final_mark == MARK_NONE) begin
+                state_q[j] <= JOB_CPL;
+                job_q[j].status <= ST_SYNC_LOST;
+              end else begin
+                state_q[j] <= JOB_WAIT_DEC;
+              end
+            end
+          end
+          JOB_WAIT_DEC: begin
+            if (expire[j]) begin
+              state_q[j] <= JOB_CPL;
+              job_q[j].status <= ST_DEADLINE;
+            end else if (dec_grant && (dec_pick == JOB_W'(j))) begin
+              state_q[j] <= dec_last ? JOB_LAST_LOAD : JOB_DEC;
+            end
+          end
+          JOB_DEC: begin
+            if (hard_first && mine_dec) begin
+              state_q[j] <= JOB_HARD;
+              job_q[j].rbuf <= bind_rbuf;
+              job_q[j].has_rbuf <= 1'b1;
+            end else if (dec_done && mine_dec) begin
+              job_q[j].rounds <= job_q[j].rounds + 2'd1;
+              job_q[j].local_sum <= job_q[j].local_sum + 4'(ldpc_sched_iters);
+              if (expire[j]) begin
+                state_q[j] <= JOB_CPL;
+                job_q[j].status <= ST_DEADLINE;
+              end else begin
+                state_q[j] <= JOB_WAIT_DET;
+              end
+            end else if (expire[j]) begin
+              state_q[j] <= JOB_CPL;
+              job_q[j].status <= ST_DEADLINE;
+            end
+          end
+          JOB_LAST_LOAD: begin
+            if (hard_first && mine_dec) begin
+              state_q[j] <= JOB_HARD;
+              job_q[j].rbuf <= bind_rbuf;
+              job_q[j].has_rbuf <= 1'b1;
+            end else if (load_end && mine_dec) begin
+              state_q[j] <= JOB_LAST;
+            end else if (expire[j]) begin
+              state_q[j] <= JOB_CPL;
+              job_q[j].status <= ST_DEADLINE;
+            end
+          end
+          JOB_LAST: begin
+            if (hard_first && mine_dec) begin
+              state_q[j] <= JOB_HARD;
+              job_q[j].rbuf <= bind_rbuf;
+              job_q[j].has_rbuf <= 1'b1;
+            end else if (dec_done && mine_dec) begin
+              state_q[j] <= JOB_CPL;
+              job_q[j].status <= ST_DECODE_FAIL;
+              job_q[j].rounds <= job_q[j].rounds + 2'd1;
+              job_q[j].local_sum <= job_q[j].local_sum + 4'(ldpc_sched_iters);
+            end
+          end
+          JOB_HARD: begin
+            if (dec_done && mine_dec) begin
+              state_q[j] <= JOB_CHECK;
+              job_q[j].rounds <= job_q[j].rounds + 2'd1;
+              job_q[j].local_sum <= job_q[j].local_sum + 4'(ldpc_sched_iters);
+            end
+          end
+          JOB_WAIT_DET: begin
+            if (expire[j]) begin
+              state_q[j] <= JOB_CPL;
+              job_q[j].status <= ST_DEADLINE;
+            end else if (det_grant && (det_pick == JOB_W'(j))) begin
+              state_q[j] <= JOB_DET;
+            end
+          end
+          JOB_DET: begin
+            if (expire[j]) begin
+              state_q[j] <= JOB_CPL;
+              job_q[j].status <= ST_DEADLINE;
+            end else if (det_done && det_live_q && (det_job_q == JOB_W'(j))) begin
+              state_q[j] <= JOB_WAIT_DEC;
+            end
+          end
+          JOB_CHECK: begin
+            if (check_done && (check_job == JOB_W'(j))) begin
+              state_q[j] <= JOB_CPL;
+              job_q[j].status <= check_status;
+            end
+          end
+          JOB_CPL: begin
+            if (cpl_take && (cpl_job_q == JOB_W'(j))) begin
+              state_q[j] <= JOB_IDLE;
+            end
+          end
+          default: state_q[j] <= JOB_IDLE;
+        endcase
+      end
+    end
+  end
+
+endmodule
