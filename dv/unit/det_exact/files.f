@@ -1,0 +1,9 @@
+rtl/pkg/kr_pkg.sv
+rtl/pkg/kr_code_pkg.sv
+-f rtl/common/common.f
+-f rtl/det/det.f
+dv/unit/det_exact/tb_det_exact.sv
+dv/unit/det_exact/tb_det_exact_llr5.sv
+dv/unit/det_exact/tb_det_exact_llr7.sv
+dv/unit/det_exact/tb_det_exact_cores6.sv
+dv/unit/det_exact/tb_det_exact_cores12.sv

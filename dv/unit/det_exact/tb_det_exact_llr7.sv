@@ -1,0 +1,7 @@
+// Detector bank comparison at LLR_W 7, DET_CORES 10
+module tb_det_exact_llr7;
+  tb_det_exact #(
+      .LLR_W    (7),
+      .DET_CORES(10)
+  ) bench ();
+endmodule
