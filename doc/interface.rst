@@ -211,14 +211,14 @@ that finds no free slot waits for the next sector pulse and raises no error.
 
 A gate that cannot start the head command is ignored and raises an error bit:
 
-=================================================  ===================
-Case                                               Error bit
-=================================================  ===================
-No command waiting to start, or head is a REDECODE  GATE_EMPTY
-Head is a command of the other type                GATE_TYPE
-Read gate during a replay, or both gates at once   GATE_CONFLICT
-Read gate with no free slot or result buffer       OVERFLOW
-=================================================  ===================
+====================================================  ===================
+Case                                                  Error bit
+====================================================  ===================
+No command waiting to start, or head is a REDECODE    GATE_EMPTY
+Head is a command of the other type                   GATE_TYPE
+Read gate during a replay, or both gates at once      GATE_CONFLICT
+Read gate with no free slot or result buffer          OVERFLOW
+====================================================  ===================
 
 Halt after an ignored gate or a refused command
 -----------------------------------------------
@@ -308,12 +308,10 @@ Address     Name                  Type  Reset       Fields
 0x120       CNT_SECTORS           RO    0           Sector pulses seen
 0x400       PROFILE0              RW                Zone profile 0, layout below
 0x480 ..    PROFILE1 .. 7         RW                Zone profiles 1 to 7, stride 0x80
-0x800       ADAPT                 \-                Adaptation and statistics, reserved
+0x800 ..    ADAPT                                   Adaptation and statistics, below
 ==========  ====================  ====  ==========  ==================================================
 
-The channel-domain registers read 0 on write-only fields. The range
-0x800 to 0xFFF is reserved for the adaptation and statistics unit and answers
-with ``apb_pslverr`` until that unit is built.
+The channel-domain registers read 0 on write-only fields.
 
 ====  ===============  ==============================================================
 Bit   Name             Set when
@@ -337,7 +335,7 @@ Words 0x6C to 0x7C are unmapped.
 =======  ===========  ==================================================================  =============
 Offset   Name         Fields                                                              Reset
 =======  ===========  ==================================================================  =============
-0x00     FIR_TAP0     [9:0] tap 0, signed, 8 fraction bits (taps at or above             0
+0x00     FIR_TAP0     [9:0] tap 0, signed, 8 fraction bits (taps at or above              0
                       ``FIR_TAPS`` are ignored)
 ...      ...          one word per tap
 0x3C     FIR_TAP15    [9:0] tap 15                                                        0
@@ -368,6 +366,39 @@ gate for a WRITE, at the read gate for a READ and when replay starts for a
 REDECODE. A sector in flight uses only its copy, so APB writes never change
 it. A register write that completes in the same cycle as the copy is not seen
 by that sector.
+
+Adaptation and statistics
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The range 0x800 to 0xFFF belongs to the adaptation and statistics unit. An
+address in it that is not listed below completes with ``apb_pslverr``.
+
+==========  =================  ====  =====  ========================================================
+Address     Name               Type  Reset  Fields
+==========  =================  ====  =====  ========================================================
+0x800       ADAPT_CTRL         WO    0      [0] CAPTURE_ARM, [1] CAPTURE_CLEAR, [4] HIST_CLEAR,
+                                            write 1 to act
+0x804       ADAPT_STATUS       RO    0      [0] capture held, [1] capturing, [2] armed,
+                                            [3] replaying, [4] REPLAY_EMPTY, [28:16] capture length
+                                            in words
+0x900 ..    ERR_HIST0 .. 15    RO    0      Error histogram bin 0 to 15, at ``0x900 + 4 * bin``
+0x93C
+==========  =================  ====  =====  ========================================================
+
+A READ with the capture flag, or the first READ after a write of
+CAPTURE_ARM, stores the raw ADC words of its sector from the first word that
+the read gate admits, as long as the gate stays high and up to 4,736 words.
+The capture is held until the next capture, CAPTURE_CLEAR or a channel reset.
+A REDECODE replays the held words to the front end, one per cycle with no
+gap. With no capture held it replays 4,736 words of zeros, which completes as
+SYNC_LOST, and sets REPLAY_EMPTY until the next replay.
+
+Histogram bin ``k`` counts the slicer errors (eight per cycle) whose magnitude
+is ``4k`` to ``4k + 3``, and bin 15 those of 60 and above. The counters are
+32 bits and saturate. HIST_CLEAR zeroes all 16 and drops the errors still
+in flight. The LMS adaptation of the taps and target is not built, so the
+front end always runs on the profile taps. The design of the unit is described
+in the adaptation and statistics document.
 
 Requests that meet
 ------------------

@@ -18,3 +18,5 @@ rtl/ilv/kr_ilv_checker.sv
 rtl/ilv/kr_ilv_bind.sv
 rtl/sched/kr_sched_checker.sv
 rtl/sched/kr_sched_bind.sv
+rtl/adapt/kr_adapt_checker.sv
+rtl/adapt/kr_adapt_bind.sv

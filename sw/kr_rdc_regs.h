@@ -73,7 +73,7 @@
   (((uint32_t)(global_iters) & 0x3u) | (((uint32_t)(local_iters) & 0x7u) << 4) | \
    (((uint32_t)(deadline) & 0x7u) << 8))
 
-/* Adaptation and statistics, reserved */
+/* Adaptation and statistics */
 #define KR_ADAPT_BASE         0x800u
 
 /* Command descriptor, first beat of a command packet (little-endian words) */
@@ -122,5 +122,22 @@ struct kr_status_beat {
 #define KR_STATUS_GLOBAL(w0)   (((w0) >> 24) & 0x3u)
 #define KR_STATUS_LOCAL(w0)    (((w0) >> 26) & 0xFu)
 #define KR_STATUS_MARK(w0)     (((w0) >> 30) & 0x3u)
+
+/* Adaptation and statistics, channel domain */
+#define KR_ADAPT_CTRL         0x800u
+#define KR_ADAPT_STATUS       0x804u
+#define KR_ERR_HIST(bin)      (0x900u + 4u * (uint32_t)(bin))
+#define KR_ERR_HIST_BINS      16u
+
+#define KR_ADAPT_CTRL_CAPTURE_ARM    (1u << 0)
+#define KR_ADAPT_CTRL_CAPTURE_CLEAR  (1u << 1)
+#define KR_ADAPT_CTRL_HIST_CLEAR     (1u << 4)
+
+#define KR_ADAPT_STATUS_HELD          (1u << 0)
+#define KR_ADAPT_STATUS_CAPTURING     (1u << 1)
+#define KR_ADAPT_STATUS_ARMED         (1u << 2)
+#define KR_ADAPT_STATUS_REPLAYING     (1u << 3)
+#define KR_ADAPT_STATUS_REPLAY_EMPTY  (1u << 4)
+#define KR_ADAPT_STATUS_LENGTH(v)     (((v) >> 16) & 0x1FFFu)
 
 #endif

@@ -1,1 +1,4 @@
+rtl/adapt/kr_adapt_regs.sv
+rtl/adapt/kr_adapt_capture.sv
+rtl/adapt/kr_adapt_hist.sv
 rtl/adapt/kr_adapt.sv
