@@ -7,25 +7,25 @@ including the register file, so only the host interface crosses clocks. Unit
 boundaries carry valid/ready streams, except the real-time paths (ADC to the
 receiving slot, formatter to NRZ), which never stall.
 
-=========================  ===========  =================================================  ==============
-Unit                       Top module   Job                                                State
-=========================  ===========  =================================================  ==============
-Host interface             ``kr_hif``   APB4 slave, stream ports, asynchronous FIFOs,      built
-                                        reset qualification, interrupt
-Sequencer and registers    ``kr_seq``   Register file, zone profiles, command parser,      built
-                                        descriptor and completion queue, seeds, gates,
-                                        halt
-Write formatter            ``kr_wrf``   CRC, tag, scrambler, encoder, interleave,          built
-                                        framing, precompensation
-Front-end conditioning     ``kr_fe``    Baseline, AGC, asperity detector, 8-way FIR        built
-Timing recovery            ``kr_tr``    Zero-phase start, Mueller-Muller loop, PI code     boundary only
-Sync-mark framer           ``kr_sync``  Dual mark search, framing delay line               built
-Detector bank (x2)         ``kr_det``   Max-log-MAP cores, inline and global instances     built
-Interleave buffer          ``kr_ilv``   Four slots, transposers, erasure injection         built
-LDPC decoder               ``kr_ldpc``  Layered normalized min-sum, extrinsic export       built
-Scheduler and output       ``kr_sched`` Jobs, deadlines, result buffers, CRC and tag       built
-Adaptation and statistics  ``kr_adapt`` LMS, histograms, capture and replay                boundary only
-=========================  ===========  =================================================  ==============
+=========================  ============  ==================================================  ==============
+Unit                       Top module    Job                                                 State
+=========================  ============  ==================================================  ==============
+Host interface             ``kr_hif``    APB4 slave, stream ports, asynchronous FIFOs,       built
+                                         reset qualification, interrupt
+Sequencer and registers    ``kr_seq``    Register file, zone profiles, command parser,       built
+                                         descriptor and completion queue, seeds, gates,
+                                         halt
+Write formatter            ``kr_wrf``    CRC, tag, scrambler, encoder, interleave, framing,  built
+                                         precompensation
+Front-end conditioning     ``kr_fe``     Baseline, AGC, asperity detector, 8-way FIR         built
+Timing recovery            ``kr_tr``     Zero-phase start, Mueller-Muller loop, PI code      boundary only
+Sync-mark framer           ``kr_sync``   Dual mark search, framing delay line                built
+Detector bank (x2)         ``kr_det``    Max-log-MAP cores, inline and global instances      built
+Interleave buffer          ``kr_ilv``    Four slots, transposers, erasure injection          built
+LDPC decoder               ``kr_ldpc``   Layered normalized min-sum, extrinsic export        built
+Scheduler and output       ``kr_sched``  Jobs, deadlines, result buffers, CRC and tag        built
+Adaptation and statistics  ``kr_adapt``  Capture and replay, error histogram (LMS not yet)   built in part
+=========================  ============  ==================================================  ==============
 
 A unit marked "boundary only" has its final ports and holds its outputs idle.
 Every other unit has passed its own testbench, but the read path has not yet

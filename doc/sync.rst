@@ -80,12 +80,12 @@ data starts at the next stream bit.
 With ``E1 = PREAMBLE_OFFSET + 215``, the nominal last bit of SM1, the search
 windows are:
 
-=======  ====================================  ===========================
-Mark     Last mark bit ``s``                   Defaults
-=======  ====================================  ===========================
-SM1      ``E1 - W`` to ``E1 + W``              stream bits 215 to 247
-SM2      ``E1 + 1176 - W`` to ``E1 + 1176 + W``  stream bits 1,391 to 1,423
-=======  ====================================  ===========================
+=======  ========================================  ===========================
+Mark     Last mark bit ``s``                       Defaults
+=======  ========================================  ===========================
+SM1      ``E1 - W`` to ``E1 + W``                  stream bits 215 to 247
+SM2      ``E1 + 1176 - W`` to ``E1 + 1176 + W``    stream bits 1,391 to 1,423
+=======  ========================================  ===========================
 
 Within a window the best match wins: the smallest distance, and among equal
 distances the earliest position. SM1 is decided when its window has been
