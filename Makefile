@@ -72,7 +72,7 @@ coverage:
 	verilator_coverage --annotate $(BUILD)/coverage/annotated $(BUILD)/coverage/merged.dat
 
 mutants:
-	$(PYTHON) scripts/mutants.py run --jobs $(JOBS)
+	$(PYTHON) scripts/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS)
 
 clean:
 	rm -rf $(BUILD)

@@ -10,6 +10,7 @@ import shutil
 import subprocess
 import sys
 import tempfile
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
@@ -17,6 +18,7 @@ TABLE = ROOT / "dv/mutants/table.tsv"
 UNIT_LIST = ROOT / "dv/unit/tests.txt"
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "result"]
 WAIVED = ("waived", "equivalent")
+MAX_WAIVERS = 2
 
 ASSIGN = re.compile(r"^(?P<lhs>[\w.\[\]:+\- ]+?)\s*(?P<op><=|=)\s*(?P<rhs>.+);$")
 CONDITION_HEAD = re.compile(r"^(?:end\s+)?(?:else\s+)?if\s*\(")
@@ -289,6 +291,11 @@ def draw(unit, count, test):
 
 # Runs
 
+def code_text(line):
+    """A source line as the table holds it: no comment, no outer blanks."""
+    return line.split("//", 1)[0].strip()
+
+
 def mutant_root(row, folder):
     """A copy of the RTL with the one line changed; everything else is linked."""
     root = folder / "root"
@@ -301,9 +308,11 @@ def mutant_root(row, folder):
         (root / entry.name).symlink_to(entry)
     shutil.copytree(ROOT / "rtl", root / "rtl")
     path = root / row["file"]
+    if not path.exists():
+        return None
     lines = path.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    if index >= len(lines) or code_text(lines[index]) != row["old"]:
         return None
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
@@ -312,7 +321,8 @@ def mutant_root(row, folder):
 
 
 def run_test(root, test, folder):
-    """Run one test of the runner; return its status (pass, fail, build, timeout) or 'no result'."""
+    """Run one test of the runner; return its status (pass, fail, build, timeout) and note."""
+    shutil.rmtree(folder / "test", ignore_errors=True)
     folder.mkdir(parents=True, exist_ok=True)
     with open(folder / "runner.log", "w") as log:
         subprocess.run([sys.executable, str(ROOT / "scripts/run_tests.py"), "--root", str(root),
@@ -323,53 +333,77 @@ def run_test(root, test, folder):
         for line in results.read_text().splitlines():
             cells = line.split("\t")
             if cells[0] == test:
-                return cells[1]
-    return "no result"
+                return cells[1], cells[4] if len(cells) > 4 else ""
+    return "no result", f"see {folder / 'runner.log'}"
 
 
-def run(jobs, only, record):
+def run(jobs, only, record, build):
+    if not all(os.environ.get(name) for name in ("SIM_BUILD", "SIM_RUN", "SIM_PARAM")):
+        sys.exit("mutants.py: SIM_BUILD, SIM_RUN and SIM_PARAM are not set; run it through make")
     header, rows = read_table()
+    unknown = sorted(set(only) - {row["id"] for row in rows})
+    if unknown:
+        print(f"mutants.py: no mutant named {', '.join(unknown)}")
+        print("0 passed, 1 failed")
+        return 1
     rows = [row for row in rows if not only or row["id"] in only]
     if not rows:
         print("no mutants in the table")
         print("0 passed, 1 failed")
         return 1
-    build = ROOT / "build/mutants"
+    start = time.monotonic()
 
-    # Each test must pass on the unchanged RTL before its kills count
+    # The baselines run beside the mutants; a kill counts only if its test
+    # passes on the unchanged RTL.
     tests = sorted({row["test"] for row in rows})
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        baseline = dict(zip(tests, pool.map(
-            lambda test: run_test(ROOT, test, build / "baseline" / test.replace("/", "-")), tests)))
 
-        def one(row):
-            if baseline[row["test"]] != "pass":
-                return "baseline fails"
-            folder = build / row["id"]
-            root = mutant_root(row, folder)
-            if root is None:
-                return "line gone"
-            status = run_test(root, row["test"], folder)
-            return {"pass": "survived", "fail": "killed", "build": "build error",
-                    "timeout": "time-out"}.get(status, status)
+    def one(row):
+        folder = build / row["id"]
+        root = mutant_root(row, folder)
+        if root is None:
+            return "line gone", ""
+        status, note = run_test(root, row["test"], folder)
+        outcome = {"pass": "survived", "fail": "killed", "build": "build error",
+                   "timeout": "time-out"}.get(status, status)
+        return outcome, note
 
-        outcomes = list(pool.map(one, rows))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
+        baseline_jobs = {test: pool.submit(run_test, ROOT, test,
+                                           build / "baseline" / test.replace("/", "-"))
+                         for test in tests}
+        mutant_jobs = [pool.submit(one, row) for row in rows]
+        baseline = {test: job.result() for test, job in baseline_jobs.items()}
+        outcomes = [job.result() for job in mutant_jobs]
 
-    killed = failed = 0
-    for row, outcome in zip(rows, outcomes):
-        waived = row["result"].startswith(WAIVED)
-        good = outcome == "killed" or (outcome == "survived" and waived)
-        killed += good
+    passed = failed = 0
+    for test in tests:
+        status, note = baseline[test]
+        good = status == "pass"
+        passed += good
         failed += not good
-        note = f" ({row['result']})" if waived else ""
-        print(f"{row['id']}  {row['unit']:6} {outcome:15} {row['test']}{note}")
+        print(f"baseline {test:22} {status:15} {note}")
+    waivers = 0
+    for row, (outcome, note) in zip(rows, outcomes):
+        if baseline[row["test"]][0] != "pass":
+            outcome, note = "baseline fails", baseline[row["test"]][1]
+        waived = row["result"].startswith(WAIVED)
+        waivers += waived
+        good = outcome == "killed" or (outcome == "survived" and waived)
+        passed += good
+        failed += not good
+        note = row["result"] if waived else note
+        print(f"{row['id']}     {row['unit']:22} {outcome:15} {row['test']:18} {note}")
         if record and not waived:
             row["result"] = outcome
+    if waivers > MAX_WAIVERS:
+        print(f"{waivers} rows are waived, more than {MAX_WAIVERS}")
+        failed += 1
     if record:
         _, all_rows = read_table()
         by_id = {row["id"]: row for row in rows}
         write_table(header, [by_id.get(row["id"], row) for row in all_rows])
-    print(f"{killed} passed, {failed} failed")
+    print(f"{len(rows)} mutants in {time.monotonic() - start:.0f} s")
+    print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 else 1
 
 
@@ -384,6 +418,7 @@ def main():
     run_command.add_argument("--jobs", type=int, default=min(os.cpu_count() or 1, 8))
     run_command.add_argument("--only", nargs="*", default=[], help="mutant ids")
     run_command.add_argument("--record", action="store_true", help="write outcomes into the table")
+    run_command.add_argument("--build", type=Path, default=Path("build/mutants"), help="build folder")
     options = parser.parse_args()
 
     if options.command == "draw":
@@ -393,7 +428,8 @@ def main():
             sys.exit(f"no unit testbench named {options.unit}; give --test")
         draw(options.unit, options.count, test)
         return 0
-    return run(options.jobs, options.only, options.record)
+    build = options.build if options.build.is_absolute() else Path.cwd() / options.build
+    return run(options.jobs, options.only, options.record, build.resolve())
 
 
 if __name__ == "__main__":

@@ -260,6 +260,93 @@ module tb_kr_det;
     end
   end
 
+  // Branch metrics of every metric unit, from its ports and the formula. A
+  // table load takes effect after its clock edge, so a sample in the same
+  // cycle still sees the table before it.
+  localparam int unsigned RECURSIONS = 3;
+  localparam int unsigned BRANCHES = 32;
+  localparam int unsigned BM_W = 10;
+  localparam int unsigned BM_LATENCY = 4;
+
+  typedef logic [BRANCHES-1:0][BM_W-1:0] metrics_t;
+
+  int unsigned metric_checks = 0;
+
+  function automatic metrics_t branch_metrics(input int ideal[BRANCHES], input int value,
+                                              input bit erased, input int apriori, input int scale);
+    metrics_t metrics;
+    for (int j = 0; j < int'(BRANCHES); j++) begin
+      int error;
+      int distance;
+      error = (value > ideal[j]) ? value - ideal[j] : ideal[j] - value;
+      if (error > 255) error = 255;
+      distance = erased ? 0 : (error * error * scale) >>> 13;
+      if (distance > 255) distance = 255;
+      metrics[j] = BM_W'((((j & 1) == 0) ? apriori : -apriori) - distance);
+    end
+    return metrics;
+  endfunction
+
+  for (genvar c = 0; c < int'(DET_CORES); c++) begin : g_core_check
+    for (genvar r = 0; r < int'(RECURSIONS); r++) begin : g_metric_check
+      int                        ideal    [BRANCHES];
+      metrics_t                  expected [       $];
+      bit       [BM_LATENCY-1:0] due = '0;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ideal = '{default: 0};
+          expected.delete();
+          due = '0;
+        end else begin
+          if (due[BM_LATENCY-1]) begin
+            metrics_t wanted;
+            wanted = expected.pop_front();
+            metric_checks++;
+            if (u_dut.g_core[c].u_core.g_metric[r].u_bm.metric_q !== wanted) begin
+              if (errors < 20)
+                $error(
+                    "core %0d recursion %0d: branch metrics %h, expected %h",
+                    c,
+                    r,
+                    u_dut.g_core[c].u_core.g_metric[r].u_bm.metric_q,
+                    wanted
+                );
+              errors++;
+            end
+          end
+          due = {due[BM_LATENCY-2:0], u_dut.g_core[c].u_core.g_metric[r].u_bm.sample_valid};
+          if (u_dut.g_core[c].u_core.g_metric[r].u_bm.sample_valid) begin
+            expected.push_back(branch_metrics(
+                               ideal,
+                               int'(u_dut.g_core[c].u_core.g_metric[r].u_bm.sample_value),
+                               u_dut.g_core[c].u_core.g_metric[r].u_bm.sample_erased,
+                               int'(u_dut.g_core[c].u_core.g_metric[r].u_bm.sample_apriori),
+                               int'(u_dut.g_core[c].u_core.g_metric[r].u_bm.sample_scale)
+                               ));
+          end
+          if (u_dut.g_core[c].u_core.g_metric[r].u_bm.table_load) begin
+            for (int j = 0; j < int'(BRANCHES); j++) begin
+              ideal[j] = 0;
+              for (int n = 0; n < int'(TARGET_TAPS); n++) begin
+                ideal[j] += (((j >> n) & 1) != 0 ? 1 : -1) *
+                    int'($signed(u_dut.g_core[c].u_core.g_metric[r].u_bm.table_target[n]));
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Hard stop. The sender waits on in_ready, so a bank that stalls would hold
+  // the main sequence past its own watchdog.
+  initial begin
+    wait (cycle >= WATCHDOG_CYCLES + 1000);
+    $error("FAIL tb_kr_det: no end after %0d cycles (watchdog)", cycle);
+    $finish;
+  end
+
   // Core 0 busy cycles per segment: from a start to the end of its tail period
   initial begin
     if (!$value$plusargs("sectors=%d", sectors)) sectors = 2;
@@ -326,6 +413,11 @@ module tb_kr_det;
              core_gap_max);
     $display("last output beat %0d cycles after the last input beat",
              last_out_cycle - last_in_cycle);
+    $display("%0d branch metric vectors checked", metric_checks);
+    if (metric_checks == 0) begin
+      $error("no branch metrics checked");
+      errors++;
+    end
     if (errors == 0) $display("PASS tb_kr_det");
     else $error("FAIL tb_kr_det: %0d errors", errors);
     $finish;
