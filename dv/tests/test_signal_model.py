@@ -1,0 +1,209 @@
+"""Signal-path model against independent facts, and use case 3 measured on it."""
+
+import os
+import sys
+from dataclasses import replace
+
+import numpy as np
+import pytest
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.abspath(os.path.join(HERE, "..", ".."))
+sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
+
+import kr_plant_model as plant  # noqa: E402
+import kr_signal_model as signal  # noqa: E402
+
+# Use case 3 limits, in fractions of T
+ACQUIRED_RMS = 0.03
+TRACKING_RMS = 0.05
+OFFSETS_PPM = (2000, -2000)
+ALL_PHASES = np.arange(16) / 16.0
+CI_PHASES = np.arange(4) / 4.0
+JITTER_PCT = 2.0
+
+# The preamble window of use case 3: bits 128 to 191, the end of the 192-bit preamble
+WINDOW_FIRST, WINDOW_LAST = 128, 191
+SECTOR_FIRST, SECTOR_LAST = 192, signal.SECTOR_BITS - 1
+
+
+@pytest.fixture(scope="module")
+def equalized():
+    """Default profile with the quantized Wiener taps for the default plant."""
+    return signal.profile_with_equalizer()
+
+
+def report(label, phases, offsets, rms):
+    rows = [f"{label}: phase {p:.4f} T, {o:+.0f} ppm, RMS {100 * r:.2f}% T"
+            for p, o, r in zip(phases, offsets, rms)]
+    print("\n".join(rows))
+
+
+# FIR
+def test_fir_equals_convolve():
+    rng = np.random.default_rng(3)
+    for taps in (8, 12, 16):
+        weights = rng.normal(size=taps)
+        samples = rng.normal(size=500)
+        want = np.convolve(samples, weights)[:len(samples)]
+        assert np.allclose(signal.fir(samples, weights), want, rtol=0, atol=1e-9)
+
+
+def test_fir_keeps_its_history_across_words():
+    rng = np.random.default_rng(4)
+    weights = rng.normal(size=12)
+    samples = rng.normal(size=(3, 80))
+    whole = signal.fir(samples, weights)
+    history = np.zeros((3, 11))
+    pieces = []
+    for start in range(0, 80, signal.LANES):
+        word = samples[:, start:start + signal.LANES]
+        pieces.append(signal.fir(word, weights, history))
+        history = np.concatenate([history, word], axis=1)[:, -11:]
+    assert np.allclose(np.concatenate(pieces, axis=1), whole, rtol=0, atol=1e-9)
+
+
+# Wiener solution
+def test_wiener_taps_solve_the_normal_equations(equalized):
+    _, solution = equalized
+    gram, cross, taps = solution.gram, solution.cross, solution.taps
+    assert np.allclose(gram @ taps, cross, rtol=1e-9, atol=1e-9 * np.abs(cross).max())
+
+
+def test_wiener_error_is_the_least(equalized):
+    samples, desired = signal.equalizer_training()
+    _, solution = equalized
+    best = signal.equalizer_error(samples, desired, solution.taps, solution.delay)
+    assert best == pytest.approx(solution.mse, rel=1e-9)
+    rng = np.random.default_rng(5)
+    for _ in range(20):
+        moved = solution.taps + rng.normal(scale=0.01, size=len(solution.taps))
+        assert signal.equalizer_error(samples, desired, moved, solution.delay) > best
+    for delay in range(signal.FIR_TAPS):
+        if delay != solution.delay:
+            other = signal.wiener_taps(samples, desired, delays=[delay])
+            assert other.mse >= solution.mse
+
+
+def test_wiener_recovers_a_known_filter():
+    rng = np.random.default_rng(6)
+    source = rng.normal(size=5000)
+    known = np.array([0.1, -0.3, 1.0, 0.4, -0.2, 0.05])
+    desired = np.convolve(source, known)[:len(source)]
+    solution = signal.wiener_taps(source, desired, count=8, delays=[0])
+    assert np.allclose(solution.taps[:6], known, atol=1e-9)
+    assert np.allclose(solution.taps[6:], 0.0, atol=1e-9)
+
+
+# AGC
+@pytest.mark.parametrize("amplitude", [0.5, 1.0, 1.6])
+def test_agc_reaches_the_target_amplitude(amplitude):
+    profile = signal.Profile()
+    config = plant.PlantConfig(amplitude=amplitude)
+    record = np.concatenate([signal.preamble_bits(),
+                             np.random.default_rng(8).integers(0, 2, 16000, dtype=np.uint8)])
+    source = plant.Plant(config)
+    source.load(record)
+    front = signal.FrontEnd(profile, 1)
+    for word in source.play(2000).words.astype(np.float64):
+        front.step(word[None, :])
+    if amplitude == 1.0:
+        # The front-end document gives an exact preset of about 3.28 at this scale, from a
+        # preamble RMS of about 19.5 LSB
+        preset = front.gain_after[8][0]
+        assert preset == pytest.approx(3.28, rel=0.03)
+    scaled = front.scaled_samples()[0].reshape(-1, signal.LANES)
+    settled = np.sqrt(np.mean(scaled[1000:2000] ** 2))
+    # The fe.rst testbench holds the RMS of the AGC output within 5% of its target
+    assert abs(settled / profile.agc_amplitude - 1.0) < 0.05
+
+
+# Preamble phase
+def test_preamble_angle_recovers_a_static_phase():
+    phases = np.arange(16) / 16.0 - 0.5 + 1.0 / 32.0
+    sampler = signal.Sampler(signal.preamble_bits(400), start_phase=phases,
+                             freq_ppm=np.zeros(len(phases)), cycles=26)
+    words = np.array([sampler.word(index, np.zeros(len(phases))) for index in range(3, 26)])
+    measured = signal.preamble_error(words)
+    miss = signal.wrap(measured - 128.0 * phases[None, :])
+    # The preamble reads about 20 LSB, so rounding alone can turn the angle by
+    # up to 2 codes, and the aliased third harmonic adds about 0.5
+    print("largest angle error per phase", np.round(np.abs(miss).max(axis=0), 2))
+    assert np.abs(miss).max() < 3.0
+
+
+# Mueller-Muller detector
+def test_mueller_muller_slope_on_data(equalized):
+    profile, _ = equalized
+    offsets = np.array([-4.0, -2.0, 2.0, 4.0])
+    record = signal.sector_record()[:6000]
+    sampler = signal.Sampler(record, start_phase=offsets / 128.0, freq_ppm=np.zeros(4),
+                             cycles=700)
+    result = signal.run_loop(sampler, profile, closed=False)
+    mean = np.nanmean(result.mm_error[:, 100:690], axis=1)
+    slope = mean / offsets
+    print("Mueller-Muller slope", np.round(slope, 3))
+    # The timing recovery document gives about 1.3 codes per code for this target
+    assert np.all((slope > 1.0) & (slope < 1.6))
+
+
+def test_mueller_muller_is_unbiased_on_the_preamble(equalized):
+    profile, _ = equalized
+    sampler = signal.Sampler(signal.sector_record()[:1000], start_phase=[0.0],
+                             freq_ppm=[0.0], cycles=40)
+    result = signal.run_loop(sampler, profile, closed=False)
+    first = profile.acq_bits // signal.LANES
+    last = (signal.PREAMBLE_BITS + sampler.config.gate_offset) // signal.LANES - 1
+    bias = np.mean(result.mm_error[0, first:last + 1])
+    print(f"Mueller-Muller error on preamble words {first} to {last} at zero phase error: "
+          f"{bias:.1f} codes")
+    assert abs(bias) < 2.0
+
+
+# Closed loop against the plant
+def test_closed_loop_samples_match_the_plant(equalized):
+    profile, _ = equalized
+    config = plant.PlantConfig(jitter_pct=JITTER_PCT, awgn_on=1, snr_db=24.0, seed=11)
+    record = signal.sector_record()[:3000]
+    phases, offsets = [0.3, -0.4], [2000, -2000]
+    sampler = signal.Sampler(record, config=config, start_phase=phases, freq_ppm=offsets,
+                             cycles=300)
+    result = signal.run_loop(sampler, profile)
+    assert np.abs(np.diff(result.codes, axis=1)).max() <= signal.SLEW_LIMIT
+    for run in range(2):
+        source = plant.Plant(replace(config, start_phase=phases[run], freq_ppm=offsets[run]))
+        source.load(record)
+        played = source.play(300, result.pi_schedule(run))
+        assert np.array_equal(played.words, result.words[run])
+        assert np.array_equal(played.position, result.position[run])
+
+
+# Use case 3
+def test_acquisition_from_every_phase(equalized):
+    profile, _ = equalized
+    result, phases, offsets = signal.sweep(profile, ALL_PHASES, OFFSETS_PPM, cycles=40)
+    rms = result.rms(WINDOW_FIRST, WINDOW_LAST)
+    report("preamble bits 128 to 191", phases, offsets, rms)
+    failed = np.count_nonzero(rms >= ACQUIRED_RMS)
+    assert failed == 0, f"{failed} of {len(rms)} runs fail, worst {100 * rms.max():.2f}% T"
+
+
+def check_sector(profile, start_phases):
+    config = plant.PlantConfig(jitter_pct=JITTER_PCT)
+    result, phases, offsets = signal.sweep(profile, start_phases, OFFSETS_PPM, config=config)
+    window = result.rms(WINDOW_FIRST, WINDOW_LAST)
+    sector = result.rms(SECTOR_FIRST, SECTOR_LAST)
+    report("2% jitter, preamble bits 128 to 191", phases, offsets, window)
+    report("2% jitter, sector bits 192 to 37711", phases, offsets, sector)
+    failed = np.count_nonzero((window >= ACQUIRED_RMS) | (sector >= TRACKING_RMS))
+    assert failed == 0, (f"{failed} of {len(sector)} runs fail: worst {100 * window.max():.2f}% T "
+                         f"over the preamble window, {100 * sector.max():.2f}% T over the sector")
+
+
+def test_tracking_through_a_sector(equalized):
+    check_sector(equalized[0], CI_PHASES)
+
+
+@pytest.mark.sweep
+def test_tracking_through_a_sector_every_phase(equalized):
+    check_sector(equalized[0], ALL_PHASES)
