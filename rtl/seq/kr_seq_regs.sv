@@ -187,7 +187,7 @@ module kr_seq_regs #(
     profile.baseline_shift = 4'h8;
     profile.acq_kp_shift = 4'h4;
     profile.acq_ki_shift = 4'hA;
-    profile.acq_bits = 12'h080;
+    profile.acq_bits = 12'h0D0;
     profile.trk_kp_shift = 4'h6;
     profile.trk_ki_shift = 4'hC;
     profile.fallback_bits = 12'h400;

@@ -218,7 +218,7 @@ module kr_seq_tb;
       17: return 32'h0000_00F0;
       18: return 32'h0040_6100;
       19: return 32'h8;
-      20: return 32'h0080_00A4;
+      20: return 32'h00D0_00A4;
       21: return 32'h0400_00C6;
       22: return 32'h0008_0864;
       23: return 32'h0;
