@@ -18,7 +18,7 @@ Sequencer and registers    ``kr_seq``    Register file, zone profiles, command p
 Write formatter            ``kr_wrf``    CRC, tag, scrambler, encoder, interleave, framing,  built
                                          precompensation
 Front-end conditioning     ``kr_fe``     Baseline, AGC, asperity detector, 8-way FIR         built
-Timing recovery            ``kr_tr``     Zero-phase start, Mueller-Muller loop, PI code      boundary only
+Timing recovery            ``kr_tr``     Zero-phase start, Mueller-Muller loop, PI code      built, misses a target
 Sync-mark framer           ``kr_sync``   Dual mark search, framing delay line                built
 Detector bank (x2)         ``kr_det``    Max-log-MAP cores, inline and global instances      built
 Interleave buffer          ``kr_ilv``    Four slots, transposers, erasure injection          built

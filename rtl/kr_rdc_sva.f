@@ -20,3 +20,5 @@ rtl/sched/kr_sched_checker.sv
 rtl/sched/kr_sched_bind.sv
 rtl/adapt/kr_adapt_checker.sv
 rtl/adapt/kr_adapt_bind.sv
+rtl/tr/kr_tr_checker.sv
+rtl/tr/kr_tr_bind.sv

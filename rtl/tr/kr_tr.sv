@@ -1,16 +1,28 @@
-// Timing recovery: placeholder boundary, the unit body is not built yet
+// Timing recovery: zero-phase start, Mueller-Muller tracking loop and PI code
+//
+// Each ADC word is correlated with the period-4 preamble and its angle taken
+// by a pipelined CORDIC. The acquisition control steps the PI code from the
+// first preamble words and loads the frequency, then the second-order loop
+// runs on the preamble angles and, from the acquisition length on, on the
+// Mueller-Muller error of the equalized samples against tentative decisions.
 module kr_tr
   import kr_pkg::*;
-(
-    // verilator lint_off UNUSEDSIGNAL
-    // Boundary inputs stay unused until the unit body is built
+#(
+    parameter int unsigned FE_LATENCY = 12,
+    parameter int unsigned PI_LATENCY = 6,
+    parameter int unsigned FREQ_LIMIT = 10240,
+    parameter int DOUBT_LIMIT = 24
+) (
     input  logic                            clk,
     input  logic                            rst_n,
     input  logic     [LANES-1:0][ADC_W-1:0] adc_sample,
     input  logic                            read_gate,
     input  logic                            seq_rx_start,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the replay flag, the target and the timing fields are ours
     input  rx_cmd_t                         seq_rx_cmd,
     input  profile_t                        seq_rx_profile,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic                            fe_eq_valid,
     input  logic     [LANES-1:0][ EQ_W-1:0] fe_eq_sample,
     input  logic                            fe_ta_flag,
@@ -18,13 +30,211 @@ module kr_tr
     output logic                            tr_adapt_valid,
     output logic     [LANES-1:0]            tr_adapt_decision,
     output logic     [LANES-1:0][ EQ_W-1:0] tr_adapt_error
-    // verilator lint_on UNUSEDSIGNAL
 );
 
-  // Outputs idle until the unit is built
-  assign pi_code           = '0;
-  assign tr_adapt_valid    = 1'b0;
-  assign tr_adapt_decision = '0;
-  assign tr_adapt_error    = '0;
+  localparam int unsigned IQ_W = ADC_W + 3;
+  localparam int unsigned PD_W = 10;
+  localparam int unsigned PD_LATENCY = 6;
+  localparam int unsigned ACQ_DELAY = PI_LATENCY + 5;
+  localparam int unsigned TRK_DELAY = PI_LATENCY + FE_LATENCY + PD_LATENCY + 1;
+  localparam logic signed [EQ_W-1:0] DOUBT = EQ_W'(DOUBT_LIMIT);
+
+  typedef struct packed {
+    logic [3:0]  acq_kp_shift;
+    logic [3:0]  acq_ki_shift;
+    logic [11:0] acq_bits;
+    logic [3:0]  trk_kp_shift;
+    logic [3:0]  trk_ki_shift;
+    logic [11:0] fallback_bits;
+  } timing_profile_t;
+
+  timing_profile_t timing_q;
+  logic signed [IQ_W-1:0] in_phase_q;
+  logic signed [IQ_W-1:0] quadrature_q;
+  logic angle_valid;
+  logic [10:0] angle;
+  logic loop_sync;
+  logic loop_freeze;
+  logic loop_run;
+  logic loop_track;
+  logic use_track_gains;
+  logic use_mm;
+  logic iq_valid;
+  logic signed [PD_W-1:0] iq_error;
+  logic step_valid;
+  logic [20:0] step_target;
+  logic integ_load;
+  logic signed [17:0] integ_value;
+  logic receiving;
+  logic gain_boost;
+  logic [3:0] boost_kp_shift;
+  logic [3:0] boost_ki_shift;
+  logic [3:0] kp_shift;
+  logic [3:0] ki_shift;
+  logic [PI_W+1:0] code_acq_effective;
+  logic dfe_valid;
+  logic dfe_flag;
+  logic slicer_doubt;
+  logic signed [LANES-1:0][EQ_W-1:0] ideal_sample;
+  logic signed [LANES-1:0][EQ_W-1:0] delayed_sample;
+  logic mm_valid;
+  logic mm_flag;
+  logic signed [PD_W-1:0] mm_error;
+  logic pd_valid;
+  logic signed [PD_W-1:0] pd_error;
+
+  // Profile fields for this sector
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timing_q <= '0;
+    end else if (seq_rx_start) begin
+      timing_q.acq_kp_shift  <= seq_rx_profile.acq_kp_shift;
+      timing_q.acq_ki_shift  <= seq_rx_profile.acq_ki_shift;
+      timing_q.acq_bits      <= seq_rx_profile.acq_bits;
+      timing_q.trk_kp_shift  <= seq_rx_profile.trk_kp_shift;
+      timing_q.trk_ki_shift  <= seq_rx_profile.trk_ki_shift;
+      timing_q.fallback_bits <= seq_rx_profile.fallback_bits;
+    end
+  end
+
+  // Correlation with the period-4 preamble
+  always_ff @(posedge clk) begin
+    in_phase_q <= IQ_W'(signed'(adc_sample[0])) - IQ_W'(signed'(adc_sample[2])) +
+        IQ_W'(signed'(adc_sample[4])) - IQ_W'(signed'(adc_sample[6]));
+    quadrature_q <= IQ_W'(signed'(adc_sample[1])) - IQ_W'(signed'(adc_sample[3])) +
+        IQ_W'(signed'(adc_sample[5])) - IQ_W'(signed'(adc_sample[7]));
+  end
+
+  kr_tr_cordic #(
+      .IN_W(IQ_W)
+  ) u_cordic (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (1'b1),
+      .in_x     (in_phase_q),
+      .in_y     (-quadrature_q),
+      .out_valid(angle_valid),
+      .out_angle(angle)
+  );
+
+  // Tracking waits for the Mueller-Muller error of the second word past the
+  // acquisition length, so the slicer has left the preamble behind
+  kr_tr_acq u_acq (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .read_gate      (read_gate),
+      .seq_rx_start   (seq_rx_start),
+      .seq_rx_replay  (seq_rx_cmd.replay),
+      .acq_bits       (seq_rx_start ? seq_rx_profile.acq_bits : timing_q.acq_bits),
+      .fallback_bits  (timing_q.fallback_bits),
+      .fe_ta_flag     (fe_ta_flag),
+      .angle_valid    (angle_valid),
+      .angle          (angle),
+      .code_effective (code_acq_effective),
+      .mm_warmup      (6'(FE_LATENCY + PD_LATENCY - 2)),
+      .loop_sync      (loop_sync),
+      .loop_freeze    (loop_freeze),
+      .loop_run       (loop_run),
+      .loop_track     (loop_track),
+      .use_track_gains(use_track_gains),
+      .use_mm         (use_mm),
+      .iq_valid       (iq_valid),
+      .iq_error       (iq_error),
+      .step_valid     (step_valid),
+      .step_target    (step_target),
+      .integ_load     (integ_load),
+      .integ_value    (integ_value),
+      .receiving      (receiving),
+      .gain_boost     (gain_boost),
+      .boost_kp_shift (boost_kp_shift),
+      .boost_ki_shift (boost_ki_shift)
+  );
+
+  // Loop gains, never below the schedule's while the estimate builds up
+  always_comb begin
+    kp_shift = use_track_gains ? timing_q.trk_kp_shift : timing_q.acq_kp_shift;
+    ki_shift = use_track_gains ? timing_q.trk_ki_shift : timing_q.acq_ki_shift;
+    if (gain_boost && boost_kp_shift < kp_shift) kp_shift = boost_kp_shift;
+    if (gain_boost && boost_ki_shift < ki_shift) ki_shift = boost_ki_shift;
+  end
+
+  kr_tr_dfe u_dfe (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .target_load   (seq_rx_start),
+      .target        (seq_rx_profile.target),
+      .in_valid      (fe_eq_valid),
+      .in_flag       (fe_ta_flag),
+      .in_sample     (fe_eq_sample),
+      .out_valid     (dfe_valid),
+      .out_flag      (dfe_flag),
+      .out_decision  (tr_adapt_decision),
+      .out_error     (tr_adapt_error),
+      .ideal_sample  (ideal_sample),
+      .delayed_sample(delayed_sample)
+  );
+
+  // A word with a large slicer error probably holds a wrong decision, and its
+  // timing error would push the loop the wrong way
+  always_comb begin
+    slicer_doubt = 1'b0;
+    for (int unsigned i = 0; i < LANES; i++) begin
+      if (signed'(tr_adapt_error[i]) >= DOUBT || signed'(tr_adapt_error[i]) <= -DOUBT) begin
+        slicer_doubt = 1'b1;
+      end
+    end
+  end
+
+  kr_tr_mm #(
+      .PD_W(PD_W)
+  ) u_mm (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (dfe_valid),
+      .in_flag  (dfe_flag | slicer_doubt),
+      .in_sample(delayed_sample),
+      .in_ideal (ideal_sample),
+      .pd_valid (mm_valid),
+      .pd_flag  (mm_flag),
+      .pd_error (mm_error)
+  );
+
+  // Phase error source
+  assign pd_valid = use_mm ? (mm_valid & !mm_flag) : iq_valid;
+
+  assign pd_error = use_mm ? mm_error : iq_error;
+
+  kr_tr_loop #(
+      .PD_W      (PD_W),
+      .ACQ_DELAY (ACQ_DELAY),
+      .TRK_DELAY (TRK_DELAY),
+      .FREQ_LIMIT(FREQ_LIMIT)
+  ) u_loop (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .loop_sync         (loop_sync),
+      .loop_freeze       (loop_freeze),
+      .loop_run          (loop_run),
+      .loop_track        (loop_track),
+      .kp_shift          (kp_shift),
+      .ki_shift          (ki_shift),
+      .pd_valid          (pd_valid),
+      .pd_error          (pd_error),
+      .step_valid        (step_valid),
+      .step_target       (step_target),
+      .integ_load        (integ_load),
+      .integ_value       (integ_value),
+      .code_acq_effective(code_acq_effective),
+      .pi_code           (pi_code)
+  );
+
+  // Adaptation outputs, held off while an asperity is flagged
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tr_adapt_valid <= 1'b0;
+    end else begin
+      tr_adapt_valid <= dfe_valid & !dfe_flag & receiving;
+    end
+  end
 
 endmodule

@@ -1,0 +1,43 @@
+// Timing recovery assertions
+module kr_tr_checker
+  import kr_pkg::*;
+(
+    input logic            clk,
+    input logic            rst_n,
+    input logic [PI_W-1:0] pi_code,
+    input logic            loop_freeze
+);
+
+  localparam logic [PI_W-1:0] SLEW_LIMIT = 16;
+
+  // At most 16 codes a cycle, counting the wrap from 127 to 0 as one step
+  property slew_limited;
+    @(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) |-> (PI_W'(pi_code - $past(
+        pi_code
+    )) <= SLEW_LIMIT || PI_W'(pi_code - $past(
+        pi_code
+    )) >= PI_W'(-SLEW_LIMIT));
+  endproperty
+
+  // The code holds while idle and during a replay
+  property held_when_frozen;
+    @(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && $past(
+        loop_freeze
+    ) |-> $stable(
+        pi_code
+    );
+  endproperty
+
+  assert property (slew_limited)
+  else $error("pi_code moved by more than %0d codes", SLEW_LIMIT);
+  assert property (held_when_frozen)
+  else $error("pi_code moved while the loop was frozen");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(pi_code))
+  else $error("pi_code unknown");
+
+endmodule
