@@ -106,11 +106,12 @@ The block accepts commands while its descriptor queue has room. The queue
 holds 16 entries. An entry is taken when a descriptor is accepted, and it is
 freed when the last beat of its completion has entered the completion FIFO
 toward the host, so completions always leave in command order and a full queue
-holds ``cmd_axis_tready`` low. The completion FIFO holds 16 beats, and the
-command FIFO holds 16 beats ahead of the queue. With ``cpl_axis_tready`` held
-low the block therefore takes up to 16 queued commands, 16 status-only
-completions waiting in the completion FIFO and 16 command beats, and then
-holds ``cmd_axis_tready`` low. ``CH_STATUS`` counts the queue entries only. A
+holds ``cmd_axis_tready`` low. The completion FIFO holds 16 beats, one more
+beat waits on the port in its output register, and the command FIFO holds 16
+beats ahead of the queue. With ``cpl_axis_tready`` held low the block
+therefore takes up to 16 queued commands, 17 status-only completions waiting
+beyond the queue and 16 command beats, and then holds ``cmd_axis_tready``
+low. ``CH_STATUS`` counts the queue entries only. A
 WRITE's data also waits for a free codeword buffer of the write formatter (two
 buffers), which can hold ``cmd_axis_tready`` low in the middle of a packet.
 
@@ -422,7 +423,7 @@ QUEUE_RESTART and a packet accepted in the same cycle  The packet is treated as 
 Both gates rise in the same cycle                      Both ignored, GATE_CONFLICT, the queue halts
 Drive key write and a descriptor accepted together     The descriptor's seed uses the old key
 Command packet and completion on the same entry        Order is free, the entry is freed only after its
-                                                       completion is sent
+                                                       completion has entered the completion FIFO
 =====================================================  ======================================================
 
 The seed of a command is derived when its descriptor is accepted, from the

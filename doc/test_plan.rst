@@ -1,0 +1,154 @@
+Test plan: host interface and sector sequencer
+==============================================
+
+The host interface and the sequencer are tested at the top level, on
+``kr_tb`` with the whole block inside. The testbench drives both clocks with a
+phase that depends on the seed, and it drives APB4, the command stream, the
+completion stream and the servo inputs through bus-functional models. Every
+test is self-checking, runs on a fixed seed and has random ``tvalid`` gaps on
+the command stream and random ``tready`` on the completion stream. Expected
+values come from the interface specification alone.
+
+Testbench
+---------
+
+=======================  ==============================================================
+Part                     What it does
+=======================  ==============================================================
+Clocks and resets        ``clk_ch`` 2,083 ps and ``clk_host`` 4,167 ps with a seed-dependent
+                         offset. Each reset is asserted and released at a random phase.
+APB master               One access at a time, random idle cycles before it, random
+                         ``PPROT``. Counts the wait states of each access.
+Command master           Sends queued beats in order with random gaps
+                         (``+cmd_gap_pct``, 20 by default) and records, for every beat
+                         taken, the packet it belongs to and how many channel resets had
+                         started and ended at that edge.
+Completion sink          Random ``tready`` (``+cpl_ready_pct``, 80 by default), a hold
+                         switch, and whole packets with the ``tuser`` of their last beat.
+Servo                    Sector pulse, and read and write gates held for an exact number
+                         of ``clk_ch`` edges.
+Write capture            With ``+case_dir``, one file per write gate with the NRZ and
+                         precompensation of every cycle under the gate and 10 after it.
+Port monitors            A stalled completion beat stays offered and unchanged. No
+                         unknown handshake or APB response. ``cmd_axis_tready`` is low
+                         from the fourth host cycle of a channel reset on, and no new
+                         completion beat starts then. Both stream ports are closed
+                         during a host reset. The write outputs are zero 1 ps after
+                         ``rst_ch_n`` falls.
+Watchdog                 ``+max_cycles`` channel cycles, then an error.
+=======================  ==============================================================
+
+Tasks drive their signals 1 ps after a clock edge and sample APB responses in
+the middle of the cycle, so results do not depend on the simulator's event
+order. The same testbench also builds in Verilator for coverage.
+
+Tests
+-----
+
+All tests below exist and are listed in the host test list with their seeds.
+
+======================  ==========================================================  ==============================
+Test                    What it checks                                              Covers
+======================  ==========================================================  ==============================
+``host_regs``           Reset value of every host and channel register and of       Interface: Registers, Zone
+                        every word of the eight profiles. RW, RO, WO and W1C        profiles
+                        behaviour, ``PSTRB`` byte masking (W1C too), one wait
+                        state on host registers, ``irq`` as the OR of enabled
+                        events, ``PSLVERR`` on unaligned and unmapped addresses,
+                        the profile holes and the adaptation range, and that
+                        refused writes change nothing. The adaptation words
+                        (ADAPT_CTRL, ADAPT_STATUS, ERR_HIST0 to 15) at reset, and
+                        PSLVERR on the unlisted words of their range. Also run
+                        with ``FIR_TAPS`` 8 and 16 for the tap reset value.
+``host_bad_cmd``        BAD_COMMAND for a bad opcode (opcode field 0), each         Interface: Commands,
+                        reserved field, the capture flag on WRITE and REDECODE,     Completions, Halt after an
+                        READ and REDECODE without ``tlast``, WRITE with early       ignored gate or a refused
+                        ``tlast`` and without ``tlast`` on beat 257. Discard to     command
+                        ``tlast``, all completion fields, the halt (commands after
+                        it complete FLUSHED in order), ERR_STATUS, CH_STATUS,
+                        CNT_FLUSHED, QUEUE_RESTART, then a good write.
+``host_write_gate``     WRITE then gate gives OK no earlier than the sector end.    Interface: Gates and the
+                        A gate of 4,713 edges and an early fall give WRITE_SHORT,   sector pulse, Halt; review
+                        a gate before the data is in gives WRITE_UNDERRUN, none of  case 1
+                        them halts. Gates on an empty queue, on a READ, with a
+                        WRITE under a read gate, and both gates together: error
+                        bit, halt, NRZ quiet, later gates counted with no new
+                        error bit, queued commands FLUSHED, QUEUE_RESTART, then a
+                        good write.
+``host_queue_full``     Completion stream held, 32 WRITEs started by gates fill     Design review R5
+                        the completion FIFO and then the queue (CH_STATUS shows
+                        16 entries). The next WRITE stops after the 16 beats of
+                        the command FIFO, extra gates find nothing to start and
+                        halt the queue, then on release every command completes
+                        once and in order and the waiting one is FLUSHED.
+``host_queue_depth``    Completion stream held, a refused packet and then 64        Design review R5
+                        READs, each flushed at once. Exactly 48 commands are
+                        taken (queue, completion FIFO and command FIFO),
+                        CH_STATUS shows 16 entries and the halt, and on release
+                        all complete in order.
+``host_reset_host``     Host reset with a WRITE under its gate, one WRITE and one   Interface: Host reset alone;
+                        READ queued. The started write's completion never appears   design review R6
+                        and CNT_EPOCH_DROP counts it, queued ones vanish, host
+                        registers reset, channel registers and the epoch kept. An
+                        APB access and a command beat in the first cycle after the
+                        reset, and new commands reusing the same IDs complete.
+``host_reset_channel``  Channel reset in the middle of a WRITE packet: PSLVERR on   Interface: Channel reset
+                        channel registers at once, HOST_STATUS, the rest of the     alone; design review R7
+                        packet dropped and counted in CNT_IN_DROP, CH_DOWN and
+                        IN_DROP events, channel registers at reset values, host
+                        registers kept. A command waiting at the port is taken
+                        when it reopens and completes, and back-to-back channel
+                        reads from the release on see reset values at the first
+                        one not refused. A completion beat offered
+                        through a reset is held until taken. The reset ends a
+                        halt. A reset under a write gate stops the NRZ and loses
+                        the write.
+``host_reset_phase``    Twelve channel resets at random phases while WRITEs and     Review case 6
+                        refused packets stream, with gates in between. Every
+                        packet taken whole after the last reset completes, in
+                        order, once. Cut packets never complete, and CNT_IN_DROP
+                        equals the beats of cut packets taken after the ports
+                        reopened.
+``host_cut_output``     Ten channel resets while status-only completions wait       Review case 3, the part
+                        under slow ``tready``. No packet gets a closing beat,       possible without read data
+                        CNT_OUT_CUT and OUT_CUT stay zero, nothing is lost or
+                        reordered.
+``host_random``         Random WRITE, READ, refused packets, gates of random        Interface: Commands, Gates,
+                        length and timing, early gates, and register traffic on     Halt, Registers
+                        profiles and the drive key against a shadow. A scoreboard
+                        predicts every completion and its status, and at quiet
+                        points CNT_FLUSHED, CNT_GATE_IGNORED, ERR_STATUS and the
+                        halt. This is the long test of the set.
+======================  ==========================================================  ==============================
+
+Planned
+-------
+
+=============================  ===================================================  ==================
+Test                           What it will check                                   Covers
+=============================  ===================================================  ==================
+``host_cut_read`` (planned)    Channel reset during the data beats of a read        Review case 3
+                               completion: one closing beat with ``tlast`` and
+                               ``tuser`` and zero data, CNT_OUT_CUT, OUT_CUT, and
+                               the next packet starts with its own status beat.
+                               Needs the read path.
+``host_overflow`` (planned)    Read gates with no free slot or result buffer        Design review R5
+                               under a full queue: OVERFLOW, the descriptor stays
+                               at the head. Needs the read path.
+=============================  ===================================================  ==================
+
+Readings of the specification
+-----------------------------
+
+The tests take the following readings where the interface specification
+leaves a choice.
+
+* Input beats taken between the fall of ``rst_ch_n`` and the closing of the
+  port go into the FIFO and are lost with it, and only the beats taken after
+  the ports reopen count in CNT_IN_DROP (``host_reset_channel``,
+  ``host_reset_phase``, ``host_cut_output``).
+* CNT_CMD is not checked exactly after a packet cut by a channel reset.
+* The random test sends a refused packet only when no command is waiting to
+  start, because one behind a queued WRITE holds that WRITE until the next
+  QUEUE_RESTART. The reset tests drain such a queue by restarting it, as
+  software would on the BAD_COMMAND error bit.

@@ -1,0 +1,3 @@
++incdir+dv/tests/host
++incdir+dv/tests/write
+dv/tb/kr_tb.sv
