@@ -13,36 +13,37 @@ First review
 =====  ==============================================  ========  ==================================================  ==============================
 Id     Failing case                                    Severity  Fix                                                 Covered by
 =====  ==============================================  ========  ==================================================  ==============================
-R1     With three slots, sector N+3's read gate finds  High      Four slots, and a slot is freed once the decoder    Not yet (read path not built)
-       every slot held, so a hard sector loses its               has loaded it for the last round
-       third global iteration
-R2     Zero-phase start landed after bit 128           High      Estimate on raw ADC samples, predict the phase at   Not yet (timing recovery not
-                                                                 the step, frequency from a later window             built)
-R3     A global pass on 8-wide ports takes at least    High      16-wide sample, a-priori and LLR streams on both    Not yet
-       4,968 cycles, so three iterations miss the                detector bank instances
+R1     With three slots, sector N+3's read gate finds  High      Four slots, and a slot is freed once the decoder    ``unit/sched`` (slot free after
+       every slot held, so a hard sector loses its               has loaded it for the last round                    the last load); full-rate run
+       third global iteration                                                                                        not yet
+R2     Zero-phase start landed after bit 128           High      Estimate on raw ADC samples, predict the phase at   ``unit/tr`` (known issue: 6 of
+                                                                 the step, frequency from a later window             32 starting points miss)
+R3     A global pass on 8-wide ports takes at least    High      16-wide sample, a-priori and LLR streams on both    ``unit/det_exact`` (16-wide
+       4,968 cycles, so three iterations miss the                detector bank instances                             ports, 288 cycles per segment)
        deadline
-R4     Result buffers run out at full rate with no     High      Six result buffers bound at convergence, admission  Not yet
-       backpressure                                              at read start counts reads in flight
-R5     An OVERFLOW completion had nowhere to live      High      The descriptor queue is also the completion queue   ``queue_full`` (host tests)
-R6     After a host reset, queued commands from        High      Drop unstarted commands, reset the parser, advance  ``host_reset`` (host tests)
+R4     Result buffers run out at full rate with no     High      Six result buffers bound at convergence, admission  ``unit/sched`` (seventh read
+       backpressure                                              at read start counts reads in flight                refused)
+R5     An OVERFLOW completion had nowhere to live      High      The descriptor queue is also the completion queue   ``top/host_queue_full``,
+                                                                                                                     ``top/host_queue_depth``
+R6     After a host reset, queued commands from        High      Drop unstarted commands, reset the parser, advance  ``top/host_reset_host``
        before it still ran                                       an epoch and discard old completions
-R7     The input port took beats while the channel     High      Close the ports from registers before the channel   ``channel_reset`` (host tests)
+R7     The input port took beats while the channel     High      Close the ports from registers before the channel   ``top/host_reset_channel``
        was in reset, and the rest of a cut packet                enters reset, drop a cut packet to ``tlast``
        was parsed as a command
-R8     The inline lag is about 320 cycles, not 60      Medium    Budget uses the real lag                            Not yet
-R9     Export took 196 cycles because the channel      Medium    The decoder keeps a copy of the channel LLRs        Not yet
-       LLRs lived only in the slot it writes
+R8     The inline lag is about 320 cycles, not 60      Medium    Budget uses the real lag                            ``unit/det_exact`` (337 cycles)
+R9     Export took 196 cycles because the channel      Medium    The decoder keeps a copy of the channel LLRs        ``unit/ldpc_exact_*`` (export
+       LLRs lived only in the slot it writes                                                                         beats timed)
 R10    An asperity in the acquisition windows loaded   Medium    Discard windows that overlap the flag, fall back    Not yet
        a garbage frequency                                       to zero frequency on acquisition gains
-R11    A deadline abort raced the read start in the    Medium    Aborts happen at the sector pulse, before any       Not yet
-       same pulse                                                read gate
+R11    A deadline abort raced the read start in the    Medium    Aborts happen at the sector pulse, before any       ``unit/sched`` (abort while the
+       same pulse                                                read gate                                           next sector streams)
 R12    Framing offset and mark used had no per-slot    Low       Slot metadata                                       Not yet
        home
-R13    A normalizing subtract in the add-compare-      Low       Modulo path metrics with a proved spread bound      Not yet
+R13    A normalizing subtract in the add-compare-      Low       Modulo path metrics with a proved spread bound      Spread assertion in ``unit/det*``
        select loop may not close at 480 MHz
-R14    The SM2 delay line had 24 bits of margin        Low       Size it with mark-detector latency and lane         Not yet
+R14    The SM2 delay line had 24 bits of margin        Low       Size it with mark-detector latency and lane         ``unit/sync*`` (SM2 framing)
                                                                  alignment
-R15    A greedy shift choice cannot reach girth 8      Low       Hill-climbing search, girth checked by a test       ``test_code_tables``
+R15    A greedy shift choice cannot reach girth 8      Low       Hill-climbing search, girth checked by a test       ``pytest/...test_code_tables``
 =====  ==============================================  ========  ==================================================  ==============================
 
 Second review
@@ -51,19 +52,19 @@ Second review
 =====  ==============================================  ========  ==================================================  ==============================
 Id     Failing case                                    Severity  Fix                                                 Covered by
 =====  ==============================================  ========  ==================================================  ==============================
-S1     One ignored gate makes every later write land   High      The queue halts on an ignored gate or a refused     ``gate_halt``,
-       one sector off with good status, and a                    packet, flushes queued commands with FLUSHED and    ``bad_command`` (host tests)
+S1     One ignored gate makes every later write land   High      The queue halts on an ignored gate or a refused     ``top/host_write_gate``,
+       one sector off with good status, and a                    packet, flushes queued commands with FLUSHED and    ``top/host_bad_cmd``
        refused WRITE slips the other way                         ignores gates until software restarts it
-S2     A 64-code acquisition step shortens one         High      At most 16 codes per cycle, and the channel clock   SDC only; timing recovery not
-       ``clk_ch`` cycle to 1.95 ns, below the                    is constrained to 2,046 ps                          built
+S2     A 64-code acquisition step shortens one         High      At most 16 codes per cycle, and the channel clock   Slew assertion in ``unit/tr``,
+       ``clk_ch`` cycle to 1.95 ns, below the                    is constrained to 2,046 ps                          2,046 ps in the SDC
        signed-off period
-S3     A channel reset during read output joins two    High      The host side holds an offered beat and closes a    Not yet (needs read data);
-       sectors in the host's buffer                              cut packet with a ``tuser`` beat                    held-beat case in
-                                                                                                                     ``channel_reset``
-S4     A later sector takes the free global bank and   Medium    The bank is reserved for the earlier-deadline       Not yet (scheduler not built)
-       the earlier one misses its deadline                       sector while its decoder round runs
-S5     Sector spacing a little above full rate cuts    Medium    The deadline counts from the sector's own pulse,    Not yet (scheduler not built)
+S3     A channel reset during read output joins two    High      The host side holds an offered beat and closes a    ``top/host_cut_output`` (no
+       sectors in the host's buffer                              cut packet with a ``tuser`` beat                    read data yet)
+S4     A later sector takes the free global bank and   Medium    The bank is reserved for the earlier-deadline       ``unit/sched`` (bank order A,
+       the earlier one misses its deadline                       sector while it runs or waits for a round that is   A, B)
+                                                                 not its last
+S5     Sector spacing a little above full rate cuts    Medium    The deadline counts from the sector's own pulse,    Not yet
        the deadline by a whole sector                            four pulses, and a replay starts after a pulse
-S6     ``tready`` dropped asynchronously makes the     High      Synchronize the raw channel reset, close the ports  ``reset_phase`` (host tests)
+S6     ``tready`` dropped asynchronously makes the     High      Synchronize the raw channel reset, close the ports  ``top/host_reset_phase``
        tracker and the master disagree on a beat                 from registers, then let the channel into reset
 =====  ==============================================  ========  ==================================================  ==============================
