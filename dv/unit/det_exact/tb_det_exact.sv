@@ -47,7 +47,7 @@ module tb_det_exact #(
     SEND_MEDIA
   } send_mode_e;
 
-  logic clk;
+  logic clk = 1'b0;
   logic rst_n;
   logic start;
   logic [TARGET_TAPS-1:0][TARGET_W-1:0] target;
@@ -63,7 +63,6 @@ module tb_det_exact #(
   logic [BEAT-1:0] out_hard;
 
   initial begin
-    clk = 1'b0;
     forever #1 clk = ~clk;
   end
 
@@ -332,7 +331,6 @@ module tb_det_exact #(
       if (beat == 0) first_in_cycle[sector] = cycle - 1;
       in_cycle[sector] = cycle - 1;
     end
-    drive_idle();
   endtask
   // verilator lint_on UNUSEDSIGNAL
 
@@ -503,6 +501,7 @@ module tb_det_exact #(
 
     // Random gaps and backpressure, cases in turn
     for (int sector = 0; sector < sectors; sector++) send_sector(sector % CASES, SEND_RANDOM);
+    drive_idle();
     wait_drain("random");
 
     // Input always valid, output always ready
@@ -510,12 +509,14 @@ module tb_det_exact #(
     repeat (20) @(negedge clk);
     full_sector = sectors_sent;
     send_sector(0, SEND_FULL);
+    drive_idle();
     wait_drain("full rate");
 
     // Input at the media rate, 8 samples per cycle
     repeat (20) @(negedge clk);
     media_sector = sectors_sent;
     send_sector(1, SEND_MEDIA);
+    drive_idle();
     wait_drain("media rate");
 
     // Nothing more may come out
