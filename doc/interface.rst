@@ -7,7 +7,7 @@ eight bits per cycle in each direction. The host side runs on ``clk_host``
 (240 MHz) and carries the APB4 register port and two 128-bit AXI4-Stream
 ports. This document gives everything that can be seen at the ports and
 registers. The sector format and the codec are defined in the sector format
-specification (``format.rst``).
+specification.
 
 Parameters
 ----------
