@@ -23,7 +23,8 @@ ANGLE_LATENCY = 4
 MM_LATENCY = 6
 ANGLE_DELAY = ANGLE_LATENCY + CODE_TO_WORD
 MM_DELAY = FE_LATENCY + MM_LATENCY + CODE_TO_WORD
-INTEGRATOR_LIMIT = 32.0
+FREQ_LIMIT = 10240 / 4096
+DOUBT_LIMIT = 24
 MM_LIMIT = 512
 EQ_MIN, EQ_MAX = -128, 127
 AGC_MIN, AGC_MAX = -256, 255
@@ -37,6 +38,13 @@ FIRST_ANGLE_WORD = 3
 COARSE_CYCLE = FIRST_ANGLE_WORD + ANGLE_LATENCY
 FINE_CYCLE = COARSE_CYCLE + 2
 PREDICT_WORDS = 13
+SETTLE_WORDS = 2
+
+# Weights of the ki term of the errors formed one and two cycles ago
+PENDING_WEIGHTS = ((1, 1.0), (2, 2.0))
+
+# Acquisition shift ceilings by angle count m (word 3 is m = 1)
+ACQ_SCHEDULE = ((5, 3, 4), (7, 3, 5), (9, 3, 6), (10, 4, 6), (15, 4, 7), (None, 4, 8))
 
 # Sector layout
 PREAMBLE_BITS = 192
@@ -57,7 +65,7 @@ class Profile:
     baseline_shift: int = 8
     acq_kp_shift: int = 4
     acq_ki_shift: int = 10
-    acq_bits: int = 128
+    acq_bits: int = 208
     trk_kp_shift: int = 6
     trk_ki_shift: int = 12
     fallback_bits: int = 1024
@@ -380,6 +388,7 @@ class Slicer:
         self.past = np.ones((runs, len(self.target) - 1))
 
     def step(self, word):
+        """Decisions and ideal samples of a word, and whether any slicer error reaches DOUBT_LIMIT."""
         decisions = np.zeros(word.shape)
         ideal = np.zeros(word.shape)
         for lane in range(word.shape[1]):
@@ -389,7 +398,8 @@ class Slicer:
             decisions[:, lane] = decision
             ideal[:, lane] = self.target[0] * decision + feedback
             self.past = np.concatenate([decision[:, None], self.past[:, :-1]], axis=1)
-        return decisions, ideal
+        doubt = np.any(np.abs(word - ideal) >= DOUBT_LIMIT, axis=1)
+        return decisions, ideal, doubt
 
 
 def mueller_muller(word, ideal, last_sample, last_ideal):
@@ -406,11 +416,13 @@ class LoopResult:
     position: np.ndarray
     angle_error: np.ndarray
     mm_error: np.ndarray
+    doubt: np.ndarray
     words: np.ndarray
     decisions: np.ndarray
     equalized: np.ndarray
     accumulator: np.ndarray
     integrator: np.ndarray
+    mm_used: np.ndarray
 
     def rms(self, first_bit, last_bit):
         return np.array([plant.rms_phase_error(row, first_bit, last_bit) for row in self.position])
@@ -419,6 +431,14 @@ class LoopResult:
         """Codes in the order the plant samples them, for Plant.play."""
         before = np.full(CODE_TO_WORD, initial, dtype=np.int64)
         return np.concatenate([before, self.codes[run]]) % PI_CODES
+
+
+def acquisition_shifts(profile, word):
+    """Profile shifts, lowered to the schedule for the angle of this word."""
+    count = word - FIRST_ANGLE_WORD + 1
+    for last, kp_shift, ki_shift in ACQ_SCHEDULE:
+        if last is None or count <= last:
+            return min(profile.acq_kp_shift, kp_shift), min(profile.acq_ki_shift, ki_shift)
 
 
 class TimingLoop:
@@ -432,36 +452,40 @@ class TimingLoop:
         self.accumulator = self.code.copy()
         self.integrator = np.zeros(runs)
         self.code_history = []
-        self.pending = {}
-
-    def gains(self, cycle):
-        p = self.profile
-        if cycle < p.acq_bits // LANES:
-            return p.acq_kp_shift, p.acq_ki_shift
-        return p.trk_kp_shift, p.trk_ki_shift
+        self.formed = {}
 
     def code_in_force(self, word):
         index = word - CODE_TO_WORD
         return self.code_history[index] if index >= 0 else self.initial
 
-    def form(self, cycle, error, word, delay, use=True, modulo=False):
-        """Error of the word as the present accumulator would see it, applied two cycles on."""
-        kp, ki = self.gains(cycle)
+    def set_integrator(self, value):
+        self.integrator = np.clip(value, -FREQ_LIMIT, FREQ_LIMIT)
+
+    def form(self, cycle, error, word, delay, shifts, use=True, modulo=False):
+        """Error that the present accumulator would see, less the two errors still pending."""
+        kp = 4.0 * 2.0 ** -shifts[0]
+        ki = 4.0 * 2.0 ** -shifts[1]
         now = error + (self.accumulator - self.code_in_force(word)) - delay * self.integrator
+        for age, weight in PENDING_WEIGHTS:
+            if cycle - age in self.formed:
+                earlier, kp_earlier, ki_earlier, _ = self.formed[cycle - age]
+                now = now - (kp_earlier + weight * ki_earlier) * earlier
         if modulo:
             now = wrap(now)
         now = np.where(use, now, 0.0)
-        self.pending.setdefault(cycle + 2, []).append(
-            (4.0 * now * 2.0 ** -kp, 4.0 * now * 2.0 ** -ki))
+        self.formed[cycle] = (now, kp, ki, delay)
 
     def advance(self, cycle):
-        """End of cycle: apply the due terms and move the accumulator by the integrator."""
+        """End of cycle: move the accumulator by the integrator and apply the terms formed two
+        cycles ago."""
         accumulator = self.accumulator + self.integrator
         integrator = self.integrator
-        for proportional, integral in self.pending.pop(cycle, []):
-            accumulator = accumulator - proportional
-            integrator = integrator - integral
-        self.integrator = np.clip(integrator, -INTEGRATOR_LIMIT, INTEGRATOR_LIMIT)
+        due = self.formed.pop(cycle - 2, None)
+        if due is not None:
+            now, kp, ki, delay = due
+            accumulator = accumulator - (kp + (delay + 3) * ki) * now
+            integrator = integrator - ki * now
+        self.set_integrator(integrator)
         self.accumulator = accumulator
 
     def slew(self):
@@ -469,24 +493,27 @@ class TimingLoop:
         self.code = self.code + move
 
 
-def run_loop(sampler, profile, cycles=None, closed=True, wrap_angle=True):
+def run_loop(sampler, profile, cycles=None, closed=True):
     """Closed loop from the read gate, word 0 on the port in cycle 0.
 
     The code in the flop during cycle c moves word c + 7. Actions of cycle c
     (steps, due loop terms) set the accumulator of cycle c + 1, and the code
-    of cycle c + 1 slews toward it. A preamble angle only gives the phase
-    within a bit, so with wrap_angle its loop error is taken modulo a bit.
+    of cycle c + 1 slews toward it.
     """
     runs = sampler.runs
     cycles = sampler.cycles if cycles is None else cycles
     front = FrontEnd(profile, runs)
     loop = TimingLoop(profile, runs)
     slicer = Slicer(profile.target, runs)
-    switch = profile.acq_bits // LANES
+    length = profile.acq_bits // LANES
+    first_mm_word = length + SETTLE_WORDS
+    tracking_shifts = (profile.trk_kp_shift, profile.trk_ki_shift)
 
     codes = np.zeros((runs, cycles), dtype=np.int64)
     angle_error = np.full((runs, cycles), np.nan)
     mm_error = np.full((runs, cycles), np.nan)
+    doubt = np.zeros((runs, cycles), dtype=bool)
+    mm_used = np.zeros((runs, cycles), dtype=bool)
     words = np.zeros((runs, cycles, LANES), dtype=np.int64)
     decisions = np.zeros((runs, cycles * LANES))
     equalized = np.zeros((runs, cycles * LANES))
@@ -519,14 +546,15 @@ def run_loop(sampler, profile, cycles=None, closed=True, wrap_angle=True):
         eq_word = cycle - FE_LATENCY
         if eq_word >= 0:
             samples, flag = front.output(eq_word)
-            sliced, ideal = slicer.step(samples)
+            sliced, ideal, doubted = slicer.step(samples)
             lanes = slice(eq_word * LANES, (eq_word + 1) * LANES)
             decisions[:, lanes] = sliced
             equalized[:, lanes] = samples
             mm = mueller_muller(samples, ideal, last_sample, last_ideal)
             last_sample, last_ideal = samples[:, -1], ideal[:, -1]
             mm_error[:, eq_word] = mm
-            ready_mm[eq_word + FE_LATENCY + MM_LATENCY] = (eq_word, mm, flag)
+            doubt[:, eq_word] = doubted
+            ready_mm[eq_word + FE_LATENCY + MM_LATENCY] = (eq_word, mm, ~flag & ~doubted)
 
         if not closed:
             loop.slew()
@@ -534,32 +562,32 @@ def run_loop(sampler, profile, cycles=None, closed=True, wrap_angle=True):
 
         # Zero-phase start
         angle_word = cycle - ANGLE_LATENCY
+        mm_ready = ready_mm.pop(cycle, None)
         if cycle == COARSE_CYCLE:
             loop.advance(cycle)
-            loop.accumulator = loop.accumulator + wrap(-media[FIRST_ANGLE_WORD] - loop.accumulator)
+            loop.accumulator = loop.code + wrap(-media[FIRST_ANGLE_WORD] - loop.code)
         elif cycle == FINE_CYCLE:
             first = media[FIRST_ANGLE_WORD]
             rise4 = wrap(media[FIRST_ANGLE_WORD + 1] - first)
             rise5 = wrap(media[FIRST_ANGLE_WORD + 2] - first)
-            frequency = rise5 / 2.0
-            predicted = first + rise4 / 2.0 + (rise5 / 4.0 + PREDICT_WORDS * frequency)
+            predicted = first + rise4 / 2.0 + (0.25 + PREDICT_WORDS / 2.0) * rise5
             loop.advance(cycle)
-            loop.accumulator = loop.accumulator + wrap(-predicted - loop.accumulator)
-            loop.integrator = -frequency
+            loop.accumulator = loop.code + wrap(-predicted - loop.code)
+            loop.set_integrator(-rise5 / 2.0)
         else:
             # Errors are formed against this cycle's accumulator, before it moves
-            if FINE_CYCLE < cycle < switch and angle_word >= 0:
+            if FINE_CYCLE < cycle and angle_word < length:
                 loop.form(cycle, angle_error[:, angle_word], angle_word, ANGLE_DELAY,
-                          modulo=wrap_angle)
-            elif cycle >= switch and cycle in ready_mm:
-                word, mm, flag = ready_mm.pop(cycle)
-                if word >= switch:
-                    loop.form(cycle, mm, word, MM_DELAY, use=~flag)
+                          acquisition_shifts(profile, angle_word), modulo=True)
+            elif mm_ready is not None and mm_ready[0] >= first_mm_word:
+                word, mm, use = mm_ready
+                loop.form(cycle, mm, word, MM_DELAY, tracking_shifts, use=use)
+                mm_used[:, word] = use
             loop.advance(cycle)
         loop.slew()
 
-    return LoopResult(codes, sampler.position, angle_error, mm_error, words, decisions, equalized,
-                      accumulators, integrators)
+    return LoopResult(codes, sampler.position, angle_error, mm_error, doubt, words, decisions,
+                      equalized, accumulators, integrators, mm_used)
 
 
 # Equalizer design for a plant setting

@@ -114,7 +114,7 @@ def test_agc_reaches_the_target_amplitude(amplitude):
         assert preset == pytest.approx(3.28, rel=0.03)
     scaled = front.scaled_samples()[0].reshape(-1, signal.LANES)
     settled = np.sqrt(np.mean(scaled[1000:2000] ** 2))
-    # The fe.rst testbench holds the RMS of the AGC output within 5% of its target
+    # The front-end testbench holds the RMS of the AGC output within 5% of its target
     assert abs(settled / profile.agc_amplitude - 1.0) < 0.05
 
 
@@ -147,17 +147,31 @@ def test_mueller_muller_slope_on_data(equalized):
     assert np.all((slope > 1.0) & (slope < 1.6))
 
 
-def test_mueller_muller_is_unbiased_on_the_preamble(equalized):
-    profile, _ = equalized
-    sampler = signal.Sampler(signal.sector_record()[:1000], start_phase=[0.0],
-                             freq_ppm=[0.0], cycles=40)
+def test_mueller_muller_is_unbiased_from_the_first_tracked_word(equalized):
+    # Preamble errors are meaningless by design, so the check starts where the loop
+    # starts using them, two words past the acquisition length
+    profile, solution = equalized
+    offsets = np.array([-3.0, 0.0, 3.0])
+    record = signal.sector_record()[:1200]
+    sampler = signal.Sampler(record, start_phase=offsets / 128.0, freq_ppm=np.zeros(3),
+                             cycles=110)
     result = signal.run_loop(sampler, profile, closed=False)
-    first = profile.acq_bits // signal.LANES
-    last = (signal.PREAMBLE_BITS + sampler.config.gate_offset) // signal.LANES - 1
-    bias = np.mean(result.mm_error[0, first:last + 1])
-    print(f"Mueller-Muller error on preamble words {first} to {last} at zero phase error: "
-          f"{bias:.1f} codes")
-    assert abs(bias) < 2.0
+    first = profile.acq_bits // signal.LANES + signal.SETTLE_WORDS
+    last = first + 63
+
+    # Slicer decisions against the record at the equalizer's delay
+    samples = np.arange(first * signal.LANES, (last + 1) * signal.LANES)
+    symbols = 2.0 * record.astype(np.float64) - 1.0
+    wanted = symbols[samples - sampler.config.gate_offset - solution.delay]
+    wrong = np.count_nonzero(result.decisions[:, samples] != wanted[None, :], axis=1)
+
+    mean = np.mean(result.mm_error[:, first:last + 1], axis=1)
+    print(f"words {first} to {last}, static phase error {offsets} codes: "
+          f"mean Mueller-Muller error {np.round(mean, 2)} codes, wrong decisions {wrong}, "
+          f"first word {np.round(result.mm_error[:, first], 1)} codes")
+    assert np.all(wrong == 0)
+    assert abs(mean[1]) < 2.0
+    assert mean[0] < mean[1] < mean[2]
 
 
 # Closed loop against the plant
@@ -188,22 +202,47 @@ def test_acquisition_from_every_phase(equalized):
     assert failed == 0, f"{failed} of {len(rms)} runs fail, worst {100 * rms.max():.2f}% T"
 
 
-def check_sector(profile, start_phases):
+@pytest.fixture(scope="module")
+def jitter_ci(equalized):
     config = plant.PlantConfig(jitter_pct=JITTER_PCT)
-    result, phases, offsets = signal.sweep(profile, start_phases, OFFSETS_PPM, config=config)
+    return signal.sweep(equalized[0], CI_PHASES, OFFSETS_PPM, config=config)
+
+
+@pytest.fixture(scope="module")
+def jitter_all(equalized):
+    config = plant.PlantConfig(jitter_pct=JITTER_PCT)
+    return signal.sweep(equalized[0], ALL_PHASES, OFFSETS_PPM, config=config)
+
+
+def check_window(sweep_result):
+    result, phases, offsets = sweep_result
     window = result.rms(WINDOW_FIRST, WINDOW_LAST)
-    sector = result.rms(SECTOR_FIRST, SECTOR_LAST)
     report("2% jitter, preamble bits 128 to 191", phases, offsets, window)
+    failed = np.count_nonzero(window >= ACQUIRED_RMS)
+    assert failed == 0, f"{failed} of {len(window)} runs fail, worst {100 * window.max():.2f}% T"
+
+
+def check_sector(sweep_result):
+    result, phases, offsets = sweep_result
+    sector = result.rms(SECTOR_FIRST, SECTOR_LAST)
     report("2% jitter, sector bits 192 to 37711", phases, offsets, sector)
-    failed = np.count_nonzero((window >= ACQUIRED_RMS) | (sector >= TRACKING_RMS))
-    assert failed == 0, (f"{failed} of {len(sector)} runs fail: worst {100 * window.max():.2f}% T "
-                         f"over the preamble window, {100 * sector.max():.2f}% T over the sector")
+    failed = np.count_nonzero(sector >= TRACKING_RMS)
+    assert failed == 0, f"{failed} of {len(sector)} runs fail, worst {100 * sector.max():.2f}% T"
 
 
-def test_tracking_through_a_sector(equalized):
-    check_sector(equalized[0], CI_PHASES)
+def test_acquisition_with_jitter(jitter_ci):
+    check_window(jitter_ci)
+
+
+def test_tracking_through_a_sector(jitter_ci):
+    check_sector(jitter_ci)
 
 
 @pytest.mark.sweep
-def test_tracking_through_a_sector_every_phase(equalized):
-    check_sector(equalized[0], ALL_PHASES)
+def test_acquisition_with_jitter_every_phase(jitter_all):
+    check_window(jitter_all)
+
+
+@pytest.mark.sweep
+def test_tracking_through_a_sector_every_phase(jitter_all):
+    check_sector(jitter_all)
