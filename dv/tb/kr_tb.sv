@@ -28,10 +28,7 @@ module kr_tb;
 
   // Channel side
   logic [LANES-1:0][ADC_W-1:0] adc_sample;
-  // verilator lint_off UNUSEDSIGNAL
-  // no phase interpolator model in this testbench yet
   logic [PI_W-1:0] pi_code;
-  // verilator lint_on UNUSEDSIGNAL
   logic [LANES-1:0] write_nrz;
   logic [LANES-1:0][PRECOMP_W-1:0] write_precomp;
   logic read_gate;
@@ -99,6 +96,14 @@ module kr_tb;
       .cpl_axis_tlast (cpl_axis_tlast),
       .cpl_axis_tuser (cpl_axis_tuser),
       .irq            (irq)
+  );
+
+  // Head, media and ADC
+  kr_plant plant (
+      .clk_ch    (clk_ch),
+      .read_gate (read_gate),
+      .pi_code   (pi_code),
+      .adc_sample(adc_sample)
   );
 
   int tb_errors;
@@ -611,6 +616,7 @@ module kr_tb;
 
   `include "kr_host_tests.svh"
   `include "kr_write_tests.svh"
+  `include "kr_read_tests.svh"
 
   task automatic pass();
     $display("kr_tb: %0d clk_ch cycles, %0.1f us", ch_cycle, $realtime / 1.0e6);
@@ -624,7 +630,6 @@ module kr_tb;
     host_phase = -1;
     rst_ch_n = 1'b0;
     rst_host_n = 1'b0;
-    adc_sample = '0;
     read_gate = 1'b0;
     write_gate = 1'b0;
     servo_sector_pulse = 1'b0;
@@ -695,6 +700,7 @@ module kr_tb;
 
     if (host_test_exists(test_name)) run_host_test(test_name);
     else if (write_test_exists(test_name)) run_write_test(test_name);
+    else if (read_test_exists(test_name)) run_read_test(test_name);
     else $fatal(1, "unknown test %s", test_name);
   end
 

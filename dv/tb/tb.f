@@ -1,3 +1,5 @@
 +incdir+dv/tests/host
 +incdir+dv/tests/write
++incdir+dv/tests/read
+-f dv/plant/plant.f
 dv/tb/kr_tb.sv

@@ -1,0 +1,135 @@
+// Read path tests, included inside kr_tb
+
+// A read test runs the operation list of read_case.py. The write operations
+// are shared with the write tests, and the codes from 0x20 on belong to reads.
+localparam int READ_DATA_MAX = 4096;
+
+localparam logic [7:0] ROP_PLANT_LOAD = 8'h20;
+localparam logic [7:0] ROP_READ_GATE = 8'h21;
+localparam logic [7:0] ROP_READ_CPL = 8'h22;
+
+localparam int STATUS_LSB = 20;
+localparam int STATUS_W = 4;
+
+logic [AXIS_W-1:0] read_data[READ_DATA_MAX];
+int read_data_next;
+int read_errors;
+
+function automatic bit read_test_exists(input string name);
+  case (name)
+    "read_basic", "read_wrong_lba": return 1'b1;
+    default: return 1'b0;
+  endcase
+endfunction
+
+function automatic void read_fail(input int index, input string what);
+  read_errors++;
+  $error("read op %0d: %s", index, what);
+endfunction
+
+// Status beat and, for status OK, the 256 data beats of read_data.hex
+task automatic read_expect_cpl(input int index, input int timeout_cycles);
+  cpl_pkt_t packet;
+  logic [AXIS_W-1:0] expected;
+  logic [AXIS_W-1:0] mask;
+  logic [STATUS_W-1:0] status;
+  int wrong;
+  if (write_cpl_next >= WRITE_CPLS_MAX || $isunknown(write_cpls[write_cpl_next]))
+    $fatal(1, "cpls.hex has no completion %0d", write_cpl_next);
+  {mask, expected} = write_cpls[write_cpl_next];
+  status = expected[STATUS_LSB+:STATUS_W];
+  cpl_get(packet, timeout_cycles);
+  $display("kr_tb: read completion %032h, %0d beats, at clk_ch cycle %0d", packet.beats[0],
+           packet.beats.size(), packet.at_ch_cycle);
+  if (((packet.beats[0] ^ expected) & mask) !== '0)
+    read_fail(index, $sformatf(
+              "completion %0d: expected status beat %032h under mask %032h, seen %032h",
+              write_cpl_next,
+              expected,
+              mask,
+              packet.beats[0]
+              ));
+  if (packet.tuser_last) read_fail(index, "completion packet closed with tuser set");
+  if (status == ST_OK) begin
+    if (packet.beats.size() != 1 + USER_BEATS) begin
+      read_fail(index, $sformatf(
+                "completion %0d: expected %0d beats, seen %0d",
+                write_cpl_next,
+                1 + USER_BEATS,
+                packet.beats.size()
+                ));
+    end else begin
+      wrong = 0;
+      for (int beat = 0; beat < USER_BEATS; beat++) begin
+        if (packet.beats[1+beat] !== read_data[read_data_next+beat]) begin
+          if (wrong < 4)
+            read_fail(index, $sformatf(
+                      "data beat %0d: expected %032h, seen %032h",
+                      beat,
+                      read_data[read_data_next+beat],
+                      packet.beats[1+beat]
+                      ));
+          wrong++;
+        end
+      end
+      if (wrong != 0)
+        read_fail(index, $sformatf("%0d of %0d data beats differ", wrong, USER_BEATS));
+    end
+    read_data_next += USER_BEATS;
+  end else if (packet.beats.size() != 1) begin
+    read_fail(index, $sformatf(
+              "completion %0d: status %0d must come alone, seen %0d beats",
+              write_cpl_next,
+              status,
+              packet.beats.size()
+              ));
+  end
+  write_cpl_next++;
+endtask
+
+task automatic read_run_op(input int index, input write_op_t op, output bit done);
+  done = 1'b0;
+  case (op.code)
+    // Capture a, SNR b in 0.1 dB (0 for no noise), plant seed c
+    ROP_PLANT_LOAD: begin
+      plant.load_capture($sformatf("%s/wcap_%0d.hex", case_dir, op.a), WRITE_LATENCY);
+      plant.awgn_on = op.b != 0;
+      plant.snr_db = real'(op.b) / 10.0;
+      plant.seed = longint'(op.c);
+      $display(
+          "kr_tb: plant holds %0d bits of capture %0d, SNR %0.1f dB %s, phase %0.3f T, %0.0f ppm",
+          plant.written_bits(), op.a, plant.snr_db, plant.awgn_on ? "on" : "off",
+          plant.start_phase, plant.freq_ppm);
+    end
+    ROP_READ_GATE: read_gate_for(int'(op.b));
+    ROP_READ_CPL: read_expect_cpl(index, int'(op.b));
+    default: write_run_op(index, op, done);
+  endcase
+endtask
+
+task automatic run_read_test(input string name);
+  write_op_t op;
+  bit done;
+  if (!capture_on) $fatal(1, "read test %s needs +case_dir=DIR with the generated files", name);
+  $readmemh({case_dir, "/ops.hex"}, write_ops);
+  $readmemh({case_dir, "/beats.hex"}, write_beats);
+  $readmemh({case_dir, "/cpls.hex"}, write_cpls);
+  $readmemh({case_dir, "/read_data.hex"}, read_data);
+  write_events_fd = $fopen({case_dir, "/events.txt"}, "w");
+  if (write_events_fd == 0) $fatal(1, "cannot open %s/events.txt", case_dir);
+
+  done = 1'b0;
+  for (int index = 0; index < WRITE_OPS_MAX && !done; index++) begin
+    op = write_op_t'(write_ops[index]);
+    if ($isunknown(op)) $fatal(1, "ops.hex ends at line %0d without an end operation", index);
+    read_run_op(index, op, done);
+  end
+  if (!done) $fatal(1, "ops.hex has no end operation");
+
+  $fclose(write_events_fd);
+  if (write_errors != 0 || read_errors != 0) begin
+    $error("%s: %0d checks failed", name, write_errors + read_errors);
+    $finish;
+  end
+  pass();
+endtask
