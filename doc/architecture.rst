@@ -27,9 +27,10 @@ Scheduler and output       ``kr_sched``  Jobs, deadlines, result buffers, CRC an
 Adaptation and statistics  ``kr_adapt``  Capture and replay, error histogram (LMS not yet)   built in part
 =========================  ============  ==================================================  ==============
 
-A unit marked "boundary only" has its final ports and holds its outputs idle.
-Every other unit has passed its own testbench, but the read path has not yet
-been run end to end at the top level.
+Every unit has passed its own testbench. A sector written through the block
+and played back by the testbench's plant at 30 dB reads back correctly at the
+top level. Timing recovery still loses lock at the frequency-offset limit and
+with transition jitter, and the adaptation unit has no LMS yet.
 
 Shared definitions live in two packages. ``kr_pkg`` holds widths, the sector
 layout, the host formats, the register map and the seed and scrambler
