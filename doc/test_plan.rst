@@ -1,5 +1,16 @@
-Test plan: host interface and sector sequencer
-==============================================
+Test plan
+=========
+
+The block is tested at three levels. Python tests check the code tables and
+the reference model against independent facts. Unit testbenches check each
+unit against its own specification, and for the detector and the decoder
+against bit-exact models written from those specifications. Top-level tests
+run on ``kr_tb`` with the whole block inside. Every test is listed in the
+runner's test lists with a fixed seed and runs in ``make test``. A test that
+fails today stays in the suite and is named in the known-issues list.
+
+Host interface and sequencer
+----------------------------
 
 The host interface and the sequencer are tested at the top level, on
 ``kr_tb`` with the whole block inside. The testbench drives both clocks with a
@@ -10,7 +21,7 @@ the command stream and random ``tready`` on the completion stream. Expected
 values come from the interface specification alone.
 
 Testbench
----------
+~~~~~~~~~
 
 =======================  ==============================================================
 Part                     What it does
@@ -43,7 +54,7 @@ the middle of the cycle, so results do not depend on the simulator's event
 order. The same testbench also builds in Verilator for coverage.
 
 Tests
------
+~~~~~
 
 All tests below exist and are listed in the host test list with their seeds.
 
@@ -82,8 +93,9 @@ Test                    What it checks                                          
                         halt the queue, then on release every command completes
                         once and in order and the waiting one is FLUSHED.
 ``host_queue_depth``    Completion stream held, a refused packet and then 64        Design review R5
-                        READs, each flushed at once. Exactly 48 commands are
-                        taken (queue, completion FIFO and command FIFO),
+                        READs, each flushed at once. Exactly 49 commands are
+                        taken (queue, completion FIFO with the port register,
+                        and command FIFO),
                         CH_STATUS shows 16 entries and the halt, and on release
                         all complete in order.
 ``host_reset_host``     Host reset with a WRITE under its gate, one WRITE and one   Interface: Host reset alone;
@@ -122,7 +134,7 @@ Test                    What it checks                                          
 ======================  ==========================================================  ==============================
 
 Planned
--------
+~~~~~~~
 
 =============================  ===================================================  ==================
 Test                           What it will check                                   Covers
@@ -131,14 +143,13 @@ Test                           What it will check                               
                                completion: one closing beat with ``tlast`` and
                                ``tuser`` and zero data, CNT_OUT_CUT, OUT_CUT, and
                                the next packet starts with its own status beat.
-                               Needs the read path.
 ``host_overflow`` (planned)    Read gates with no free slot or result buffer        Design review R5
-                               under a full queue: OVERFLOW, the descriptor stays
-                               at the head. Needs the read path.
+                               under a full queue: OVERFLOW, the halt, the head
+                               READ and later commands FLUSHED in order.
 =============================  ===================================================  ==================
 
 Readings of the specification
------------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The tests take the following readings where the interface specification
 leaves a choice.
@@ -152,3 +163,100 @@ leaves a choice.
   start, because one behind a queued WRITE holds that WRITE until the next
   QUEUE_RESTART. The reset tests drain such a queue by restarting it, as
   software would on the BAD_COMMAND error bit.
+
+Write path
+----------
+
+The write tests generate their commands and expected NRZ with the Python
+reference model (generate step), run the block, and compare every captured
+cycle with the model (check step). On every full sector the check step also
+de-interleaves the captured bits itself, computes H·c with galois, descrambles
+with the seed derived from the specification and compares the CRC with
+``zlib.crc32``.
+
+=========================  ==========================================================  ==============================
+Test                       What it checks                                              Covers
+=========================  ==========================================================  ==============================
+``write_basic``            Two writes bit-exact, first bit 6 cycles after the gate,    Use case 2, write timing
+                           zero tail, H·c = 0, CRC and tag, status OK
+``write_zero_seed``        The LBA whose seed would be zero gets the substitute        Corner case: zero seed
+                           seed, and its neighbour
+``write_full_rate``        Six sectors with a pulse every 4,736 cycles and random      Use case 2, full rate
+                           backpressure on both streams
+``write_zones``            All eight profiles with random precompensation tables,      Zone profiles, seed from the
+                           a random key per sector, random data and LBAs               key at acceptance
+``write_underrun``         Gate before the data: zero NRZ, WRITE_UNDERRUN, the next    Gates, errors
+                           write bit-exact
+``write_short``            Early gate fall: exact up to the fall plus the latency,     Write timing
+                           then zero, WRITE_SHORT
+``write_reset_channel``    NRZ clears at once mid-sector, registers at reset values,   Channel reset alone
+                           the next write bit-exact
+``write_reset_host``       The sector under the gate goes out exactly, its             Host reset alone
+                           completion is dropped and counted
+=========================  ==========================================================  ==============================
+
+Read path
+---------
+
+The read tests write a sector through the block, play the capture back
+through the testbench's plant, and read it with a sector pulse and a read
+gate. The profile carries Wiener equalizer taps computed by the signal-path
+model for the plant and the reset target.
+
+=========================  ==========================================================  ==============================
+Test                       What it checks                                              Covers
+=========================  ==========================================================  ==============================
+``read_basic``             30 dB, no offset: status OK, mark SM1, no erasures, 256     Use case 1 (one sector)
+                           data beats equal to the written bytes
+``read_wrong_lba``         The same sector read at another LBA: CRC_FAIL (the seed     Use case 1, wrong LBA
+                           differs), status beat alone
+``read_phase``             Start phase -0.4 T and -0.2% frequency offset               Use case 3 corner
+``read_basic_small``       ``read_basic`` at LLR_W 5, FIR_TAPS 8, 6 cores, one         Parameter range
+                           circulant per cycle
+``read_basic_large``       ``read_basic`` at LLR_W 7, FIR_TAPS 16, 12 cores            Parameter range
+``read_freq_pos``          +0.2% frequency offset at 30 dB (known to fail)             Use case 3 corner
+``read_jitter``            2% RMS transition jitter at 30 dB (known to fail)           Use case 3
+=========================  ==========================================================  ==============================
+
+Planned: the three SNR points of use case 1 over 200 sectors against the
+floating-point model, 64 sectors at full rate under backpressure, the
+asperity and lost-mark cases of use case 5, adaptation and re-decode of use
+case 6, the framer cases at the top level (SM1 with 0, 1 and 2 errors, SM2
+framing, both lost, no false detection in the preamble), and a decode that
+overruns its deadline while the next sector streams.
+
+Units
+-----
+
+=====================  ==============================================================================
+Unit                   Unit tests and what they compare against
+=====================  ==============================================================================
+Common                 ``async_fifo``: random traffic on two clocks, reset of each side mid-traffic
+Host interface         ``hif``: smoke test of registers, streams and resets
+Sequencer              ``seq_s1``, ``seq_s2``: a model of the interface specification in the testbench
+Write formatter        ``wrf``: H·c, CRC and fields of the captured sectors, checked in Python
+Front end              ``fe_*``: FIR against a direct convolution, AGC, baseline, asperity flag span
+Timing recovery        ``tr``: RMS timing error against the plant's true phase (known to miss
+                       acquisition at 6 of 32 starting points)
+Framer                 ``sync*``: mark decisions and every output LLR against its media index
+Detector bank          ``det*``: noiseless decisions and branch metrics; ``det_exact*``: every LLR and
+                       decision against the bit-exact detector model
+Interleave buffer      ``ilv``: every LLR at its circulant and offset, erasures, export, global pass
+Decoder                ``ldpc*``: random codewords; ``ldpc_exact*``: every decision, extrinsic value
+                       and cycle count against the bit-exact decoder model
+Scheduler              ``sched``, ``sched_s2``: admission, grants, deadlines, output checks
+Adaptation             ``adapt_*``: capture and replay, histogram counts
+Plant                  ``plant_*``: the SystemVerilog plant against its Python twin
+=====================  ==============================================================================
+
+Python tests
+------------
+
+``test_code_tables`` checks the base matrix (structure, girth 8, adjacency,
+balance), the interleave (bijection, bursts, banks) and the sync-mark
+distances. ``test_model_codec`` checks the codec model against galois and
+zlib. ``test_det_model``, ``test_ldpc_model`` and ``test_plant_model`` check
+those models against worked examples and independent forms.
+``test_signal_model`` checks the floating-point signal path and measures use
+case 3 on the documented timing loop, where the acquisition tests are known to
+fail.
