@@ -176,7 +176,9 @@ module kr_fe_tb;
       end
 
       // Loads sampled at this edge apply from the word taken three edges earlier
-      if (seq_rx_start) begin
+      if (!rst_n) begin
+        for (int k = 0; k < FIR_TAPS_MAX; k++) taps[k] = (k == TAPS[d] / 2) ? 256 : 0;
+      end else if (seq_rx_start) begin
         for (int k = 0; k < FIR_TAPS_MAX; k++) taps[k] = int'($signed(profile.fir_tap[k]));
       end else if (tap_valid) begin
         for (int k = 0; k < FIR_TAPS_MAX; k++) taps[k] = int'($signed(tap_new[k]));
@@ -551,6 +553,135 @@ module kr_fe_tb;
   endtask
 
   //--------------------------------------------------------------------------
+  // reset_mid: a reset inside an asperity, then a sector from the first cycle
+  // after it, against the same sector read by the fresh unit
+  //--------------------------------------------------------------------------
+
+  localparam int RESET_AT = 200;
+  localparam int RESET_CYCLES = 20;
+
+  bit out_valid_word[DUTS][MAX_WORDS];
+  logic [LANES-1:0][EQ_W-1:0] out_sample_word[DUTS][MAX_WORDS];
+  logic [LANES-1:0] out_erasure_word[DUTS][MAX_WORDS];
+
+  always @(posedge clk) begin
+    int word;
+    word = edge_count - LATENCY - 1;
+    if (word >= 0 && word < MAX_WORDS) begin
+      for (int d = 0; d < DUTS; d++) begin
+        out_valid_word[d][word]   = eq_valid[d];
+        out_sample_word[d][word]  = eq_sample[d];
+        out_erasure_word[d][word] = eq_erasure[d];
+      end
+    end
+  end
+
+  function automatic bit outputs_idle();
+    for (int d = 0; d < DUTS; d++) begin
+      if (eq_valid[d] !== 1'b0 || eq_erasure[d] !== '0 || ta_flag[d] !== 1'b0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic test_reset_mid();
+    int data_bits = 3200;
+    int cycles;
+    int fresh_gate;
+    int again_gate;
+    int release_edge;
+    int busy;
+    int differ;
+    int differ_sample;
+    int flagged[2];
+    write_sector(data_bits);
+    cycles = (PREAMBLE_BITS + data_bits) / LANES;
+    profile = default_profile();
+    check_input_is_agc = 1'b0;
+    plant.asperity_on = 1'b1;
+    plant.asperity_start = 1200;
+    plant.asperity_length = 1000;
+    plant.asperity_amp = 1.0;
+    plant.asperity_decay = 0.0;
+
+    // Fresh unit
+    read_sector(cycles);
+    fresh_gate = gate_edge;
+
+    // The same sector cut by a reset while the asperity is flagged
+    read_gate  = 1'b1;
+    @(negedge clk);
+    @(negedge clk);
+    seq_rx_start = 1'b1;
+    @(negedge clk);
+    seq_rx_start = 1'b0;
+    tick(RESET_AT);
+    $display("reset_mid: reset %0d cycles after the start, ta_flag %b, fe_eq_valid %b", RESET_AT,
+             ta_flag[1], eq_valid[1]);
+    if (ta_flag[1] !== 1'b1) fail("the reset does not fall inside the flagged span");
+    rst_n = 1'b0;
+    read_gate = 1'b0;
+    busy = 0;
+    #1;
+    if (!outputs_idle()) busy++;
+    repeat (RESET_CYCLES) begin
+      tick(1);
+      if (!outputs_idle()) busy++;
+    end
+    if (busy != 0) fail($sformatf("outputs active in %0d cycles of the reset", busy));
+
+    // Gate in the first cycle after the reset, start as the sequencer gives it
+    rst_n = 1'b1;
+    release_edge = edge_count;
+    read_sector(cycles);
+    again_gate = gate_edge;
+
+    // Nothing leaves for the words taken from the reset to the gate
+    busy = 0;
+    for (int word = release_edge - RESET_CYCLES; word < again_gate; word++) begin
+      for (int d = 0; d < DUTS; d++) begin
+        if (out_valid_word[d][word] || out_erasure_word[d][word] != '0) busy++;
+      end
+    end
+    if (busy != 0) fail($sformatf("%0d outputs active between the reset and the gate", busy));
+
+    // Every word of the sector as the fresh unit gave it. The word taken at
+    // the gate edge is still the plant's output from before the gate, which
+    // differs between the two runs, and the FIR history reaches one word
+    // further back, so samples are compared from the second word on.
+    differ = 0;
+    differ_sample = 0;
+    flagged = '{0, 0};
+    for (int k = 0; k < cycles; k++) begin
+      int fresh;
+      int again;
+      fresh = fresh_gate + k;
+      again = again_gate + k;
+      flagged[0] += int'(flag_word[fresh]);
+      flagged[1] += int'(flag_word[again]);
+      if (flag_word[fresh] != flag_word[again] || gain_word[fresh] != gain_word[again]) differ++;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (k >= 1 && (b_word[fresh][lane] != b_word[again][lane] ||
+                       a_word[fresh][lane] != a_word[again][lane]))
+          differ++;
+      end
+      for (int d = 0; d < DUTS; d++) begin
+        if (out_valid_word[d][fresh] != out_valid_word[d][again] ||
+            out_erasure_word[d][fresh] != out_erasure_word[d][again])
+          differ++;
+        if (k >= 2 && out_sample_word[d][fresh] != out_sample_word[d][again]) differ_sample++;
+      end
+    end
+    $display("reset_mid: %0d words compared per size, %0d flagged fresh, %0d after the reset",
+             cycles, flagged[0], flagged[1]);
+    $display("reset_mid: %0d differences in valid, flags, b, a and gain, %0d in samples", differ,
+             differ_sample);
+    if (flagged[0] == 0) fail("the asperity was not flagged");
+    if (differ != 0 || differ_sample != 0)
+      fail("the sector after the reset differs from the fresh one");
+    plant.asperity_on = 1'b0;
+  endtask
+
+  //--------------------------------------------------------------------------
   // Main
   //--------------------------------------------------------------------------
 
@@ -567,6 +698,7 @@ module kr_fe_tb;
       "fir": test_fir();
       "agc": test_agc();
       "baseline": test_baseline();
+      "reset_mid": test_reset_mid();
       "asperity": begin
         test_asperity(0.0, 100);
         test_asperity(1500.0, 80);

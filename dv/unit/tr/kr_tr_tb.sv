@@ -1,7 +1,8 @@
 // Timing recovery bring-up: acquisition sweep and a jittered sector on the plant
 module kr_tr_tb #(
-    parameter int FREQ_LIMIT  = 10240,
-    parameter int DOUBT_LIMIT = 24
+    parameter int FREQ_LIMIT    = 10240,
+    parameter int DOUBT_LIMIT   = 24,
+    parameter int PI_STEP_LIMIT = 16
 );
   timeunit 1ps; timeprecision 1ps;
 
@@ -36,7 +37,9 @@ module kr_tr_tb #(
   logic [LANES-1:0] tr_adapt_decision;
   logic [LANES-1:0][EQ_W-1:0] tr_adapt_error;
 
-  kr_plant plant (
+  kr_plant #(
+      .PI_STEP_LIMIT(PI_STEP_LIMIT)
+  ) plant (
       .clk_ch    (clk),
       .read_gate (read_gate),
       .pi_code   (pi_code),
@@ -99,19 +102,42 @@ module kr_tr_tb #(
 
   assign fe_eq_sample = eq_pipe[FE_LATENCY-1];
   assign fe_eq_valid  = 1'b1;
-  assign fe_ta_flag   = 1'b0;
+
+  // The asperity flag comes from the real front end on the same ADC words,
+  // with the profile's detector settings
+  logic fe_stand_valid;
+  logic [LANES-1:0][EQ_W-1:0] fe_stand_sample;
+  logic [LANES-1:0] fe_stand_erasure;
+
+  kr_fe fe (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .adc_sample            (adc_sample),
+      .read_gate             (read_gate),
+      .seq_rx_start          (seq_rx_start),
+      .seq_rx_profile        (seq_rx_profile),
+      .adapt_fe_replay_valid (1'b0),
+      .adapt_fe_replay_sample('0),
+      .adapt_fe_tap_valid    (1'b0),
+      .adapt_fe_tap          ('0),
+      .fe_eq_valid           (fe_stand_valid),
+      .fe_eq_sample          (fe_stand_sample),
+      .fe_eq_erasure         (fe_stand_erasure),
+      .fe_ta_flag            (fe_ta_flag)
+  );
 
   //--------------------------------------------------------------------------
   // Runs
   //--------------------------------------------------------------------------
 
-  int  errors;
+  int errors;
   real worst_preamble;
-  bit  trace;
+  bit trace;
   real one_phase;
   real one_ppm;
   real one_jitter;
   real one_snr;
+  string test_name;
 
   // Per-cycle trace for bring-up, with +trace
   always @(posedge clk) begin
@@ -126,15 +152,24 @@ module kr_tr_tb #(
 
   function automatic profile_t profile_default();
     profile_t profile;
-    profile               = '0;
-    profile.target        = TARGET;
-    profile.acq_kp_shift  = 4'h4;
-    profile.acq_ki_shift  = 4'hA;
+    profile                         = '0;
+    profile.target                  = TARGET;
+    profile.acq_kp_shift            = 4'h4;
+    profile.acq_ki_shift            = 4'hA;
     // The angle loop must cover the whole preamble, 16 gate-offset bits and 192 preamble bits
-    profile.acq_bits      = 12'd208;
-    profile.trk_kp_shift  = 4'h6;
-    profile.trk_ki_shift  = 4'hC;
-    profile.fallback_bits = 12'd1024;
+    profile.acq_bits                = 12'd208;
+    profile.trk_kp_shift            = 4'h6;
+    profile.trk_ki_shift            = 4'hC;
+    profile.fallback_bits           = 12'd1024;
+    // Front-end register defaults, for the asperity detector
+    profile.fir_tap[FIR_TAPS_MAX/2] = 10'h100;
+    profile.agc_gain_init           = 12'h100;
+    profile.agc_shift               = 4'd6;
+    profile.agc_amplitude           = 7'd64;
+    profile.baseline_shift          = 4'd8;
+    profile.ta_threshold            = 7'd100;
+    profile.ta_guard_before         = 8'd8;
+    profile.ta_guard_after          = 8'd8;
     // Bring-up overrides
     void'($value$plusargs("acq_kp=%d", profile.acq_kp_shift));
     void'($value$plusargs("acq_ki=%d", profile.acq_ki_shift));
@@ -199,10 +234,266 @@ module kr_tr_tb #(
     end
   endtask
 
+
+  //--------------------------------------------------------------------------
+  // Asperity over the acquisition windows
+  //--------------------------------------------------------------------------
+
+  localparam int ASPERITY_START = 40;
+  localparam int ASPERITY_BITS = 1000;
+  localparam int MARK2_FIRST = 1368;
+  localparam int DATA1_FIRST = 1392;
+
+  bit watch;
+  int watch_cycle;
+  int flag_first;
+  int flag_last;
+  int fallback_first;
+  int track_first;
+  int flagged_loads;
+  int fallback_loads;
+
+  always @(posedge clk) begin
+    if (watch) begin
+      if (fe_ta_flag) begin
+        if (flag_first < 0) flag_first = watch_cycle;
+        flag_last = watch_cycle;
+        if (dut.integ_load || dut.step_valid) flagged_loads++;
+      end
+      if (dut.loop_track && !dut.use_track_gains) begin
+        if (fallback_first < 0) begin
+          fallback_first = watch_cycle;
+          if (dut.u_loop.integ_q != 0) fallback_loads++;
+        end
+      end
+      if (dut.use_track_gains && track_first < 0) track_first = watch_cycle;
+      watch_cycle++;
+    end
+  end
+
+  // Bit slips from the first bit of a span: consecutive samples whose bits
+  // are not one apart
+  function automatic int slips_from(input int first_bit);
+    int count;
+    count = 0;
+    for (int sample = 0; sample + 1 < plant.recorded_samples(); sample ++) begin
+      real here;
+      real next;
+      here = $floor(plant.sample_position(sample));
+      next = $floor(plant.sample_position(sample + 1));
+      if (here >= real'(first_bit) && next - here != 1.0) count++;
+    end
+    return count;
+  endfunction
+
+  task automatic asperity_run(input real phase, input real ppm);
+    real rms_data;
+    real rms_mark;
+    real rms_after;
+    int  slips;
+    plant.asperity_on     = 1'b1;
+    plant.asperity_start  = ASPERITY_START;
+    plant.asperity_length = ASPERITY_BITS;
+    plant.asperity_amp    = 1.0;
+    plant.asperity_decay  = 0.0;
+    flag_first            = -1;
+    flag_last             = -1;
+    fallback_first        = -1;
+    track_first           = -1;
+    flagged_loads         = 0;
+    fallback_loads        = 0;
+    watch_cycle           = 0;
+    watch                 = 1'b1;
+    read_sector(phase, ppm, 0.0, SECTOR_CYCLES + 8);
+    watch             = 1'b0;
+    plant.asperity_on = 1'b0;
+
+    rms_mark          = plant.rms_phase_error(MARK2_FIRST, DATA1_FIRST - 1);
+    rms_after         = plant.rms_phase_error(DATA1_FIRST, DATA1_FIRST + 255);
+    rms_data          = plant.rms_phase_error(DATA1_FIRST, SECTOR_BITS - 1);
+    slips             = slips_from(DATA1_FIRST);
+    $display("asperity  phase %6.3f T  offset %6.0f ppm  bits %0d-%0d", phase, ppm, ASPERITY_START,
+             ASPERITY_START + ASPERITY_BITS - 1);
+    $display("          flag cycles %0d-%0d after the gate, fallback from %0d, tracking from %0d",
+             flag_first, flag_last, fallback_first, track_first);
+    $display("          RMS over SM2 (bits %0d-%0d) %6.2f %% T, bits %0d-%0d %6.2f %% T",
+             MARK2_FIRST, DATA1_FIRST - 1, 100.0 * rms_mark, DATA1_FIRST, DATA1_FIRST + 255,
+             100.0 * rms_after);
+    $display("          RMS over bits %0d-%0d %6.2f %% T, %0d bit slips", DATA1_FIRST,
+             SECTOR_BITS - 1, 100.0 * rms_data, slips);
+    if (flag_first < 0) begin
+      errors++;
+      $error("the asperity was never flagged");
+    end
+    if (flagged_loads != 0) begin
+      errors++;
+      $error("%0d steps or frequency loads while the flag was set", flagged_loads);
+    end
+    if (fallback_first < 0 || fallback_loads != 0) begin
+      errors++;
+      $error("no fallback with a zero frequency after the asperity");
+    end
+    if (rms_data < 0.0 || rms_data >= SECTOR_TARGET) begin
+      errors++;
+      $error("RMS %0.4f T from SM2 on is not below %0.2f", rms_data, SECTOR_TARGET);
+    end
+    if (slips != 0) begin
+      errors++;
+      $error("%0d bit slips from SM2 on", slips);
+    end
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Reset in the middle of a sector
+  //--------------------------------------------------------------------------
+
+  localparam int TRACE_CYCLES = SECTOR_CYCLES + 16;
+  localparam int RESET_AT = 2000;
+  localparam int RESET_CYCLES = 16;
+  // The stand-in equalizer is always valid, so the adaptation words up to
+  // this cycle after the gate still hold samples from before the gate, which
+  // differ between the two runs. The codes are compared from the gate on.
+  localparam int ADAPT_CLEAN = FE_LATENCY + 8;
+
+  typedef struct packed {
+    logic [PI_W-1:0]            code;
+    logic                       valid;
+    logic [LANES-1:0]           decision;
+    logic [LANES-1:0][EQ_W-1:0] error;
+  } trace_t;
+
+  trace_t trace_fresh [TRACE_CYCLES];
+  trace_t trace_again [TRACE_CYCLES];
+  int     trace_slot;
+  int     trace_cycle;
+
+  always @(posedge clk) begin
+    trace_t now;
+    now = '{pi_code, tr_adapt_valid, tr_adapt_decision, tr_adapt_error};
+    if (trace_slot > 0 && trace_cycle < TRACE_CYCLES) begin
+      if (trace_slot == 1) trace_fresh[trace_cycle] = now;
+      else trace_again[trace_cycle] = now;
+      trace_cycle++;
+    end
+  end
+
+  // Outputs of a unit at rest: no adaptation word, the code holding
+  task automatic expect_idle(input string when, input logic [PI_W-1:0] code);
+    if (tr_adapt_valid !== 1'b0 || pi_code !== code) begin
+      errors++;
+      $error("%s: tr_adapt_valid %b, pi_code %0d (expected %0d)", when, tr_adapt_valid, pi_code,
+             code);
+    end
+  endtask
+
+  task automatic reset_mid_test(input real phase, input real ppm);
+    real rms_fresh[2];
+    real rms_again[2];
+    int code_mismatch;
+    int adapt_mismatch;
+    int first_mismatch;
+    int last_mismatch;
+
+    // Fresh unit, traced from the cycle its gate rises as below
+    plant.start_phase = phase;
+    plant.freq_ppm    = ppm;
+    @(negedge clk);
+    trace_cycle = 0;
+    trace_slot  = 1;
+    read_gate   = 1'b1;
+    @(negedge clk);
+    @(negedge clk);
+    seq_rx_start = 1'b1;
+    @(negedge clk);
+    seq_rx_start = 1'b0;
+    repeat (SECTOR_CYCLES + 8) @(negedge clk);
+    read_gate = 1'b0;
+    repeat (4) @(negedge clk);
+    trace_slot   = 0;
+    rms_fresh[0] = plant.rms_phase_error(128, 191);
+    rms_fresh[1] = plant.rms_phase_error(PREAMBLE_BITS, SECTOR_BITS - 1);
+
+    // Another sector, cut by a reset while it tracks
+    plant.start_phase = -phase;
+    plant.freq_ppm    = -ppm;
+    @(negedge clk);
+    read_gate = 1'b1;
+    @(negedge clk);
+    @(negedge clk);
+    seq_rx_start = 1'b1;
+    @(negedge clk);
+    seq_rx_start = 1'b0;
+    repeat (RESET_AT) @(negedge clk);
+    $display("reset     at cycle %0d of a sector, pi_code %0d, tr_adapt_valid %b", RESET_AT,
+             pi_code, tr_adapt_valid);
+    rst_n     = 1'b0;
+    read_gate = 1'b0;
+    #1;
+    expect_idle("reset asserted", '0);
+    repeat (RESET_CYCLES) begin
+      @(negedge clk);
+      expect_idle("in reset", '0);
+    end
+
+    // The next sector's gate rises in the first cycle after the reset
+    plant.start_phase = phase;
+    plant.freq_ppm    = ppm;
+    trace_cycle       = 0;
+    trace_slot        = 2;
+    rst_n             = 1'b1;
+    read_gate         = 1'b1;
+    @(negedge clk);
+    expect_idle("first cycle after reset", '0);
+    @(negedge clk);
+    expect_idle("second cycle after reset", '0);
+    seq_rx_start = 1'b1;
+    @(negedge clk);
+    seq_rx_start = 1'b0;
+    repeat (SECTOR_CYCLES + 8) @(negedge clk);
+    read_gate = 1'b0;
+    repeat (4) @(negedge clk);
+    trace_slot = 0;
+    rms_again[0] = plant.rms_phase_error(128, 191);
+    rms_again[1] = plant.rms_phase_error(PREAMBLE_BITS, SECTOR_BITS - 1);
+
+    // Every code and every adaptation word as in the fresh run
+    code_mismatch = 0;
+    adapt_mismatch = 0;
+    first_mismatch = -1;
+    last_mismatch = -1;
+    for (int cycle = 0; cycle < TRACE_CYCLES; cycle++) begin
+      if (trace_fresh[cycle].code !== trace_again[cycle].code) code_mismatch++;
+      if (cycle >= ADAPT_CLEAN && (trace_fresh[cycle].valid !== trace_again[cycle].valid ||
+                                   (trace_fresh[cycle].valid && trace_fresh[cycle] !== trace_again[cycle])))
+        adapt_mismatch++;
+      if (trace_fresh[cycle] !== trace_again[cycle]) begin
+        if (first_mismatch < 0) first_mismatch = cycle;
+        last_mismatch = cycle;
+      end
+    end
+    $display("reset     fresh sector: RMS bits 128-191 %6.2f %% T, bits %0d-%0d %6.2f %% T",
+             100.0 * rms_fresh[0], PREAMBLE_BITS, SECTOR_BITS - 1, 100.0 * rms_fresh[1]);
+    $display("reset     after reset:  RMS bits 128-191 %6.2f %% T, bits %0d-%0d %6.2f %% T",
+             100.0 * rms_again[0], PREAMBLE_BITS, SECTOR_BITS - 1, 100.0 * rms_again[1]);
+    $display(
+        "reset     %0d cycles: %0d codes differ, %0d adaptation words from cycle %0d differ (any: %0d to %0d)",
+        TRACE_CYCLES, code_mismatch, adapt_mismatch, ADAPT_CLEAN, first_mismatch, last_mismatch);
+    if (code_mismatch != 0 || adapt_mismatch != 0) begin
+      errors++;
+      $error("the sector after the reset differs from the fresh one");
+    end
+    if (rms_fresh[0] != rms_again[0] || rms_fresh[1] != rms_again[1]) begin
+      errors++;
+      $error("the figures after the reset differ from the fresh ones");
+    end
+  endtask
+
   initial begin
     trace          = $test$plusargs("trace");
     errors         = 0;
     worst_preamble = 0.0;
+    watch          = 1'b0;
+    trace_slot     = 0;
     rst_n          = 1'b0;
     read_gate      = 1'b0;
     seq_rx_start   = 1'b0;
@@ -221,6 +512,23 @@ module kr_tr_tb #(
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (4) @(negedge clk);
+
+    if ($value$plusargs("test=%s", test_name)) begin
+      case (test_name)
+        "asperity": begin
+          asperity_run(0.25, 2000.0);
+          asperity_run(-0.25, -2000.0);
+        end
+        "reset_mid": reset_mid_test(0.125, 2000.0);
+        default: begin
+          errors++;
+          $error("unknown test %s", test_name);
+        end
+      endcase
+      if (errors == 0) $display("PASS");
+      else $error("FAIL: %0d checks", errors);
+      $finish;
+    end
 
     if ($value$plusargs("phase=%f", one_phase)) begin
       void'($value$plusargs("ppm=%f", one_ppm));
