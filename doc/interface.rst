@@ -67,8 +67,8 @@ from 127 to 0 as one step. The phase interpolator has 6 cycles of latency: a
 code that the interpolator samples at edge ``e`` moves the ADC word that it
 launches at edge ``e + 6``. A code driven from the block's flop that updates
 at edge ``e`` is sampled at edge ``e + 1``, so it first moves the word that the
-block samples at edge ``e + 8``. The code never changes by more than 16 in one cycle, except at a channel
-reset, which returns it to 0 at once.
+block samples at edge ``e + 8``. The code never changes by more than 16 in
+one cycle, except at a channel reset, which returns it to 0 at once.
 
 The servo inputs are synchronous to ``clk_ch``. The controller's servo timing
 runs on the word clock that the channel receives, so no synchronizer is
