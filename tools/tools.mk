@@ -16,3 +16,10 @@ synth_lint = gatesyn lint --top $(1) --rules chip --no-latches --blackbox kr_clo
 
 # Versions for tools/README.rst
 tool_versions = poppy --version; gatesyn --version; laypnr --version; eqcheck --version
+
+# Synthesis of the whole design with its timing reports. The script reads the
+# file lists itself, so that synthesis models of the RAM wrappers replace the
+# behavioural ones.
+# $(call synth_run,TOP,LISTS,OVERRIDE_LISTS,SDC,LIBS,MACRO_LIBS,LEFS,DONT_USE,THREADS,OUT)
+synth_run = gatesyn tools/synth.tcl top=$(1) lists='$(2)' overrides='$(3)' sdc=$(4) \
+  libs='$(5)' macros='$(6)' lefs='$(7)' dont_use='$(8)' threads=$(9) out=$(10)
