@@ -35,12 +35,33 @@ COVERAGE_BUILD := verilator --binary --timing --assert --coverage-line --coverag
   -Wno-fatal -Wno-lint -Wno-style --build-jobs 2 --Mdir {cache} -o sim \
   rtl/lint/coverage.vlt -f {files} --top-module {top} {params}
 COVERAGE_RUN := {cache}/sim +verilator+seed+{seed} +verilator+coverage+file+{dir}/coverage.dat {args}
-COVERAGE_KIND ?= top
+COVERAGE_KIND ?= unit top
+COVERAGE_DIR = $(BUILD)/coverage
+COVERAGE_UNITS := common hif seq wrf fe tr det sync ilv ldpc sched adapt top
+# Points are merged by source position. The instance path and the parameter
+# suffix of the module name come out of every key, because the unit benches and
+# the top level reach the same lines through different hierarchies and builds.
+COVERAGE_KEY := s/\x01h\x02[^']*//; s/\(\x01page\x02v_[a-z_]*\/[A-Za-z0-9_]*\)__[^\x01]*/\1/
+
+# Synthesis of the full design at the slow corner of ASAP7, with the kit's
+# memory macros for arrays above 4,096 bits
+PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
+SYN_LIB_DIR := $(PLATFORM_DIR)/lib/NLDM
+SYN_LIBS := $(addprefix $(SYN_LIB_DIR)/,asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
+SYN_MACROS = $(sort $(wildcard $(SYN_LIB_DIR)/fakeram*.lib $(SYN_LIB_DIR)/fakeregfile*.lib))
+SYN_LEFS = $(PLATFORM_DIR)/lef/asap7_tech_1x_201209.lef $(PLATFORM_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef \
+  $(sort $(wildcard $(PLATFORM_DIR)/lef/fakeram*.lef $(PLATFORM_DIR)/lef/fakeregfile*.lef))
+SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYN_SDC := syn/kr_rdc.sdc
+SYN_RAM_LIST := syn/ram.f
+SYN_THREADS ?= $(JOBS)
 
 LINT_JOBS := $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b)) lint-slang-checkers
 ELAB_JOBS := $(addprefix elab-,$(BUILDS))
 
-.PHONY: lint test elab coverage mutants clean $(LINT_JOBS) $(ELAB_JOBS)
+.PHONY: lint test elab coverage mutants synth clean $(LINT_JOBS) $(ELAB_JOBS)
 
 lint:
 	@$(MAKE) --no-print-directory -k -O -j$(JOBS) $(LINT_JOBS)
@@ -66,13 +87,64 @@ $(ELAB_JOBS): elab-%:
 	  || { cat $(BUILD)/elab/$*.log; exit 1; }
 
 coverage:
-	SIM_BUILD='$(COVERAGE_BUILD)' SIM_RUN='$(COVERAGE_RUN)' SIM_PARAM='-G{name}={value}' \
-	  $(PYTHON) scripts/run_tests.py --kind $(COVERAGE_KIND) --build $(BUILD)/coverage --jobs $(JOBS)
-	verilator_coverage --write $(BUILD)/coverage/merged.dat $$(find $(BUILD)/coverage -name coverage.dat)
-	verilator_coverage --annotate $(BUILD)/coverage/annotated $(BUILD)/coverage/merged.dat
+	@rm -rf $(COVERAGE_DIR)/merged && mkdir -p $(COVERAGE_DIR)/merged/units
+	@status=0; \
+	for kind in $(COVERAGE_KIND); do \
+	  SIM_BUILD='$(COVERAGE_BUILD)' SIM_RUN='$(COVERAGE_RUN)' SIM_PARAM='-G{name}={value}' \
+	    $(PYTHON) scripts/run_tests.py --kind $$kind --build $(COVERAGE_DIR)/$$kind --jobs $(JOBS) || status=1; \
+	done; \
+	merged=$(COVERAGE_DIR)/merged; \
+	awk -F'\t' '$$2 == "pass" { sub(/run\.log$$/, "coverage.dat", $$4); print $$4 }' \
+	  $(foreach kind,$(COVERAGE_KIND),$(COVERAGE_DIR)/$(kind)/results.tsv) > $$merged/passed.txt; \
+	test -s $$merged/passed.txt || { echo "coverage: no test passed"; exit 1; }; \
+	count=0; \
+	while read -r data; do \
+	  test -s "$$data" || { echo "coverage: $$data is missing"; exit 1; }; \
+	  count=$$((count + 1)); \
+	  sed "$(COVERAGE_KEY)" "$$data" > $$merged/points.$$count.dat; \
+	done < $$merged/passed.txt; \
+	verilator_coverage --write $$merged/all.dat $$merged/points.*.dat && rm -f $$merged/points.*.dat; \
+	for unit in $(COVERAGE_UNITS); do \
+	  if [ $$unit = top ]; then echo rtl/top/kr_rdc.sv; else cat rtl/$$unit/$$unit.f; fi > $$merged/units/$$unit.f; \
+	  awk -F'\001' 'NR == FNR { keep["f\002" $$0] = 1; next } /^#/ || keep[$$2]' \
+	    $$merged/units/$$unit.f $$merged/all.dat > $$merged/units/$$unit.dat; \
+	done; \
+	verilator_coverage --write $$merged/design.dat $$merged/units/*.dat; \
+	verilator_coverage --annotate $$merged/annotated --annotate-min 1 $$merged/design.dat > /dev/null; \
+	printf '%-8s %-20s %-20s\n' unit line branch > $$merged/summary.txt; \
+	for unit in $(COVERAGE_UNITS) design; do \
+	  if [ $$unit = design ]; then data=$$merged/design.dat; else data=$$merged/units/$$unit.dat; fi; \
+	  verilator_coverage --report summary $$data | awk -v unit=$$unit \
+	    '/^ *(line|branch) *:/ { sub(/^ *[a-z]+ *: */, ""); figure[++n] = $$0 } \
+	     END { if (n < 2) figure[1] = figure[2] = "no points"; \
+	           printf "%-8s %-20s %-20s\n", unit, figure[1], figure[2] }' >> $$merged/summary.txt; \
+	done; \
+	echo "coverage of the design files, merged from $$count passing tests:"; \
+	cat $$merged/summary.txt; \
+	exit $$status
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS)
 
+synth:
+	@test -d $(SYN_LIB_DIR) || { echo "synth: no ASAP7 libraries in $(SYN_LIB_DIR)"; exit 1; }
+	@rm -rf $(BUILD)/synth && mkdir -p $(BUILD)/synth
+	@echo "synthesis of $(TOP), log in $(BUILD)/synth/synth.log"
+	@$(call synth_run,$(TOP),$(RTL_LIST),$(SYN_RAM_LIST),$(SYN_SDC),$(SYN_LIBS),$(SYN_MACROS),$(SYN_LEFS),$(SYN_DONT_USE),$(SYN_THREADS),$(BUILD)/synth) \
+	  > $(BUILD)/synth/synth.log 2>&1 || { tail -n 40 $(BUILD)/synth/synth.log; exit 1; }
+	@cat $(BUILD)/synth/reports/summary.txt $(BUILD)/synth/reports/clocks.txt $(BUILD)/synth/reports/units.txt
+
 clean:
 	rm -rf $(BUILD)
+
+# Use case 1 outside CI: UC1_SECTORS reads at each of the three SNR points in
+# UC1_SNR, one simulation per point, each read compared with the floating-point
+# read model on the ADC words that the block took
+UC1_SECTORS ?= 200
+UC1_SEED ?= 1
+
+.PHONY: uc1
+uc1:
+	@test -n "$(UC1_SNR)" || { echo 'uc1: give three SNR points, as in make uc1 UC1_SNR="16.5 17 17.5"'; exit 1; }
+	$(PYTHON) dv/tests/read/model_compare.py sweep --snr $(UC1_SNR) --sectors $(UC1_SECTORS) \
+	  --seed $(UC1_SEED) --build $(BUILD)/uc1

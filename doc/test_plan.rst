@@ -260,3 +260,42 @@ those models against worked examples and independent forms.
 ``test_signal_model`` checks the floating-point signal path and measures use
 case 3 on the documented timing loop, where the acquisition tests are known to
 fail.
+
+Coverage
+--------
+
+``make coverage`` builds the unit testbenches and the top-level tests in
+Verilator with line and branch coverage, runs them and merges the data of the
+tests that pass. Points are merged by source position, so a line reached from
+a unit testbench and from the top level counts once. Only the design files of
+the synthesis file lists are counted, not the checkers, bind files or
+testbenches. A line point is one block of statements and a branch point is one
+arm of an ``if``, ``case`` or ``?:``. The target is 90% of both.
+
+The figures below come from the unit testbenches alone
+(``make coverage COVERAGE_KIND=unit``, 47 passing tests). The top-level tests
+are not in them, because the coverage build of ``kr_tb`` had not finished when
+they were taken. The total is over the measured units only.
+
+=================  =================  =================  ==============================================
+Unit               Lines              Branches           Notes
+=================  =================  =================  ==============================================
+Common             100.0% (31/31)     100.0% (42/42)
+Host interface     97.6% (41/42)      98.5% (67/68)
+Sequencer          97.3% (107/110)    100.0% (168/168)
+Write formatter    80.3% (114/142)    96.0% (144/150)    30 missed points are functions that
+                                                         elaboration evaluates
+Front end          57.6% (68/118)     83.0% (73/88)      49 missed points are arms of the AGC
+                                                         square-root table
+Timing recovery    not measured       not measured       ``tr`` fails (acquisition) and stops at its
+                                                         first error before coverage is written
+Detector bank      93.3% (97/104)     99.3% (133/134)
+Framer             97.1% (68/70)      99.1% (107/108)
+Interleave buffer  not measured       not measured       ``ilv`` fails in Verilator at the export check
+Decoder            82.7% (81/98)      84.8% (117/138)    ``ldpc_exact*`` only, because ``ldpc*`` stop
+                                                         at their watchdog in Verilator
+Scheduler          93.4% (99/106)     97.0% (159/164)
+Adaptation         100.0% (40/40)     100.0% (56/56)
+Top level          no points          no points          instances and wiring only
+Total              86.6% (746/861)    95.5% (1066/1116)  measured units only
+=================  =================  =================  ==============================================

@@ -152,6 +152,10 @@ module kr_tr_tb #(
 
   function automatic profile_t profile_default();
     profile_t profile;
+    // The plusargs fill a whole integer and the fields take its low bits
+    // verilator lint_off UNUSEDSIGNAL
+    int unsigned override;
+    // verilator lint_on UNUSEDSIGNAL
     profile                         = '0;
     profile.target                  = TARGET;
     profile.acq_kp_shift            = 4'h4;
@@ -171,9 +175,11 @@ module kr_tr_tb #(
     profile.ta_guard_before         = 8'd8;
     profile.ta_guard_after          = 8'd8;
     // Bring-up overrides
-    void'($value$plusargs("acq_kp=%d", profile.acq_kp_shift));
-    void'($value$plusargs("acq_ki=%d", profile.acq_ki_shift));
-    void'($value$plusargs("acq_bits=%d", profile.acq_bits));
+    // Read into a plain integer first, because Verilator emits C++ that does
+    // not compile for a plusarg read straight into a packed struct field.
+    if ($value$plusargs("acq_kp=%d", override)) profile.acq_kp_shift = 4'(override);
+    if ($value$plusargs("acq_ki=%d", override)) profile.acq_ki_shift = 4'(override);
+    if ($value$plusargs("acq_bits=%d", override)) profile.acq_bits = 12'(override);
     return profile;
   endfunction
 
