@@ -204,7 +204,7 @@ CRC differs                       CRC_FAIL
 CRC matches, tag differs          TAG_MISMATCH
 ================================  ============
 
-A check takes about 260 cycles, one piece per cycle.
+A check takes 262 cycles from its start to its status, one piece per cycle.
 
 A buffer with status OK stays bound after its completion is taken. At
 ``seq_sched_data_req`` with that buffer, the output reader sends the 256 data
