@@ -47,8 +47,9 @@ Port                         Dir  Width        Description
 The profile fields in use are ``fir_tap``, ``agc_gain_init``, ``agc_shift``,
 ``agc_amplitude``, ``baseline_shift``, ``ta_threshold``, ``ta_guard_before``
 and ``ta_guard_after`` (interface specification, section Zone profiles). The
-unit reads them straight from ``seq_rx_profile`` every cycle, except the FIR
-taps, which are copied into a working set.
+unit copies the loop shifts and ``agc_amplitude`` at a start, and the FIR
+taps into a working set. The other fields are read straight from
+``seq_rx_profile``, which must be stable between starts.
 
 Words and timing
 ----------------
@@ -251,11 +252,12 @@ Edge     Step
 1        Baseline subtract (``b``)
 2        AGC product, word sum ``S_b``, squares of ``b``
 3        AGC round and saturate (``a``), ``det``, sum of squares
-4        FIR products and first adder level, baseline update, preset
-         accumulation, clipped square of ``a``
-5        FIR adder levels, AGC error ``E``
-6        FIR final sum, round and saturate (``y``), gain update
-7 to 11  Data delay
+4        FIR products, baseline update, preset accumulation, clipped
+         square of ``a``
+5        FIR first adder level, AGC error ``E`` and its shifted step
+6        FIR adder levels, gain update
+7        FIR final sum, round and saturate (``y``)
+8 to 11  Data delay
 12       Output flops, with the flag decided once ``det[w + 8]`` is known
 =======  ===============================================================
 
@@ -278,10 +280,10 @@ Module                 Job
 =====================  ============================================================
 
 The FIR has ``8 * FIR_TAPS`` multipliers of 10 by 9 bits. Each product is
-registered after one adder level, then a two-level stage and a final stage
-with rounding and saturation follow, so no stage holds more than a multiplier
-and one adder, or two adders. The loop updates take a shift and one wide add
-each. The preset runs once per sector in three registered steps
+registered, then a stage with one adder level, a two-level stage and a final
+stage with rounding and saturation follow, so no stage holds more than a
+multiplier or two adders. The loop steps are shifted a stage ahead, so each
+loop update holds one wide add and its saturation. The preset runs once per sector in three registered steps
 (normalize, table and multiply, shift and clamp). The adder tree has the same depth
 for every ``FIR_TAPS``.
 

@@ -1,7 +1,7 @@
 // Front-end conditioning: baseline restoration, digital AGC, asperity
 // detection and the 8-way FIR, at a fixed latency of 12 cycles that never
-// stalls. The detector sits at stage 3 and the FIR result at stage 6, and the
-// data waits six more cycles so that the guard before an asperity can still
+// stalls. The detector sits at stage 3 and the FIR result at stage 7, and the
+// data waits five more cycles so that the guard before an asperity can still
 // flag words that were taken before it was detected.
 module kr_fe
   import kr_pkg::*;
@@ -28,7 +28,7 @@ module kr_fe
 );
 
   localparam int unsigned LATENCY = 12;
-  localparam int unsigned FIR_STAGE = 6;
+  localparam int unsigned FIR_STAGE = 7;
   localparam int unsigned DELAY = LATENCY - FIR_STAGE - 1;
 
   // Input select
@@ -48,6 +48,25 @@ module kr_fe
       active_q <= 1'b0;
     end else if (seq_rx_start) begin
       active_q <= 1'b1;
+    end
+  end
+
+  // Loop settings. The loop shifts and the amplitude are copied at a start to
+  // keep the profile net away from the loop adders. No loop uses them before
+  // the fourth edge after a start, so the copy is always in place.
+  logic [3:0] base_shift_q;
+  logic [3:0] agc_shift_q;
+  logic [6:0] agc_amplitude_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      base_shift_q <= '0;
+      agc_shift_q <= '0;
+      agc_amplitude_q <= '0;
+    end else if (seq_rx_start) begin
+      base_shift_q <= seq_rx_profile.baseline_shift;
+      agc_shift_q <= seq_rx_profile.agc_shift;
+      agc_amplitude_q <= seq_rx_profile.agc_amplitude;
     end
   end
 
@@ -89,7 +108,7 @@ module kr_fe
       .clk               (clk),
       .rst_n             (rst_n),
       .start             (seq_rx_start),
-      .shift             (seq_rx_profile.baseline_shift),
+      .shift             (base_shift_q),
       .in_sample_s0      (in_sample_s0_q),
       .update_s3         (loop_update_s3),
       .base_agc_sample_s1(base_agc_sample_s1),
@@ -105,8 +124,8 @@ module kr_fe
       .rst_n             (rst_n),
       .start             (seq_rx_start),
       .gain_init         (seq_rx_profile.agc_gain_init),
-      .shift             (seq_rx_profile.agc_shift),
-      .amplitude         (seq_rx_profile.agc_amplitude),
+      .shift             (agc_shift_q),
+      .amplitude         (agc_amplitude_q),
       .base_agc_sample_s1(base_agc_sample_s1),
       .loop_update_s3    (loop_update_s3),
       .loop_held_s3      (loop_held_s3),
@@ -127,7 +146,7 @@ module kr_fe
   );
 
   // Equalizer
-  logic [LANES-1:0][EQ_W-1:0] fir_out_sample_s6;
+  logic [LANES-1:0][EQ_W-1:0] fir_out_sample_s7;
 
   kr_fe_fir #(
       .FIR_TAPS(FIR_TAPS)
@@ -139,14 +158,14 @@ module kr_fe
       .adapt_fe_tap_valid(adapt_fe_tap_valid),
       .adapt_fe_tap      (adapt_fe_tap),
       .agc_fir_sample_s3 (agc_fir_sample_s3),
-      .fir_out_sample_s6 (fir_out_sample_s6)
+      .fir_out_sample_s7 (fir_out_sample_s7)
   );
 
   // Delay for the guard before
   logic [DELAY-1:0][LANES-1:0][EQ_W-1:0] delay_q;
 
   always_ff @(posedge clk) begin
-    delay_q <= {delay_q[DELAY-2:0], fir_out_sample_s6};
+    delay_q <= {delay_q[DELAY-2:0], fir_out_sample_s7};
   end
 
   // Output flops

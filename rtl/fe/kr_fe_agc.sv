@@ -72,7 +72,7 @@ module kr_fe_agc
   logic tag_s3_q;
   logic [LANES-1:0][CLIP_W-1:0] clip_s4_q;
   logic track_s4_q;
-  logic signed [ERROR_W-1:0] error_s5_q;
+  logic signed [STEP_W-1:0] step_s5_q;
   logic track_s5_q;
 
   logic [SQUARE_SUM_W-1:0] square_sum;
@@ -84,7 +84,7 @@ module kr_fe_agc
   logic [SCALE_W-3:0] preset_scaled;
   logic [GAIN_W-1:0] preset_gain;
   logic signed [ERROR_W-1:0] power_target;
-  logic signed [STEP_W-1:0] step;
+  logic signed [ERROR_W-1:0] error_s4;
   logic signed [STEP_W-1:0] gain_next;
 
   assign gain = gain_q[ACC_W-1-:GAIN_W];
@@ -166,12 +166,16 @@ module kr_fe_agc
     end
   end
 
+  // Error and tracking step. The step is shifted before its register, so the
+  // gain loop holds only the add.
+  assign error_s4 = power_target - $signed(ERROR_W'(clip_sum));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      error_s5_q <= '0;
+      step_s5_q  <= '0;
       track_s5_q <= 1'b0;
     end else begin
-      error_s5_q <= power_target - $signed(ERROR_W'(clip_sum));
+      step_s5_q  <= (STEP_W'(error_s4) <<< 4) >>> shift;
       track_s5_q <= track_s4_q && !start;
     end
   end
@@ -194,9 +198,8 @@ module kr_fe_agc
   assign preset_gain = (preset_scaled > (SCALE_W - 2)'((1 << GAIN_W) - 1)) ?
       {GAIN_W{1'b1}} : preset_scaled[GAIN_W-1:0];
 
-  // Tracking step
-  assign step = (STEP_W'(error_s5_q) <<< 4) >>> shift;
-  assign gain_next = $signed({5'b0, gain_q}) + step;
+  // Tracking update
+  assign gain_next = $signed({5'b0, gain_q}) + step_s5_q;
 
   // Preset sequence and gain
   always_ff @(posedge clk or negedge rst_n) begin

@@ -29,8 +29,9 @@ module kr_fe_baseline
   logic signed [LANES-1:0][BASE_W-1:0] sample_s1_q;
   logic signed [SUM_W-1:0] sum_s2_q;
   logic signed [SUM_W-1:0] sum_s3_q;
+  logic signed [STEP_W-1:0] step_s3_q;
   logic signed [SUM_W-1:0] sum_s1;
-  logic signed [STEP_W-1:0] step;
+  logic signed [STEP_W-1:0] step_s2;
   logic signed [STEP_W-1:0] dc_next;
 
   // Rounded estimate
@@ -55,19 +56,23 @@ module kr_fe_baseline
     end
   end
 
+  // The loop step is shifted a stage early, so the loop holds only the add
+  assign step_s2 = (STEP_W'(sum_s2_q) <<< (DC_FRAC - 3)) >>> shift;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sum_s2_q <= '0;
-      sum_s3_q <= '0;
+      sum_s2_q  <= '0;
+      sum_s3_q  <= '0;
+      step_s3_q <= '0;
     end else begin
-      sum_s2_q <= sum_s1;
-      sum_s3_q <= sum_s2_q;
+      sum_s2_q  <= sum_s1;
+      sum_s3_q  <= sum_s2_q;
+      step_s3_q <= step_s2;
     end
   end
 
   // Loop update
-  assign step = (STEP_W'(sum_s3_q) <<< (DC_FRAC - 3)) >>> shift;
-  assign dc_next = STEP_W'(dc_q) + step;
+  assign dc_next = STEP_W'(dc_q) + step_s3_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -1,6 +1,6 @@
 // 8-way FIR equalizer with a working copy of the taps.
 // Tap 0 multiplies the newest sample. Each lane sums FIR_TAPS products over a
-// window of the current and the two previous words, in three register stages
+// window of the current and the two previous words, in four register stages
 // whose depth does not depend on FIR_TAPS.
 module kr_fe_fir
   import kr_pkg::*;
@@ -19,7 +19,7 @@ module kr_fe_fir
     // verilator lint_on UNUSEDSIGNAL
 
     input  logic [LANES-1:0][ADC_W+1:0] agc_fir_sample_s3,
-    output logic [LANES-1:0][ EQ_W-1:0] fir_out_sample_s6
+    output logic [LANES-1:0][ EQ_W-1:0] fir_out_sample_s7
 );
 
   localparam int unsigned IN_W = ADC_W + 2;
@@ -34,9 +34,10 @@ module kr_fe_fir
   logic signed [FIR_TAPS-1:0][FIR_COEF_W-1:0] tap_q;
   logic signed [LANES-1:0][IN_W-1:0] history1_q;
   logic signed [LANES-1:0][IN_W-1:0] history2_q;
-  logic signed [LANES-1:0][PAIRS-1:0][PAIR_W-1:0] pair_s4_q;
-  logic signed [LANES-1:0][1:0][PART_W-1:0] part_s5_q;
-  logic signed [LANES-1:0][EQ_W-1:0] sample_s6_q;
+  logic signed [LANES-1:0][FIR_TAPS-1:0][PRODUCT_W-1:0] product_s4_q;
+  logic signed [LANES-1:0][PAIRS-1:0][PAIR_W-1:0] pair_s5_q;
+  logic signed [LANES-1:0][1:0][PART_W-1:0] part_s6_q;
+  logic signed [LANES-1:0][EQ_W-1:0] sample_s7_q;
 
   logic signed [WINDOW-1:0][IN_W-1:0] window;
   logic signed [LANES-1:0][PAIRS-1:0][PAIR_W-1:0] pair;
@@ -68,19 +69,28 @@ module kr_fe_fir
 
   assign window = {agc_fir_sample_s3, history1_q, history2_q};
 
-  // Products and first adder level
+  // Products
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int tap = 0; tap < FIR_TAPS; tap++) begin
+        product_s4_q[lane][tap] <= PRODUCT_W'($signed(tap_q[tap])) *
+            PRODUCT_W'($signed(window[2*LANES+lane-tap]));
+      end
+    end
+  end
+
+  // First adder level
   always_comb begin
     pair = '0;
     for (int lane = 0; lane < LANES; lane++) begin
       for (int tap = 0; tap < FIR_TAPS; tap++) begin
-        pair[lane][tap/2] = pair[lane][tap/2] +
-            PAIR_W'($signed(tap_q[tap])) * PAIR_W'($signed(window[2*LANES+lane-tap]));
+        pair[lane][tap/2] = pair[lane][tap/2] + PAIR_W'($signed(product_s4_q[lane][tap]));
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    pair_s4_q <= pair;
+    pair_s5_q <= pair;
   end
 
   // Two adder levels
@@ -89,28 +99,28 @@ module kr_fe_fir
     for (int lane = 0; lane < LANES; lane++) begin
       for (int index = 0; index < PAIRS; index++) begin
         part[lane][index/(PAIRS/2)] = part[lane][index/(PAIRS/2)] +
-            PART_W'($signed(pair_s4_q[lane][index]));
+            PART_W'($signed(pair_s5_q[lane][index]));
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    part_s5_q <= part;
+    part_s6_q <= part;
   end
 
   // Final sum, round and saturate
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sample_s6_q <= '0;
+      sample_s7_q <= '0;
     end else begin
       for (int lane = 0; lane < LANES; lane++) begin
-        sample_s6_q[lane] <= round_saturate(
-            SUM_W'($signed(part_s5_q[lane][0])) + SUM_W'($signed(part_s5_q[lane][1])));
+        sample_s7_q[lane] <= round_saturate(
+            SUM_W'($signed(part_s6_q[lane][0])) + SUM_W'($signed(part_s6_q[lane][1])));
       end
     end
   end
 
-  assign fir_out_sample_s6 = sample_s6_q;
+  assign fir_out_sample_s7 = sample_s7_q;
 
   function automatic logic signed [EQ_W-1:0] round_saturate(input logic signed [SUM_W-1:0] sum);
     logic signed [SUM_W-1:0] rounded;

@@ -70,6 +70,7 @@ module kr_seq_regs #(
   logic       [          31:0] key_lo_q;
   logic       [          31:0] key_hi_q;
   logic       [          31:0] count_ignored_q;
+  logic       [           1:0] ignored_q;
   logic       [          31:0] count_flushed_q;
   logic       [          31:0] count_epoch_drop_q;
   logic       [          31:0] count_sectors_q;
@@ -324,12 +325,15 @@ module kr_seq_regs #(
   // Counters
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      ignored_q <= '0;
       count_ignored_q <= '0;
       count_flushed_q <= '0;
       count_epoch_drop_q <= '0;
       count_sectors_q <= '0;
     end else begin
-      count_ignored_q <= count_ignored_q + 32'(gates_ignored);
+      // the gate decision is registered before the wide add, for timing
+      ignored_q <= gates_ignored;
+      count_ignored_q <= count_ignored_q + 32'(ignored_q);
       if (flushed_event) begin
         count_flushed_q <= count_flushed_q + 1'b1;
       end
