@@ -508,6 +508,32 @@ module kr_tb;
     end
   end
 
+  //--------------------------------------------------------------------------
+  // Read sample capture
+  //--------------------------------------------------------------------------
+
+  // File rcap_n.hex holds the ADC words of read gate n, one per edge that
+  // samples the gate high, packed as on adc_sample. Both signals change only
+  // after the edge, so the words are the ones that the front end takes.
+  int rcap_index;
+  int rcap_fd;
+
+  always @(posedge clk_ch) begin
+    if (capture_on) begin
+      if (read_gate === 1'b1) begin
+        if (rcap_fd == 0) begin
+          rcap_fd = $fopen($sformatf("%s/rcap_%0d.hex", case_dir, rcap_index), "w");
+          if (rcap_fd == 0) $fatal(1, "cannot open %s/rcap_%0d.hex", case_dir, rcap_index);
+          rcap_index++;
+        end
+        $fwrite(rcap_fd, "%014h\n", adc_sample);
+      end else if (rcap_fd != 0) begin
+        $fclose(rcap_fd);
+        rcap_fd = 0;
+      end
+    end
+  end
+
   // verilator lint_on BLKSEQ
 
   //--------------------------------------------------------------------------
@@ -701,6 +727,9 @@ module kr_tb;
     if (host_test_exists(test_name)) run_host_test(test_name);
     else if (write_test_exists(test_name)) run_write_test(test_name);
     else if (read_test_exists(test_name)) run_read_test(test_name);
+    // Reads compared with the read model by the check step after the run
+    else if (test_name == "read_model_compare" || test_name == "read_model_sweep")
+      run_read_test(test_name);
     else $fatal(1, "unknown test %s", test_name);
   end
 

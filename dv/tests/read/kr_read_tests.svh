@@ -7,17 +7,29 @@ localparam int READ_DATA_MAX = 4096;
 localparam logic [7:0] ROP_PLANT_LOAD = 8'h20;
 localparam logic [7:0] ROP_READ_GATE = 8'h21;
 localparam logic [7:0] ROP_READ_CPL = 8'h22;
+localparam logic [7:0] ROP_READ_LOG = 8'h23;
+localparam logic [7:0] ROP_PLANT_FLIP = 8'h28;
+localparam logic [7:0] ROP_READ_ERASED = 8'h29;
 
 localparam int STATUS_LSB = 20;
 localparam int STATUS_W = 4;
+localparam int MARK_LSB = 30;
+localparam int MARK_W = 2;
+localparam int ERASED_LSB = 32;
+localparam int ERASED_W = 16;
+localparam int FLIP_SPAN = 32;
 
 logic [AXIS_W-1:0] read_data[READ_DATA_MAX];
 int read_data_next;
 int read_errors;
+int read_log_fd;
+logic [AXIS_W-1:0] read_last_status;
 
 function automatic bit read_test_exists(input string name);
   case (name)
-    "read_basic", "read_wrong_lba": return 1'b1;
+    "read_basic", "read_wrong_lba", "read_sm1_err1", "read_sm1_err2", "read_sm2_frames",
+        "read_sync_lost", "read_asperity_sm1":
+    return 1'b1;
     default: return 1'b0;
   endcase
 endfunction
@@ -26,6 +38,34 @@ function automatic void read_fail(input int index, input string what);
   read_errors++;
   $error("read op %0d: %s", index, what);
 endfunction
+
+// Record bits a + i for every set bit i of mask, as if the capture had held
+// them inverted. Precompensation codes are left alone.
+task automatic read_flip_bits(input int first_bit, input logic [FLIP_SPAN-1:0] mask);
+  for (int offset = 0; offset < FLIP_SPAN; offset++) begin
+    if (mask[offset]) begin
+      if (first_bit + offset >= plant.written_bits())
+        $fatal(
+            1,
+            "record bit %0d is past the %0d recorded bits",
+            first_bit + offset,
+            plant.written_bits()
+        );
+      plant.write_bit[first_bit+offset] ^= 8'd1;
+    end
+  end
+  $display("kr_tb: record bits %0d to %0d flipped under mask %08h", first_bit,
+           first_bit + FLIP_SPAN - 1, mask);
+endtask
+
+// Erasure count of the last read completion, from low to high
+task automatic read_expect_erased(input int index, input int low, input int high);
+  int erased;
+  if ($isunknown(read_last_status)) $fatal(1, "read op %0d: no read completion to check", index);
+  erased = int'(read_last_status[ERASED_LSB+:ERASED_W]);
+  if (erased < low || erased > high)
+    read_fail(index, $sformatf("%0d erased samples, expected %0d to %0d", erased, low, high));
+endtask
 
 // Status beat and, for status OK, the 256 data beats of read_data.hex
 task automatic read_expect_cpl(input int index, input int timeout_cycles);
@@ -39,8 +79,12 @@ task automatic read_expect_cpl(input int index, input int timeout_cycles);
   {mask, expected} = write_cpls[write_cpl_next];
   status = expected[STATUS_LSB+:STATUS_W];
   cpl_get(packet, timeout_cycles);
+  read_last_status = packet.beats[0];
   $display("kr_tb: read completion %032h, %0d beats, at clk_ch cycle %0d", packet.beats[0],
            packet.beats.size(), packet.at_ch_cycle);
+  $display("kr_tb: read status %0d, mark %0d, %0d erased samples",
+           packet.beats[0][STATUS_LSB+:STATUS_W], packet.beats[0][MARK_LSB+:MARK_W],
+           packet.beats[0][ERASED_LSB+:ERASED_W]);
   if (((packet.beats[0] ^ expected) & mask) !== '0)
     read_fail(index, $sformatf(
               "completion %0d: expected status beat %032h under mask %032h, seen %032h",
@@ -87,6 +131,24 @@ task automatic read_expect_cpl(input int index, input int timeout_cycles);
   write_cpl_next++;
 endtask
 
+// Completion taken as it comes and written to read_log.txt for the check step,
+// a line with the status beat and the beat count, then one line per data beat
+task automatic read_log_cpl(input int timeout_cycles);
+  cpl_pkt_t packet;
+  cpl_get(packet, timeout_cycles);
+  $display("kr_tb: read completion %032h, %0d beats, at clk_ch cycle %0d", packet.beats[0],
+           packet.beats.size(), packet.at_ch_cycle);
+  if (read_log_fd == 0) begin
+    read_log_fd = $fopen({case_dir, "/read_log.txt"}, "w");
+    if (read_log_fd == 0) $fatal(1, "cannot open %s/read_log.txt", case_dir);
+  end
+  $fwrite(read_log_fd, "cpl %032h %0d %0d\n", packet.beats[0], packet.beats.size(),
+          packet.tuser_last);
+  for (int beat = 1; beat < packet.beats.size(); beat++)
+    $fwrite(read_log_fd, "%032h\n", packet.beats[beat]);
+  $fflush(read_log_fd);
+endtask
+
 task automatic read_run_op(input int index, input write_op_t op, output bit done);
   done = 1'b0;
   case (op.code)
@@ -103,6 +165,11 @@ task automatic read_run_op(input int index, input write_op_t op, output bit done
     end
     ROP_READ_GATE: read_gate_for(int'(op.b));
     ROP_READ_CPL: read_expect_cpl(index, int'(op.b));
+    ROP_READ_LOG: read_log_cpl(int'(op.b));
+    // Record bit a, mask b
+    ROP_PLANT_FLIP: read_flip_bits(int'(op.a), op.b);
+    // Erasure count from b to c
+    ROP_READ_ERASED: read_expect_erased(index, int'(op.b), int'(op.c));
     default: write_run_op(index, op, done);
   endcase
 endtask
@@ -127,6 +194,7 @@ task automatic run_read_test(input string name);
   if (!done) $fatal(1, "ops.hex has no end operation");
 
   $fclose(write_events_fd);
+  if (read_log_fd != 0) $fclose(read_log_fd);
   if (write_errors != 0 || read_errors != 0) begin
     $error("%s: %0d checks failed", name, write_errors + read_errors);
     $finish;

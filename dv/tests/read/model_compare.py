@@ -1,0 +1,320 @@
+#!/usr/bin/env python3
+"""Reads through the plant, compared with the floating-point read model on the same ADC words."""
+
+import argparse
+import json
+import os
+import shlex
+import subprocess
+import sys
+import time
+import zlib
+from pathlib import Path
+
+import numpy as np
+
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parents[2]
+sys.path.insert(0, str(HERE))
+sys.path.insert(0, str(ROOT / "dv" / "model"))
+sys.path.insert(0, str(ROOT / "scripts"))
+
+import kr_model as model  # noqa: E402
+import kr_plant_model as plant  # noqa: E402
+import kr_read_model as read_model  # noqa: E402
+import kr_signal_model as signal  # noqa: E402
+import read_case  # noqa: E402
+import write_case  # noqa: E402
+
+write_case.OPS.update({"read_log": 0x23})
+
+# Status beat fields
+STATUS_LSB = 20
+GLOBAL_LSB = 24
+LOCAL_LSB = 26
+MARK_LSB = 30
+
+# Use case 1: the block may fail at most this many sectors more than the model
+EXTRA_FAILS_MAX = 2
+
+# A sector that needs all three global iterations ends about 20,000 cycles
+# after its gate, so each read gets that much time before its completion
+READ_CPL_TIMEOUT = 40000
+SECTOR_CYCLES_MAX = 30000
+
+# CI comparison: sectors at an SNR where both decode (given to the generate
+# step), then one where the model fails
+COMPARE_SNR_GOOD = 22.0
+COMPARE_SNR_BAD = 12.0
+COMPARE_GOOD_SECTORS = 3
+
+
+class CompareCase(read_case.ReadCase):
+    def __init__(self, name, seed, fir_taps):
+        super().__init__(name, seed)
+        self.fir_taps = fir_taps
+        self.sectors = []
+        self.captures = []
+        self.tables = model.load_tables()
+        self.writer = model.WriteModel(self.tables)
+
+    def setup(self):
+        self.apb_poll(write_case.HOST_STATUS, 0, 1)
+        self.set_key(self.random_key())
+        self.taps = read_case.wiener_taps(self.fir_taps)
+        self.set_profile(0, self.taps)
+
+    def read_one(self, snr_db):
+        """One sector written by the codec model, played at snr_db and read with its completion logged."""
+        lba = int(self.rng.integers(0, 1 << 48))
+        user = self.rng.integers(0, 256, model.USER_BYTES, dtype=np.uint8).tobytes()
+        bits, codes = self.writer.write_sector(user, lba, self.key, [0] * 16)
+        capture = len(self.captures)
+        self.captures.append((bits, codes))
+        self.plant_load(capture, snr_db, int(self.rng.integers(1, 1 << 31)))
+        command = self.push_read(0, lba)
+        self.cmd_idle()
+        self.wait_ch(100)
+        self.read_sector()
+        self.op("read_log", 0, READ_CPL_TIMEOUT)
+        self.sectors.append({"id": command["id"], "lba": lba, "snr_db": snr_db, "user": user.hex()})
+
+    def write(self, case_dir):
+        super().write(case_dir)
+        for stale in os.listdir(case_dir):
+            if stale.startswith("rcap_") or stale == "read_log.txt":
+                os.remove(os.path.join(case_dir, stale))
+        # The plant skips WRITE_LATENCY lines, as it does for a capture of the block's own write
+        for index, (bits, codes) in enumerate(self.captures):
+            padded_bits = np.concatenate([np.zeros(model.WRITE_LATENCY * model.LANES, np.uint8), bits,
+                                          np.zeros(write_case.CAPTURE_TAIL * model.LANES, np.uint8)])
+            padded_codes = np.concatenate([np.zeros(model.WRITE_LATENCY * model.LANES, np.uint8), codes,
+                                           np.zeros(write_case.CAPTURE_TAIL * model.LANES, np.uint8)])
+            plant.write_capture(os.path.join(case_dir, f"wcap_{index}.hex"), padded_bits, padded_codes)
+        with open(os.path.join(case_dir, "compare.json"), "w") as out:
+            json.dump({"key": self.key, "fir_tap": list(self.taps), "fir_taps": self.fir_taps,
+                       "sectors": self.sectors}, out, indent=1)
+
+
+def generate(name, case_dir, fir_taps, snr_db, sectors):
+    case = CompareCase(name, zlib.crc32(name.encode()) ^ int(round(snr_db * 10)), fir_taps)
+    case.setup()
+    if name == "read_model_compare":
+        for _ in range(COMPARE_GOOD_SECTORS):
+            case.read_one(snr_db)
+        case.read_one(COMPARE_SNR_BAD)
+    else:
+        for _ in range(sectors):
+            case.read_one(snr_db)
+    case.cpl_none()
+    case.end()
+    case.write(case_dir)
+    print(f"{name}: {len(case.sectors)} reads, {len(case.ops)} operations in {case_dir}")
+
+
+def read_log(path):
+    """Completions of read_log.txt: status beat, beat count and data beats."""
+    completions = []
+    with open(path) as handle:
+        for line in handle:
+            words = line.split()
+            if not words:
+                continue
+            if words[0] == "cpl":
+                completions.append({"status_beat": int(words[1], 16), "beats": int(words[2]), "data": []})
+            else:
+                completions[-1]["data"].append(int(words[0], 16))
+    return completions
+
+
+def raw_error_rate(result, bits):
+    """Share of media data bits that the inline detector got wrong, at the model's framing."""
+    if result.data_start < 0:
+        return float("nan")
+    stream = read_model.media_stream_bits(result.data_start)
+    inside = stream < len(result.inline_hard)
+    written = model.media_from_sector(bits)
+    return float(np.mean(result.inline_hard[stream[inside]] != written[inside]))
+
+
+def is_fail(status):
+    return status != read_model.OK
+
+
+def check(case_dir):
+    """Per-sector table, failure counts and the verdict; returns the number of violations."""
+    case_dir = Path(case_dir)
+    spec = json.loads((case_dir / "compare.json").read_text())
+    profile = read_model.ReadProfile(signal=signal.Profile(fir_tap=tuple(spec["fir_tap"])),
+                                     fir_taps=spec["fir_taps"])
+    reader = read_model.ReadModel()
+    log_path = case_dir / "read_log.txt"
+    completions = read_log(log_path) if log_path.exists() else []
+    problems = []
+    if len(completions) != len(spec["sectors"]):
+        problems.append(f"{len(completions)} completions logged for {len(spec['sectors'])} reads")
+
+    counts = {}
+    tables = model.load_tables()
+    writer = model.WriteModel(tables)
+    print(f"{'read':>4} {'SNR':>5} {'raw BER':>8} {'model':<12} {'rounds':<9} {'block':<12} {'rounds':<7} note")
+    for index, (sector, completion) in enumerate(zip(spec["sectors"], completions)):
+        path = case_dir / f"rcap_{index}.hex"
+        if not path.exists():
+            problems.append(f"read {index}: no sample file {path.name}")
+            continue
+        words = plant.read_samples(path)
+        result = reader.read(words, profile, sector["lba"], spec["key"])
+        beat = completion["status_beat"]
+        status = (beat >> STATUS_LSB) & 0xF
+        rounds = f"{(beat >> GLOBAL_LSB) & 3}/{(beat >> LOCAL_LSB) & 0xF}"
+        note = ""
+        if (beat & 0xFFFF) != sector["id"] or ((beat >> 64) & ((1 << 48) - 1)) != sector["lba"]:
+            problems.append(f"read {index}: completion of another command, beat {beat:032x}")
+        user = bytes.fromhex(sector["user"])
+        error_rate = raw_error_rate(result, writer.sector(user, sector["lba"], spec["key"]))
+        if status == read_model.OK:
+            seen = model.beats_to_bytes(completion["data"])
+            if completion["beats"] != 1 + model.USER_BEATS or seen != user:
+                problems.append(f"read {index}: status OK with wrong data")
+                note = "WRONG DATA"
+        elif completion["beats"] != 1:
+            problems.append(f"read {index}: status {status} with {completion['beats']} beats")
+        if result.status == read_model.OK and result.data != user:
+            problems.append(f"read {index}: the model delivered wrong data")
+            note = "MODEL WRONG DATA"
+        if status != result.status:
+            if is_fail(status) and not is_fail(result.status):
+                note = note or "block fails, model decodes"
+            elif not is_fail(status) and is_fail(result.status):
+                note = note or "block decodes, model fails"
+            else:
+                note = note or "different failure"
+        point = counts.setdefault(sector["snr_db"], {"reads": 0, "model": 0, "block": 0, "both": 0})
+        point["reads"] += 1
+        point["model"] += is_fail(result.status)
+        point["block"] += is_fail(status)
+        point["both"] += is_fail(result.status) and is_fail(status)
+        model_rounds = f"{result.global_iters}/{result.local_iters}"
+        print(f"{index:>4} {sector['snr_db']:>5.1f} {error_rate:>8.4f} {result.name:<12} {model_rounds:<9} "
+              f"{read_model.STATUS_NAMES.get(status, str(status)):<12} {rounds:<7} {note}")
+
+    print(f"\n{'SNR dB':>6} {'reads':>5} {'model fails':>11} {'block fails':>11} {'both':>5}")
+    for snr_db, point in sorted(counts.items()):
+        print(f"{snr_db:>6.1f} {point['reads']:>5} {point['model']:>11} {point['block']:>11} {point['both']:>5}")
+        if point["block"] > point["model"] + EXTRA_FAILS_MAX:
+            problems.append(f"{snr_db} dB: the block fails {point['block']} reads, the model "
+                            f"{point['model']}, more than {EXTRA_FAILS_MAX} apart")
+    (case_dir / "compare.txt").write_text(json.dumps(counts, indent=1) + "\n")
+    for problem in problems:
+        print(f"FAIL: {problem}")
+    return problems
+
+
+def check_compare(case_dir):
+    """The CI case also needs the model to decode its first reads and to fail its last one."""
+    problems = check(case_dir)
+    counts = json.loads((Path(case_dir) / "compare.txt").read_text())
+    snr_good = max(float(snr_db) for snr_db in counts)
+    good = counts.get(str(snr_good), {"reads": 0, "model": 0})
+    bad = counts.get(str(COMPARE_SNR_BAD), {"reads": 0, "model": 0})
+    extra = []
+    if good["reads"] != COMPARE_GOOD_SECTORS or good["model"] != 0:
+        extra.append(f"the model decoded {good['reads'] - good['model']} of {COMPARE_GOOD_SECTORS} "
+                     f"reads at {snr_good} dB, all must decode")
+    if bad["reads"] != 1 or bad["model"] != 1:
+        extra.append(f"the model did not fail the read at {COMPARE_SNR_BAD} dB")
+    for problem in extra:
+        print(f"FAIL: {problem}")
+    problems += extra
+    print(f"{sum(point['reads'] for point in counts.values())} reads compared, {len(problems)} problems")
+    return problems
+
+
+def simulate(case_dir, build_dir, seed, sectors, params):
+    """One simulation of a generated case through the simulator templates of the make include."""
+    import run_tests
+
+    files = build_dir / "files.f"
+    files.write_text("".join(f"-f {ROOT / name}\n" for name in run_tests.TOP_FILES))
+    param_words = []
+    for param in params:
+        name, value = param.split("=")
+        param_words += run_tests.expand(os.environ["SIM_PARAM"], {"name": name, "value": value}, {})
+    fields = {"files": str(files), "top": run_tests.TOP_MODULE, "cache": str(build_dir / "cache"),
+              "seed": str(seed), "dir": str(case_dir)}
+    args = ["+test=read_model_sweep", f"+case_dir={case_dir}",
+            f"+max_cycles={100000 + SECTOR_CYCLES_MAX * sectors}"]
+    command = run_tests.expand(os.environ["SIM_RUN"], fields, {"params": param_words, "args": args})
+    log = case_dir / "sim.log"
+    with open(log, "w") as out:
+        out.write(f"$ {shlex.join(command)}\n")
+        out.flush()
+        code = subprocess.run(command, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
+                              stdin=subprocess.DEVNULL).returncode
+    text = log.read_text()
+    if code != 0 or "TEST PASSED" not in text:
+        print(f"simulation of {case_dir} failed (exit {code}), see {log}")
+        return False
+    return True
+
+
+def sweep(args):
+    """N reads at each SNR point, one simulation per point, then the comparison."""
+    build_dir = Path(args.build).resolve()
+    build_dir.mkdir(parents=True, exist_ok=True)
+    summary, failed = [], False
+    for number, snr_db in enumerate(args.snr):
+        case_dir = build_dir / f"snr_{snr_db:g}"
+        case_dir.mkdir(parents=True, exist_ok=True)
+        generate("read_model_sweep", case_dir, args.taps, snr_db, args.sectors)
+        start = time.monotonic()
+        if not simulate(case_dir, build_dir, args.seed + number, args.sectors, args.params):
+            failed = True
+            summary.append(f"{snr_db:>6g} simulation failed")
+            continue
+        simulated = time.monotonic() - start
+        problems = check(case_dir)
+        modelled = time.monotonic() - start - simulated
+        counts = json.loads((case_dir / "compare.txt").read_text()).get(str(float(snr_db)), {})
+        failed |= bool(problems)
+        summary.append(f"{snr_db:>6g} {counts.get('reads', 0):>5} {counts.get('model', 0):>11} "
+                       f"{counts.get('block', 0):>11} {simulated / max(1, args.sectors):>10.1f}"
+                       f" {modelled / max(1, args.sectors):>12.1f}"
+                       f"  {'ok' if not problems else 'FAIL'}")
+    print(f"\n{'SNR dB':>6} {'reads':>5} {'model fails':>11} {'block fails':>11} {'sim s/read':>10}"
+          f" {'model s/read':>12}")
+    print("\n".join(summary))
+    return 1 if failed else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    sub = parser.add_subparsers(dest="step", required=True)
+    make = sub.add_parser("generate")
+    make.add_argument("name", choices=("read_model_compare", "read_model_sweep"))
+    make.add_argument("case_dir")
+    make.add_argument("--taps", type=int, default=signal.FIR_TAPS, help="FIR_TAPS of the build")
+    make.add_argument("--snr", type=float, default=COMPARE_SNR_GOOD)
+    make.add_argument("--sectors", type=int, default=1)
+    test = sub.add_parser("check")
+    test.add_argument("case_dir")
+    run = sub.add_parser("sweep")
+    run.add_argument("--snr", type=float, nargs=3, required=True, help="three SNR points in dB")
+    run.add_argument("--sectors", type=int, default=200)
+    run.add_argument("--build", required=True)
+    run.add_argument("--seed", type=int, default=1)
+    run.add_argument("--taps", type=int, default=signal.FIR_TAPS)
+    run.add_argument("--params", nargs="*", default=[], help="NAME=VALUE parameters of the build")
+    args = parser.parse_args()
+
+    if args.step == "generate":
+        generate(args.name, args.case_dir, args.taps, args.snr, args.sectors)
+        return 0
+    if args.step == "check":
+        return 1 if check_compare(args.case_dir) else 0
+    return sweep(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
