@@ -32,14 +32,16 @@ over APB4 and two 128-bit AXI4-Stream ports on a 240 MHz host clock.
 |---|---|
 | Shared packages, code tables, common wrappers | built |
 | Host interface `kr_hif`, sequencer `kr_seq`, write formatter `kr_wrf` | built, tested at the top level |
-| Front end `kr_fe`, framer `kr_sync`, detector bank `kr_det`, interleave buffer `kr_ilv`, decoder `kr_ldpc`, scheduler `kr_sched` | built, tested by their own testbenches |
+| Front end `kr_fe`, framer `kr_sync`, detector bank `kr_det`, interleave buffer `kr_ilv`, decoder `kr_ldpc`, scheduler `kr_sched` | built, tested by their own testbenches and by top-level reads |
+| Timing recovery `kr_tr` | built; misses parts of use case 3 (see known issues) |
 | Adaptation `kr_adapt` | capture, replay and error histogram built; LMS and the LLR histogram not built |
-| Timing recovery `kr_tr` | boundary only (see known issues) |
 
-The write path works end to end: host WRITE commands become NRZ bits and
-precompensation codes at the write-driver port, bit-exact with the reference
-model. The read-path units are connected at the top level, but no read has
-been run end to end yet.
+Host WRITE commands become NRZ bits and precompensation codes at the
+write-driver port, bit-exact with the reference model. A sector written
+through the block and played back by the testbench's head and media plant at
+30 dB reads back with the written data, framed on SM1, on SM2 when SM1 is
+corrupted or erased by an asperity, and reported SYNC_LOST when both marks
+are lost. A read at the wrong LBA fails its CRC and delivers no data.
 
 ## Features
 
@@ -104,26 +106,59 @@ tools are named in `tools/`.
 | First NRZ bit after the write gate | fixed | 6 cycles | `make test` (`top/write_basic`) |
 | Encode time after the last data beat | about 120 cycles | 120 cycles | `make test` (`unit/wrf`) |
 | Back-to-back writes at full rate (4,736 cycles) | no stall | 6 sectors, bit-exact | `make test` (`top/write_full_rate`) |
+| Read at 30 dB, data returned | correct | correct at every parameter corner | `make test` (`top/read_basic*`) |
 | Decoder issue cycles per iteration, two circulants per cycle | about 390 | 384 | `make test` (`unit/ldpc_exact_*`) |
 | Decoder against its bit-exact model | exact | 0 mismatches in 6 builds | `make test` (`unit/ldpc_exact_*`) |
 | Detector core throughput | 256 LLRs per 288 cycles | 288.00 | `make test` (`unit/det_exact*`) |
 | Last inline LLR after the last sample, 10 cores, media rate | about 320 cycles | 337 cycles | `make test` (`unit/det_exact`) |
 | Detector against its bit-exact model | exact | 0 mismatches in 5 builds | `make test` (`unit/det_exact*`) |
+| Use case 3, RMS timing error over preamble bits 128 to 191, 16 phases at ±0.2% | below 3% of T | worst 8.2% of T, 6 of 32 runs miss | `make test` (`unit/tr`) |
+| Use case 3, RMS timing error through a sector with 2% jitter | below 5% of T | 0.92% to 2.45% of T in the unit testbench; lock lost at the top level at 30 dB | `make test` (`unit/tr`, `top/read_jitter`) |
+| Use case 1, block failures against the floating-point model on the same samples, 40 reads at 20, 22 and 24 dB | at most 2 more per point | 39/39, 27/27, 11/11 (equal); timing lock lost on every failing read, so the target points were not reached | `make uc1 UC1_SNR="20 22 24" UC1_SECTORS=40` |
 | Mutants killed | all, at most 2 waived | 27 of 27 | `make mutants` |
-| Use case 3, RMS timing error over preamble bits 128 to 191 | below 3% T | not met (model of the documented loop: worst 10.4% T) | `make test` (`pytest/...test_signal_model`) |
+| Line and branch coverage, unit testbenches, measured units | 90% | 86.6% lines, 95.5% branches | `make coverage COVERAGE_KIND=unit` |
+| Setup slack on `clk_ch` (2,046 ps), whole design, slow corner | 0 or more | -507 ps before the front-end, sequencer and scheduler fixes; not rerun after them | `make synth` |
+
+`make synth`, `make coverage` and `make uc1` are outside CI. The reduced and unit-level
+layout runs (`make pnr`) do not exist yet.
 
 ## Known issues
 
 Each line is a missing feature, a failing test kept in the suite, or an unmet
-target.
+target. Failing tests are listed with their reasons in
+`dv/tests/known_issues.txt`.
 
-- Timing recovery is held at its boundary: the unit written so far misses
-  use case 3 (see `doc/tr.rst`, section Results), so it has not landed.
-- The floating-point model of the documented timing loop misses use case 3
-  (four tests of `dv/tests/test_signal_model.py`, listed as known).
-- No read has run end to end at the top level, so use cases 1, 4, 5 and 6 and
-  the corner cases of the read path are not tested yet.
-- Adaptation: LMS of the taps and the target, and the LLR histogram, are not
-  built.
+- Timing recovery misses use case 3 during acquisition: 6 of 32 starting
+  points exceed 3% of T over preamble bits 128 to 191 (worst 8.2%), after
+  three attempts (`unit/tr`). The floating-point model of the documented loop
+  misses in the same way (three `test_signal_model` tests).
+- At the top level the timing loop leaves acquisition with the wrong frequency
+  at +0.2% offset and with 2% jitter at 30 dB, and below about 27 dB, so those
+  reads fail (`top/read_freq_pos`, `top/read_jitter`). Use case 1's SNR points
+  are therefore out of reach for now.
+- After a 1,000-bit asperity in the acquisition windows, the zero-frequency
+  fallback does not bring the loop back (`unit/tr_asperity`, design review
+  finding R10).
+- Not built yet: LMS of the taps and the target, the LLR histogram, the
+  200-sector use case 1 comparison, 64 sectors at full rate (use case 4), the
+  asperity and re-decode cases of use cases 5 and 6, and the top-level cases of
+  a full-rate hard sector, a deadline overrun and sector spacings above full
+  rate (findings R1, R4, R11, S5).
+- A channel reset during the data beats of a read completion is not tested
+  yet (finding S3).
+- Synthesis misses the channel clock: the decoder's schedule ROM and RAM
+  address paths, the timing loop's CORDIC and error sum, the detector's
+  branch-metric product, the front end's FIR tap fan-out and the interleave
+  buffer's transposer reads fail setup. The whole design was not synthesized
+  again after the fixes to the front end, sequencer and scheduler.
+- Coverage is below 90% of lines on the measured units, timing recovery and
+  the interleave buffer are not measured, and the top-level coverage build is
+  too slow at full optimization. The interleave buffer's and the decoder's
+  bring-up testbenches fail in Verilator only, where a signal written twice in
+  one time step by one process keeps the first write.
 - The inline detector lag is 337 cycles against the budget's 320.
-- Coverage, formal proofs, layout and equivalence checking have not been run.
+- A channel reset returns `pi_code` to 0 in one step, beyond the 16-code slew
+  limit.
+- The write driver outputs are reset by the AND of two synchronized resets,
+  which synthesis flags as a possible reset pulse.
+- Formal proofs, layout and equivalence checking have not been run.
