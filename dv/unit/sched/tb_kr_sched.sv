@@ -14,6 +14,9 @@ module tb_kr_sched;
   localparam int unsigned EXPORT_CYCLES = 98;
   localparam int unsigned HD_BEATS = (PAYLOAD_CIRCS + 1) / 2;
   localparam int unsigned WATCHDOG = 400_000;
+  localparam int ABORT_NONE = 0;
+  localparam int ABORT_PASS = 1;
+  localparam int ABORT_ROUND = 2;
 
   logic clk;
   logic rst_n;
@@ -119,6 +122,7 @@ module tb_kr_sched;
 
   int unsigned cycle;
   int errors;
+  int unsigned period;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -145,6 +149,8 @@ module tb_kr_sched;
     int          pass_cycles;
     mark_e       mark;
     int          erasure_percent;
+    logic [2:0]  deadline_pulses;
+    int          expect_abort;
     bit          bad_crc;
     bit          bad_tag;
     status_e     expect_status;
@@ -224,6 +230,8 @@ module tb_kr_sched;
     plan[tag].pass_cycles = pass_cycles;
     plan[tag].mark = MARK_SM1;
     plan[tag].erasure_percent = 3;
+    plan[tag].deadline_pulses = 3'd4;
+    plan[tag].expect_abort = ABORT_NONE;
     plan[tag].expect_status = expect_status;
     plan[tag].expect_global = expect_global;
     plan[tag].expect_local = (expect_global == 0) ? 0 :
@@ -558,6 +566,71 @@ module tb_kr_sched;
     end
   end
 
+  // Deadline model from the stand-ins. At a sector's deadline pulse, a pass
+  // or a round that is still running for it must be aborted in the next
+  // cycle, except a last round past its load or a round writing hard decisions.
+  int pulse_count;
+  int deadline_pulse[TAGS];
+  int last_pulse_cycle;
+  int own_pulse_cycle[TAGS];
+  bit deadline_seen[TAGS];
+  bit want_det_abort;
+  bit want_dec_abort;
+  bit check_aborts;
+
+  always @(posedge clk) begin
+    want_det_abort <= 1'b0;
+    want_dec_abort <= 1'b0;
+    if (sector_pulse) begin
+      pulse_count <= pulse_count + 1;
+      last_pulse_cycle <= cycle;
+    end
+    if (seq_rx_start) begin
+      deadline_pulse[seq_rx_cmd.tag] <= pulse_count +
+          ((seq_rx_profile.deadline_pulses == 0) ? 4 : int'(seq_rx_profile.deadline_pulses));
+      deadline_seen[seq_rx_cmd.tag] <= 1'b0;
+      own_pulse_cycle[seq_rx_cmd.tag] <= last_pulse_cycle;
+    end
+    if (sector_pulse) begin
+      for (int t = 0; t < TAGS; t++) begin
+        if (!done_tag[t] && !deadline_seen[t] && deadline_pulse[t] == pulse_count + 1) begin
+          int want;
+          int last_round;
+          bit pass_running;
+          bit round_running;
+          last_round = (plan[t].global_iters == 0) ? 3 : int'(plan[t].global_iters);
+          pass_running = (det_left != 0 && det_tag == t) ||
+              (sched_ilv_gdet_start && slot_tag[sched_ilv_gdet_slot] == t);
+          round_running = (dec_tag == t && dec_phase == D_LOAD) ||
+              (dec_tag == t && dec_phase inside {D_RUN, D_EXPORT, D_DONE} &&
+               rounds_run[t] < last_round) ||
+              (sched_ldpc_start && slot_tag[sched_ilv_ldpc_slot] == t);
+          want = pass_running ? ABORT_PASS : (round_running ? ABORT_ROUND : ABORT_NONE);
+          deadline_seen[t] <= 1'b1;
+          if (pass_running) want_det_abort <= 1'b1;
+          if (round_running) want_dec_abort <= 1'b1;
+          $display("%0d: deadline pulse %0d of tag %0d, pass %0b round %0b (round %0d)", cycle,
+                   pulse_count + 1, t, pass_running, round_running, rounds_run[t]);
+          if (check_aborts && want != plan[t].expect_abort)
+            fail($sformatf(
+                 "tag %0d at its deadline pulse needs abort kind %0d, plan expects %0d",
+                 t,
+                 want,
+                 plan[t].expect_abort
+                 ));
+        end
+      end
+    end
+    if (check_aborts && pulse_q) begin
+      if (sched_ilv_gdet_abort != want_det_abort)
+        fail($sformatf(
+             "pass abort %0b after a pulse, expected %0b", sched_ilv_gdet_abort, want_det_abort));
+      if (sched_ldpc_abort != want_dec_abort)
+        fail($sformatf(
+             "round abort %0b after a pulse, expected %0b", sched_ldpc_abort, want_dec_abort));
+    end
+  end
+
   // Read starts and sector pulses
   int admitted;
   int refused;
@@ -575,18 +648,18 @@ module tb_kr_sched;
       seq_rx_cmd.seed <= plan[tag].seed;
       seq_rx_profile.global_iters <= plan[tag].global_iters;
       seq_rx_profile.local_iters <= plan[tag].local_iters;
-      seq_rx_profile.deadline_pulses <= 3'd4;
+      seq_rx_profile.deadline_pulses <= plan[tag].deadline_pulses;
       seq_rx_profile.llr_scale <= 8'(8'h20 + tag);
       admitted++;
       @(posedge clk);
       seq_rx_start <= 1'b0;
       if (!expect_admit) fail($sformatf("tag %0d admitted, expected a refusal", tag));
-      repeat (PERIOD - GATE_DELAY - 1) @(posedge clk);
+      repeat (period - GATE_DELAY - 1) @(posedge clk);
     end else begin
       refused++;
       if (expect_admit) fail($sformatf("tag %0d refused", tag));
       done_tag[tag] = 1'b1;
-      repeat (PERIOD - GATE_DELAY) @(posedge clk);
+      repeat (period - GATE_DELAY) @(posedge clk);
     end
   endtask
 
@@ -595,7 +668,85 @@ module tb_kr_sched;
       sector_pulse <= 1'b1;
       @(posedge clk);
       sector_pulse <= 1'b0;
-      repeat (PERIOD - 1) @(posedge clk);
+      repeat (period - 1) @(posedge clk);
+    end
+  endtask
+
+  // Sectors spaced wider than full rate. The deadline still falls on the
+  // fourth pulse after the sector's own pulse, so it comes later in cycles.
+  task automatic spacing_test();
+    int want_pass;
+    int want_round;
+    if (period <= PERIOD) fail($sformatf("spacing %0d is not above full rate", period));
+    $display("%0d: spacing %0d cycles", cycle, period);
+
+    // A hard sector needs all three iterations and keeps them, easy ones follow
+    plan_sector(0, 3, 1761, 4600, ST_OK, 3);
+    for (int t = 1; t <= 3; t++) plan_sector(t, 1, 521, 4600, ST_OK, 1);
+
+    // Passes too long, so the third pass runs past the deadline pulse
+    plan_sector(4, 0, 1761, 7000, ST_DEADLINE, 2);
+    plan[4].expect_abort = ABORT_PASS;
+    plan[4].deadline_pulses = 3'd0;
+    for (int t = 5; t <= 6; t++) plan_sector(t, 1, 521, 4600, ST_OK, 1);
+
+    // First round outlasts the deadline
+    plan_sector(7, 1, 30000, 4600, ST_DEADLINE, 0);
+    plan[7].expect_abort = ABORT_ROUND;
+
+    for (int t = 0; t <= 7; t++) make_sector(t, 48'h0000_0500_0000 + 48'(t));
+    for (int t = 0; t <= 3; t++) sector(t, 1'b1);
+    idle_pulses(5);
+    wait_all(0, 3);
+    if (rounds_run[0] != 3) fail($sformatf("hard sector ran %0d rounds", rounds_run[0]));
+
+    // The hard sector's third pass must span its third pulse, or a deadline
+    // counted one pulse early would go unnoticed
+    if (det_start_cycle[0].size() != 2) begin
+      fail($sformatf("hard sector made %0d passes", det_start_cycle[0].size()));
+    end else begin
+      int third_pulse;
+      third_pulse = own_pulse_cycle[0] + 3 * int'(period);
+      if (det_start_cycle[0][1] >= third_pulse ||
+          det_start_cycle[0][1] + plan[0].pass_cycles <= third_pulse)
+        fail($sformatf(
+             "hard sector's third pass from %0d does not span its third pulse at %0d",
+             det_start_cycle[0][1],
+             third_pulse
+             ));
+      $display("%0d: hard sector pass 3 from %0d spans pulse 3 at %0d", cycle,
+               det_start_cycle[0][1], third_pulse);
+    end
+    for (int t = 4; t <= 6; t++) sector(t, 1'b1);
+    idle_pulses(5);
+    wait_all(4, 6);
+    sector(7, 1'b1);
+    idle_pulses(5);
+    wait_all(7, 7);
+
+    want_pass  = 0;
+    want_round = 0;
+    for (int t = 0; t <= 7; t++) begin
+      if (plan[t].expect_abort != ABORT_NONE && !deadline_seen[t])
+        fail($sformatf("tag %0d completed before its deadline pulse", t));
+      if (plan[t].expect_abort == ABORT_PASS) want_pass++;
+      if (plan[t].expect_abort == ABORT_ROUND) want_round++;
+    end
+    if (det_aborts != want_pass || dec_aborts != want_round)
+      fail($sformatf(
+           "aborts: pass %0d, round %0d, expected %0d and %0d",
+           det_aborts,
+           dec_aborts,
+           want_pass,
+           want_round
+           ));
+    if (completions != admitted)
+      fail($sformatf("%0d completions for %0d reads", completions, admitted));
+    if (errors == 0) begin
+      $display("PASS tb_kr_sched spacing %0d: %0d reads, %0d aborts, %0d cycles", period, admitted,
+               det_aborts + dec_aborts, cycle);
+    end else begin
+      $error("FAIL tb_kr_sched spacing %0d: %0d errors", period, errors);
     end
   endtask
 
@@ -625,7 +776,14 @@ module tb_kr_sched;
     det_aborts = 0;
     dec_aborts = 0;
     aborts_while_streaming = 0;
+    pulse_count = 0;
+    last_pulse_cycle = 0;
     foreach (slot_tag[s]) slot_tag[s] = 0;
+    foreach (deadline_pulse[t]) deadline_pulse[t] = -1;
+    foreach (deadline_seen[t]) deadline_seen[t] = 1'b0;
+    period = PERIOD;
+    check_aborts = 1'b0;
+    if ($value$plusargs("spacing=%d", period)) check_aborts = 1'b1;
 
     // Reference CRC against the zlib check value
     begin
@@ -637,6 +795,11 @@ module tb_kr_sched;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     repeat (5) @(posedge clk);
+
+    if (check_aborts) begin
+      spacing_test();
+      $finish;
+    end
 
     // Output checks at full rate: good, bad CRC, wrong tag, lost, SM2, second round
     plan_sector(0, 1, 521, 4600, ST_OK, 1);
