@@ -63,7 +63,7 @@ S3     A channel reset during read output joins two    High      The host side h
 S4     A later sector takes the free global bank and   Medium    The bank is reserved for the earlier-deadline       ``unit/sched`` (bank order A,
        the earlier one misses its deadline                       sector while it runs or waits for a round that is   A, B)
                                                                  not its last
-S5     Sector spacing a little above full rate cuts    Medium    The deadline counts from the sector's own pulse,    Not yet
+S5     Sector spacing a little above full rate cuts    Medium    The deadline counts from the sector's own pulse,    ``unit/sched_spacing``
        the deadline by a whole sector                            four pulses, and a replay starts after a pulse
 S6     ``tready`` dropped asynchronously makes the     High      Synchronize the raw channel reset, close the ports  ``top/host_reset_phase``
        tracker and the master disagree on a beat                 from registers, then let the channel into reset
