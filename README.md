@@ -142,8 +142,8 @@ target. Failing tests are listed with their reasons in
 - Not built yet: LMS of the taps and the target, the LLR histogram, the
   200-sector use case 1 comparison, 64 sectors at full rate (use case 4), the
   asperity and re-decode cases of use cases 5 and 6, and the top-level cases of
-  a full-rate hard sector, a deadline overrun and sector spacings above full
-  rate (findings R1, R4, R11, S5).
+  a full-rate hard sector and a deadline overrun while the next sector
+  streams (findings R1, R4, R11; the scheduler's own testbench covers them).
 - A channel reset during the data beats of a read completion is not tested
   yet (finding S3).
 - Synthesis misses the channel clock: the decoder's schedule ROM and RAM
