@@ -10,6 +10,10 @@ localparam logic [7:0] ROP_READ_CPL = 8'h22;
 localparam logic [7:0] ROP_READ_LOG = 8'h23;
 localparam logic [7:0] ROP_PLANT_FLIP = 8'h28;
 localparam logic [7:0] ROP_READ_ERASED = 8'h29;
+localparam logic [7:0] ROP_CPL_HOLD = 8'h2A;
+localparam logic [7:0] ROP_CPL_TAKE = 8'h2B;
+localparam logic [7:0] ROP_CUT_RESET = 8'h2C;
+localparam logic [7:0] ROP_READ_CUT = 8'h2D;
 
 localparam int STATUS_LSB = 20;
 localparam int STATUS_W = 4;
@@ -24,11 +28,13 @@ int read_data_next;
 int read_errors;
 int read_log_fd;
 logic [AXIS_W-1:0] read_last_status;
+int read_cut_taken;
+bit read_cut_offered;
 
 function automatic bit read_test_exists(input string name);
   case (name)
     "read_basic", "read_wrong_lba", "read_sm1_err1", "read_sm1_err2", "read_sm2_frames",
-        "read_sync_lost", "read_asperity_sm1":
+        "read_sync_lost", "read_asperity_sm1", "read_cut_output":
     return 1'b1;
     default: return 1'b0;
   endcase
@@ -131,6 +137,104 @@ task automatic read_expect_cpl(input int index, input int timeout_cycles);
   write_cpl_next++;
 endtask
 
+// Release the completion stream until the open packet holds at least the
+// given number of beats, then hold it again. The hold acts from the next
+// edge, so a beat or two more may be taken.
+task automatic read_take_beats(input int index, input int beats, input int timeout_cycles);
+  longint unsigned limit;
+  limit = ch_cycle + longint'(timeout_cycles);
+  cpl_hold(1'b0);
+  while (cpl_partial.beats.size() < beats) begin
+    if (ch_cycle >= limit || cpl_packets.size() != 0) begin
+      read_fail(index, $sformatf(
+                "%0d completion beats taken in %0d clk_ch cycles, %0d packets closed, wanted %0d",
+                cpl_partial.beats.size(),
+                timeout_cycles,
+                cpl_packets.size(),
+                beats
+                ));
+      break;
+    end
+    @(posedge clk_host);
+  end
+  cpl_hold(1'b1);
+  @(posedge clk_host);
+  $display("kr_tb: completion held after %0d beats", cpl_partial.beats.size());
+endtask
+
+// Channel reset under a held completion stream. The beats taken so far and
+// the beat on offer are noted for the check of the cut packet.
+task automatic read_cut_reset(input int host_cycles);
+  fork
+    begin
+      @(negedge rst_ch_n);
+      read_cut_taken   = cpl_partial.beats.size();
+      read_cut_offered = cpl_axis_tvalid === 1'b1;
+      $display("kr_tb: channel reset with %0d completion beats taken, tvalid %b", read_cut_taken,
+               read_cut_offered);
+    end
+  join_none
+  reset_channel(host_cycles);
+endtask
+
+// Cut read completion: the status beat, the data beats taken before the reset
+// and the one on offer at the reset, then one closing beat with tuser set and
+// zero data
+task automatic read_expect_cut(input int index, input int timeout_cycles);
+  cpl_pkt_t packet;
+  logic [AXIS_W-1:0] expected;
+  logic [AXIS_W-1:0] mask;
+  int data_beats;
+  int extra;
+  if (write_cpl_next >= WRITE_CPLS_MAX || $isunknown(write_cpls[write_cpl_next]))
+    $fatal(1, "cpls.hex has no completion %0d", write_cpl_next);
+  {mask, expected} = write_cpls[write_cpl_next];
+  cpl_hold(1'b0);
+  cpl_get(packet, timeout_cycles);
+  $display("kr_tb: cut completion %032h, %0d beats, tuser %b, at clk_ch cycle %0d",
+           packet.beats[0], packet.beats.size(), packet.tuser_last, packet.at_ch_cycle);
+  if (((packet.beats[0] ^ expected) & mask) !== '0)
+    read_fail(index, $sformatf(
+              "cut completion: expected status beat %032h under mask %032h, seen %032h",
+              expected,
+              mask,
+              packet.beats[0]
+              ));
+  if (!packet.tuser_last) read_fail(index, "cut completion closed without tuser");
+  if (packet.beats.size() < 2 || packet.beats[packet.beats.size()-1] !== '0)
+    read_fail(index, $sformatf(
+              "cut completion: closing beat %032h, expected zero data",
+              packet.beats[packet.beats.size()-1]
+              ));
+
+  // Beats after the reset: the offered one, if any, and the closing beat
+  extra = packet.beats.size() - read_cut_taken;
+  if (extra != 1 + int'(read_cut_offered) && !(extra == 2 && !read_cut_offered))
+    read_fail(index, $sformatf(
+              "cut completion: %0d beats taken before the reset, tvalid %b, %0d beats after",
+              read_cut_taken,
+              read_cut_offered,
+              extra
+              ));
+
+  data_beats = packet.beats.size() - 2;
+  if (data_beats >= USER_BEATS)
+    read_fail(index, $sformatf("cut completion carries %0d data beats", data_beats));
+  for (int beat = 0; beat < data_beats && beat < USER_BEATS; beat++) begin
+    if (packet.beats[1+beat] !== read_data[read_data_next+beat]) begin
+      read_fail(index, $sformatf(
+                "cut completion, data beat %0d: expected %032h, seen %032h",
+                beat,
+                read_data[read_data_next+beat],
+                packet.beats[1+beat]
+                ));
+      break;
+    end
+  end
+  read_data_next += USER_BEATS;
+  write_cpl_next++;
+endtask
+
 // Completion taken as it comes and written to read_log.txt for the check step,
 // a line with the status beat and the beat count, then one line per data beat
 task automatic read_log_cpl(input int timeout_cycles);
@@ -170,6 +274,11 @@ task automatic read_run_op(input int index, input write_op_t op, output bit done
     ROP_PLANT_FLIP: read_flip_bits(int'(op.a), op.b);
     // Erasure count from b to c
     ROP_READ_ERASED: read_expect_erased(index, int'(op.b), int'(op.c));
+    ROP_CPL_HOLD: cpl_hold(op.a[0]);
+    // Open packet to b beats, timeout c
+    ROP_CPL_TAKE: read_take_beats(index, int'(op.b), int'(op.c));
+    ROP_CUT_RESET: read_cut_reset(int'(op.b));
+    ROP_READ_CUT: read_expect_cut(index, int'(op.b));
     default: write_run_op(index, op, done);
   endcase
 endtask

@@ -31,7 +31,8 @@ TARGET4 = 0x44
 
 # Read operations, shared with kr_read_tests.svh
 write_case.OPS.update(
-    {"plant_load": 0x20, "read_gate": 0x21, "read_cpl": 0x22, "plant_flip": 0x28, "read_erased": 0x29}
+    {"plant_load": 0x20, "read_gate": 0x21, "read_cpl": 0x22, "plant_flip": 0x28, "read_erased": 0x29,
+     "cpl_hold": 0x2A, "cpl_take": 0x2B, "cut_reset": 0x2C, "read_cut": 0x2D}
 )
 
 # Plant word 0 is sampled by the edge that first samples the gate high, so a
@@ -54,6 +55,12 @@ SM2_END = SM1_END + model.BLOCK0_BITS + model.MARK_BITS
 # Plant gate offset in bits, and the asperity detector's guard words before
 # and after at the profile's reset value
 GATE_OFFSET = 16
+
+# Host registers for the cut completion
+IRQ_STATUS = 0x008
+CNT_OUT_CUT = 0x01C
+IRQ_CH_DOWN = 1 << 2
+IRQ_OUT_CUT = 1 << 3
 TA_GUARD_BEFORE = 8
 TA_GUARD_AFTER = 8
 
@@ -210,10 +217,14 @@ def asperity_erased_range(start, length):
     return 8 * fewest, 8 * most, 8 * (last_touched + 1 + TA_GUARD_AFTER) + 7
 
 
-def write_then_read(case):
-    case.set_key(case.random_key())
+def program_read(case, key):
+    case.set_key(key)
     case.set_precomp(0, [0] * 16)
     case.set_profile(0, wiener_taps(case.fir_taps))
+
+
+def write_then_read(case):
+    program_read(case, case.random_key())
     written = case.push_write(0)
     write_case.encoded_wait(case)
     case.sector(written)
@@ -293,6 +304,46 @@ def case_read_asperity_sm1(case):
     case.cpl_none()
 
 
+def case_read_cut_output(case):
+    written = write_then_read(case)
+    user = bytes.fromhex(written["user"])
+
+    # Status beat and part of the data taken, then the stream held
+    case.op("cpl_hold", 1)
+    command = case.push_read(0, written["lba"])
+    case.cmd_idle()
+    case.wait_ch(100)
+    case.read_sector()
+    taken = 1 + int(case.rng.integers(90, 110))
+    print(f"completion held after {taken} beats")
+    case.op("cpl_take", 0, taken, READ_TIMEOUT)
+    case.wait_ch(500)
+
+    # Channel reset alone, then the cut packet
+    case.op("cut_reset", 0, int(case.rng.integers(20, 60)))
+    case.cpls.append((command["id"] | OP_READ << 16 | ST_OK << 20 | MARK_SM1 << 30 | command["lba"] << 64,
+                      READ_MASK))
+    case.read_data.extend(model.bytes_to_beats(user))
+    case.op("read_cut", 0, READ_TIMEOUT)
+    case.apb_expect(CNT_OUT_CUT, 1)
+    case.apb_expect(IRQ_STATUS, IRQ_OUT_CUT, IRQ_OUT_CUT)
+    case.apb_expect(IRQ_STATUS, IRQ_CH_DOWN, IRQ_CH_DOWN)
+    case.cpl_none()
+
+    # The same capture read again once the ports reopen
+    case.apb_poll(write_case.HOST_STATUS, 0, 1)
+    program_read(case, case.key)
+    case.plant_load(0, SNR_DB, int(case.rng.integers(1, 1 << 31)))
+    again = case.push_read(0, written["lba"])
+    case.cmd_idle()
+    case.wait_ch(100)
+    case.read_sector()
+    case.expect_read(again, ST_OK, user)
+    case.apb_expect(CNT_OUT_CUT, 1)
+    case.apb_expect(write_case.ERR_STATUS, 0, write_case.ERR_ALL)
+    case.cpl_none()
+
+
 CASES = {
     "read_basic": case_read_basic,
     "read_wrong_lba": case_read_wrong_lba,
@@ -301,6 +352,7 @@ CASES = {
     "read_sm2_frames": case_read_sm2_frames,
     "read_sync_lost": case_read_sync_lost,
     "read_asperity_sm1": case_read_asperity_sm1,
+    "read_cut_output": case_read_cut_output,
 }
 
 
