@@ -58,8 +58,8 @@ S1     One ignored gate makes every later write land   High      The queue halts
 S2     A 64-code acquisition step shortens one         High      At most 16 codes per cycle, and the channel clock   Slew assertion in ``unit/tr``,
        ``clk_ch`` cycle to 1.95 ns, below the                    is constrained to 2,046 ps                          2,046 ps in the SDC
        signed-off period
-S3     A channel reset during read output joins two    High      The host side holds an offered beat and closes a    ``top/host_cut_output`` (no
-       sectors in the host's buffer                              cut packet with a ``tuser`` beat                    read data yet)
+S3     A channel reset during read output joins two    High      The host side holds an offered beat and closes a    ``top/read_cut_output``,
+       sectors in the host's buffer                              cut packet with a ``tuser`` beat                    ``top/host_cut_output``
 S4     A later sector takes the free global bank and   Medium    The bank is reserved for the earlier-deadline       ``unit/sched`` (bank order A,
        the earlier one misses its deadline                       sector while it runs or waits for a round that is   A, B)
                                                                  not its last

@@ -139,10 +139,6 @@ Planned
 =============================  ===================================================  ==================
 Test                           What it will check                                   Covers
 =============================  ===================================================  ==================
-``host_cut_read`` (planned)    Channel reset during the data beats of a read        Review case 3
-                               completion: one closing beat with ``tlast`` and
-                               ``tuser`` and zero data, CNT_OUT_CUT, OUT_CUT, and
-                               the next packet starts with its own status beat.
 ``host_overflow`` (planned)    Read gates with no free slot or result buffer        Design review R5
                                under a full queue: OVERFLOW, the halt, the head
                                READ and later commands FLUSHED in order.
@@ -203,27 +199,41 @@ through the testbench's plant, and read it with a sector pulse and a read
 gate. The profile carries Wiener equalizer taps computed by the signal-path
 model for the plant and the reset target.
 
-=========================  ==========================================================  ==============================
-Test                       What it checks                                              Covers
-=========================  ==========================================================  ==============================
-``read_basic``             30 dB, no offset: status OK, mark SM1, no erasures, 256     Use case 1 (one sector)
-                           data beats equal to the written bytes
-``read_wrong_lba``         The same sector read at another LBA: CRC_FAIL (the seed     Use case 1, wrong LBA
-                           differs), status beat alone
-``read_phase``             Start phase -0.4 T and -0.2% frequency offset               Use case 3 corner
-``read_basic_small``       ``read_basic`` at LLR_W 5, FIR_TAPS 8, 6 cores, one         Parameter range
-                           circulant per cycle
-``read_basic_large``       ``read_basic`` at LLR_W 7, FIR_TAPS 16, 12 cores            Parameter range
-``read_freq_pos``          +0.2% frequency offset at 30 dB (known to fail)             Use case 3 corner
-``read_jitter``            2% RMS transition jitter at 30 dB (known to fail)           Use case 3
-=========================  ==========================================================  ==============================
+===========================  ==========================================================  ==============================
+Test                         What it checks                                              Covers
+===========================  ==========================================================  ==============================
+``read_basic``               30 dB, no offset: status OK, mark SM1, no erasures, 256     Use case 1 (one sector)
+                             data beats equal to the written bytes
+``read_wrong_lba``           The same sector read at another LBA: CRC_FAIL (the seed     Use case 1, wrong LBA
+                             differs), status beat alone
+``read_phase``               Start phase -0.4 T and -0.2% frequency offset               Use case 3 corner
+``read_basic_small``         ``read_basic`` at LLR_W 5, FIR_TAPS 8, 6 cores, one         Parameter range
+                             circulant per cycle
+``read_basic_large``         ``read_basic`` at LLR_W 7, FIR_TAPS 16, 12 cores            Parameter range
+``read_freq_pos``            +0.2% frequency offset at 30 dB (known to fail)             Use case 3 corner
+``read_jitter``              2% RMS transition jitter at 30 dB (known to fail)           Use case 3
+``read_sm1_err1``,           SM1 with one and two bit errors: framed on SM1, data        Use case 5, framer
+``read_sm1_err2``            correct
+``read_sm2_frames``          SM1 with three errors: framed on SM2, data block 0 placed   Use case 5
+``read_sync_lost``           Both marks with three errors: SYNC_LOST, status beat alone  Framer
+``read_asperity_sm1``        Asperity over the end of the preamble and SM1: framed on    Corner case: asperity over
+                             SM2, erasure count as the front end predicts, data          the sync mark
+                             correct
+``read_model_compare``       Block against the floating-point read model on the same     Use case 1 (short; known to
+                             ADC words at 22 and 12 dB                                   fail at 22 dB)
+``read_model_compare_30db``  The same at 30 and 12 dB                                    Use case 1 (short)
+``read_cut_output``          Channel reset during the data beats of a read: one          Review case 3
+                             closing beat with ``tlast`` and ``tuser``, CNT_OUT_CUT,
+                             then the next read arrives whole
+===========================  ==========================================================  ==============================
 
 Planned: the three SNR points of use case 1 over 200 sectors against the
 floating-point model, 64 sectors at full rate under backpressure, the
 asperity and lost-mark cases of use case 5, adaptation and re-decode of use
 case 6, the framer cases at the top level (SM1 with 0, 1 and 2 errors, SM2
 framing, both lost, no false detection in the preamble), and a decode that
-overruns its deadline while the next sector streams.
+overruns its deadline while the next sector streams. The framer cases and
+the channel reset during read output now exist as the read tests above.
 
 Units
 -----

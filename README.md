@@ -144,8 +144,6 @@ target. Failing tests are listed with their reasons in
   asperity and re-decode cases of use cases 5 and 6, and the top-level cases of
   a full-rate hard sector and a deadline overrun while the next sector
   streams (findings R1, R4, R11; the scheduler's own testbench covers them).
-- A channel reset during the data beats of a read completion is not tested
-  yet (finding S3).
 - Synthesis misses the channel clock: the decoder's schedule ROM and RAM
   address paths, the timing loop's CORDIC and error sum, the detector's
   branch-metric product, the front end's FIR tap fan-out and the interleave
