@@ -223,9 +223,10 @@ that the RTL derives from ``BASE_SHIFT`` when it is elaborated. For the
 project's base matrix ``T_L`` is 16 at ``DEC_CPC = 2`` and 32 at
 ``DEC_CPC = 1``.
 
-The posterior of a column is read in its issue cycle and written back
-``T_L + 6`` cycles later, after the whole layer has passed the check-node
-minimum tree, and a read in the cycle after the write sees the new value. An
+The posterior of a column is read in the cycle after its issue cycle and
+written back ``T_L + 6`` cycles after the read, once the whole layer has
+passed the check-node minimum tree, and a read in the cycle after the write
+sees the new value. An
 info column is never in two cyclically adjacent rows, so it is read again at
 least two layers later. That read is safe as long as the column sits no more
 than ``T_L - 7`` issue slots earlier in the later layer than in the first.
@@ -252,17 +253,26 @@ The pipeline stages, counted from the issue cycle of a column, are:
 =========  ==========================================================
 Cycle      Work
 =========  ==========================================================
-0          Posterior read, minima of the layer read on its first slot
-1          Rotation, low four levels, message signs read
-2          Rotation, high four levels, old check message built
-3          ``Q`` with saturation
-4          Magnitude and normalization, layer parity, ``Q`` buffered
-5          Minimum, second minimum, index and sign product
-6          Minima of the layer stored on its last slot
-T_L + 3    ``Q`` read back
-T_L + 5    New message, new posterior, hard-decision change
-T_L + 6    Posterior and message signs written
+0          Schedule ROM read, read addresses and enables registered
+1          Posterior read, minima of the layer read on its first slot
+2          Rotation, low four levels, message signs read
+3          Rotation, high four levels, old check message built
+4          ``Q`` with saturation
+5          Magnitude and normalization, layer parity, ``Q`` buffered
+6          Minimum, second minimum, index and sign product
+7          Minima of the layer stored on its last slot
+T_L + 4    ``Q`` read back
+T_L + 6    New message, new posterior, hard-decision change
+T_L + 7    Posterior and message signs written
 =========  ==========================================================
+
+Cycle 0 exists for timing. The schedule ROM has 24 ``T_L`` entries, and the
+read ports of the posterior and minima RAMs are tiled over many macros, so we
+give the ROM its own cycle and drive every macro read pin from a flop. For the
+same reason a load beat is registered before it is written into the
+posteriors and the channel LLR copy, and the channel LLR reads of the output
+pass are registered one stage ahead. The write of the last load beat lands one
+cycle after the beat, which is still ahead of the first posterior read.
 
 The next iteration is issued right behind the current one, before the
 early-stop decision is known. The decision of an iteration is taken in the
@@ -285,7 +295,7 @@ Check-message signs            24 T_L x 192 DEC_CPC                          1R1
 =============================  ============================================  =========
 
 ``T_L'`` is ``T_L`` rounded up to a power of two. The ``Q`` buffer holds the
-``Q`` of each slot from cycle 4 until the slot's second pass, at most ``T_L``
+``Q`` of each slot from cycle 5 until the slot's second pass, at most ``T_L``
 slots at a time. The index of the first minimum is the slot number within the
 layer, which needs ``log2(T_L * DEC_CPC)`` bits (5 for the project's matrix).
 The channel LLR copy lets the export compute the extrinsic without reading
@@ -302,15 +312,15 @@ decisions). With ready held high:
 * Iteration ``n`` issues in the cycles ``t_L + 1 + 24T(n - 1)`` to
   ``t_L + 24Tn``, so an iteration takes ``24T`` cycles.
 * The early-stop decision of iteration ``n`` is taken in cycle
-  ``t_L + 24Tn + T + 6``.
+  ``t_L + 24Tn + T + 7``.
 * A round that converges after iteration ``n < K`` first drains the part of
   iteration ``n + 1`` that was issued. Its first output beat is valid in
-  cycle ``t_L + 24Tn + 2T + 18``.
+  cycle ``t_L + 24Tn + 2T + 21``.
 * A round that ends after iteration ``K``, converged or not, has its first
-  output beat valid in cycle ``t_L + 24TK + T + 12``.
+  output beat valid in cycle ``t_L + 24TK + T + 14``.
 * The beats follow in consecutive cycles, and done is asserted two cycles
-  after the last beat is taken. Done therefore comes ``24Tn + 2T + 19 + B``
-  or ``24TK + T + 13 + B`` cycles after ``t_L``.
+  after the last beat is taken. Done therefore comes ``24Tn + 2T + 22 + B``
+  or ``24TK + T + 15 + B`` cycles after ``t_L``.
 
 When ready is low the output beats and done move later by the cycles lost.
 The load takes ``196 / DEC_CPC`` cycles when the interleave buffer sends a
@@ -321,7 +331,7 @@ Abort and special cases
 
 ``sched_ldpc_abort`` may be asserted in any cycle. The decoder stops issuing,
 drops the load request and every output beat, and lowers busy once its
-pipeline has drained, at most ``T_L + 8`` cycles after the abort. Done is
+pipeline has drained, at most ``T_L + 9`` cycles after the abort. Done is
 not asserted for an aborted round, and the next round starts from scratch.
 An abort while idle has no effect.
 
@@ -347,9 +357,9 @@ Measurement                               DEC_CPC = 2    DEC_CPC = 1
 ``T_L``                                   16             32
 Load, one beat per cycle                  98             196
 One iteration                             384            768
-Converged in iteration 1 of ``K = 4``     521            1,022
-Converged in iteration 3 of ``K = 4``     1,289          2,558
-Failed round, ``K = 1``, with export      511            1,009
-Failed round, ``K = 4``, with export      1,663          3,313
-Abort to busy low, longest seen           24             40
+Converged in iteration 1 of ``K = 4``     524            1,025
+Converged in iteration 3 of ``K = 4``     1,292          2,561
+Failed round, ``K = 1``, with export      513            1,011
+Failed round, ``K = 4``, with export      1,665          3,315
+Abort to busy low, longest seen           25             41
 ========================================  =============  =============

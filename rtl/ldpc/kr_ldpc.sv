@@ -77,7 +77,7 @@ module kr_ldpc
   localparam int unsigned MAG_W = LLR_W + 1;
   localparam int unsigned QBUF_W = POST_W + 1;
   localparam int unsigned MINIMA_W = 2 * MAG_W + IDX_W;
-  localparam int unsigned OUT_DEPTH = 5;
+  localparam int unsigned OUT_DEPTH = 6;
 
   // Control
   logic                                            load_write;
@@ -150,6 +150,12 @@ module kr_ldpc
   logic [CIRC_BITS-1:0][    IDX_W-1:0]             final_index;
   logic [CIRC_BITS-1:0]                            final_sign;
   logic [   WORD_W-1:0]                            load_addr;
+  logic                                            load_valid_q;
+  logic [   WORD_W-1:0]                            load_addr_q;
+  logic [  DEC_CPC-1:0][CIRC_BITS-1:0][ LLR_W-1:0] load_llr_q;
+  logic                                            channel_en_q;
+  logic                                            channel_we_q;
+  logic [  DEC_CPC-1:0][   WORD_W-1:0]             channel_addr_q;
 
   kr_ldpc_ctrl #(
       .DEC_CPC     (DEC_CPC),
@@ -229,13 +235,40 @@ module kr_ldpc
     end
   end
 
+  // Load beats and the channel LLR port are registered, so the RAM
+  // enables, bank selects and addresses come straight from flops. A load
+  // write lands one cycle after its beat, still ahead of the first read.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_valid_q <= 1'b0;
+      channel_en_q <= 1'b0;
+      channel_we_q <= 1'b0;
+    end else begin
+      load_valid_q <= load_write;
+      channel_en_q <= load_write || channel_read_en;
+      channel_we_q <= load_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_write) begin
+      load_addr_q <= load_addr;
+      load_llr_q  <= load_llr;
+    end
+    if (load_write || channel_read_en) begin
+      for (int slot = 0; slot < int'(DEC_CPC); slot++) begin
+        channel_addr_q[slot] <= load_write ? load_addr : channel_read_addr[slot];
+      end
+    end
+  end
+
   // Slot banks
   for (genvar slot = 0; slot < int'(DEC_CPC); slot++) begin : g_slot
     logic [CIRC_BITS-1:0][POST_W-1:0] post_write_data;
 
     always_comb begin
       for (int lane = 0; lane < int'(CIRC_BITS); lane++) begin
-        post_write_data[lane] = load_write ? POST_W'($signed(load_llr[slot][lane])) :
+        post_write_data[lane] = load_valid_q ? POST_W'($signed(load_llr_q[slot][lane])) :
             post_new[slot][lane];
       end
     end
@@ -245,8 +278,8 @@ module kr_ldpc
         .DEPTH(WORDS)
     ) u_post_ram (
         .clk       (clk),
-        .write_en  (load_write || post_write_en[slot]),
-        .write_addr(load_write ? load_addr : post_write_addr[slot]),
+        .write_en  (load_valid_q || post_write_en[slot]),
+        .write_addr(load_valid_q ? load_addr_q : post_write_addr[slot]),
         .write_data(post_write_data),
         .read_en   (post_read_en[slot]),
         .read_addr (post_read_addr[slot]),
@@ -258,10 +291,10 @@ module kr_ldpc
         .DEPTH(WORDS)
     ) u_channel_ram (
         .clk  (clk),
-        .en   (load_write || channel_read_en),
-        .we   (load_write),
-        .addr (load_write ? load_addr : channel_read_addr[slot]),
-        .wdata(load_llr[slot]),
+        .en   (channel_en_q),
+        .we   (channel_we_q),
+        .addr (channel_addr_q[slot]),
+        .wdata(load_llr_q[slot]),
         .rdata(channel_s3[slot])
     );
 

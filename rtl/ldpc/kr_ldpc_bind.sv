@@ -21,7 +21,7 @@ bind kr_ldpc kr_ldpc_checker #(
     .ldpc_sched_hd_circ   (ldpc_sched_hd_circ),
     .ldpc_sched_hd        (ldpc_sched_hd),
     .sched_ldpc_hd_ready  (sched_ldpc_hd_ready),
-    .issue_update         (u_ctrl.issue_now),
+    .issue_update         (u_ctrl.fetch_valid_q && !u_ctrl.fetch_q.out),
     .stop_writes          (u_ctrl.stop_writes_q),
     .post_read_en         (post_read_en),
     .post_read_addr       (post_read_addr),

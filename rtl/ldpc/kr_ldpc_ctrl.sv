@@ -19,7 +19,7 @@ module kr_ldpc_ctrl
     localparam int unsigned WORD_W       = $clog2(WORDS),
     localparam int unsigned IDX_W        = $clog2(LAYER_CYCLES * DEC_CPC),
     localparam int unsigned LAYER_W      = $clog2(CODE_ROWS),
-    localparam int unsigned OUT_DEPTH    = 5
+    localparam int unsigned OUT_DEPTH    = 6
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
@@ -35,7 +35,7 @@ module kr_ldpc_ctrl
     output logic                           ldpc_ilv_load_req,
     input  logic                           ilv_ldpc_load_valid,
     output logic                           load_write,
-    // issue
+    // stage 0
     output logic [DEC_CPC-1:0]             post_read_en,
     output logic [DEC_CPC-1:0][WORD_W-1:0] post_read_addr,
     output logic                           minima_read_en,
@@ -46,12 +46,12 @@ module kr_ldpc_ctrl
     output logic                           sign_read_en,
     output logic [ENTRY_W-1:0]             sign_read_addr,
     output logic                           row_old_load,
+    output logic                           channel_read_en,
+    output logic [DEC_CPC-1:0][WORD_W-1:0] channel_read_addr,
     // stage 2
     output logic                           old_msg_en,
     output logic [DEC_CPC-1:0]             old_msg_zero,
     output logic [DEC_CPC-1:0][ IDX_W-1:0] old_msg_index,
-    output logic                           channel_read_en,
-    output logic [DEC_CPC-1:0][WORD_W-1:0] channel_read_addr,
     // stage 3
     output logic                           update_en_s3,
     output logic                           out_en_s3,
@@ -220,6 +220,7 @@ module kr_ldpc_ctrl
   } state_e;
 
   state_e                                  state_q;
+  logic                                    loading_q;
   logic         [                     2:0] max_iters_q;
   logic         [                     7:0] load_count_q;
   logic                                    issue_active_q;
@@ -240,6 +241,8 @@ module kr_ldpc_ctrl
 
   ctl_t                                    issue;
   logic                                    issue_valid;
+  ctl_t                                    fetch_q;
+  logic                                    fetch_valid_q;
   ctl_t                                    ctl_q              [1:LAST_STAGE];
   logic                                    ctl_valid_q        [1:LAST_STAGE];
   logic                                    pipe_busy;
@@ -299,6 +302,33 @@ module kr_ldpc_ctrl
     end
   end
 
+  // Schedule fetch. The ROM word and the read controls of the posterior and
+  // minima RAMs are registered here, so the macros' read pins are driven by
+  // flops and the ROM has a cycle of its own.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_valid_q  <= 1'b0;
+      post_read_en   <= '0;
+      minima_read_en <= 1'b0;
+    end else begin
+      fetch_valid_q  <= issue_valid;
+      minima_read_en <= issue_now && issue.first;
+      for (int slot = 0; slot < int'(DEC_CPC); slot++) begin
+        post_read_en[slot] <= issue_valid && issue.slot_valid[slot];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_valid) begin
+      fetch_q          <= issue;
+      minima_read_addr <= issue.layer;
+      for (int slot = 0; slot < int'(DEC_CPC); slot++) begin
+        post_read_addr[slot] <= WORD_W'(issue.col[slot] / 8'(DEC_CPC));
+      end
+    end
+  end
+
   // Control pipeline
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -306,7 +336,7 @@ module kr_ldpc_ctrl
         ctl_valid_q[stage] <= 1'b0;
       end
     end else begin
-      ctl_valid_q[1] <= issue_valid;
+      ctl_valid_q[1] <= fetch_valid_q;
       for (int stage = 2; stage <= int'(LAST_STAGE); stage++) begin
         ctl_valid_q[stage] <= ctl_valid_q[stage-1];
       end
@@ -314,8 +344,8 @@ module kr_ldpc_ctrl
   end
 
   always_ff @(posedge clk) begin
-    if (issue_valid) begin
-      ctl_q[1] <= issue;
+    if (fetch_valid_q) begin
+      ctl_q[1] <= fetch_q;
     end
     for (int stage = 2; stage <= int'(LAST_STAGE); stage++) begin
       if (ctl_valid_q[stage-1]) begin
@@ -325,7 +355,7 @@ module kr_ldpc_ctrl
   end
 
   always_comb begin
-    pipe_busy = 1'b0;
+    pipe_busy = fetch_valid_q;
     for (int stage = 1; stage <= int'(LAST_STAGE); stage++) begin
       pipe_busy |= ctl_valid_q[stage];
     end
@@ -340,6 +370,7 @@ module kr_ldpc_ctrl
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q            <= ST_IDLE;
+      loading_q          <= 1'b0;
       max_iters_q        <= 3'd0;
       load_count_q       <= 8'd0;
       issue_active_q     <= 1'b0;
@@ -382,6 +413,7 @@ module kr_ldpc_ctrl
         ST_IDLE: begin
           if (sched_ldpc_start) begin
             state_q            <= ST_LOAD;
+            loading_q          <= 1'b1;
             max_iters_q        <= local_iters_max;
             load_count_q       <= 8'd0;
             result_converged_q <= 1'b0;
@@ -395,6 +427,7 @@ module kr_ldpc_ctrl
           end
           if (last_load_beat) begin
             state_q        <= ST_ITER;
+            loading_q      <= 1'b0;
             issue_active_q <= 1'b1;
             issue_entry_q  <= '0;
             issue_layer_q  <= '0;
@@ -437,6 +470,7 @@ module kr_ldpc_ctrl
       endcase
       if (sched_ldpc_abort && state_q != ST_IDLE) begin
         state_q        <= ST_ABORT;
+        loading_q      <= 1'b0;
         issue_active_q <= 1'b0;
         stop_writes_q  <= 1'b1;
       end
@@ -484,20 +518,18 @@ module kr_ldpc_ctrl
   assign ldpc_sched_done      = done_q;
   assign ldpc_sched_converged = result_converged_q;
   assign ldpc_sched_iters     = result_iters_q;
-  assign ldpc_ilv_load_req    = state_q == ST_LOAD;
-  assign load_write           = state_q == ST_LOAD && ilv_ldpc_load_valid;
+  assign ldpc_ilv_load_req    = loading_q;
+  assign load_write           = loading_q && ilv_ldpc_load_valid;
   assign out_hd_mode          = result_converged_q;
   assign out_flush            = state_q == ST_ABORT;
 
   // Stage controls
   always_comb begin
     for (int slot = 0; slot < int'(DEC_CPC); slot++) begin
-      post_read_en[slot] = issue_valid && issue.slot_valid[slot];
-      post_read_addr[slot] = WORD_W'(issue.col[slot] / 8'(DEC_CPC));
       rotate_amount[slot] = ctl_q[1].rot[slot];
+      channel_read_addr[slot] = WORD_W'(ctl_q[1].col[slot] / 8'(DEC_CPC));
       old_msg_zero[slot] = ctl_q[2].iter == 3'd1 || !ctl_q[2].slot_valid[slot];
       old_msg_index[slot] = ctl_q[2].base_index + IDX_W'(slot);
-      channel_read_addr[slot] = WORD_W'(ctl_q[2].col[slot] / 8'(DEC_CPC));
       out_zero_s3[slot] = !ctl_q[3].slot_valid[slot];
       slot_valid_s4[slot] = ctl_q[4].slot_valid[slot];
       slot_valid_s5[slot] = ctl_q[5].slot_valid[slot];
@@ -510,14 +542,12 @@ module kr_ldpc_ctrl
     end
   end
 
-  assign minima_read_en    = issue_now && issue.first;
-  assign minima_read_addr  = issue.layer;
   assign rotate_valid      = ctl_valid_q[1];
   assign sign_read_en      = ctl_valid_q[1] && !ctl_q[1].out;
   assign sign_read_addr    = ctl_q[1].entry;
   assign row_old_load      = ctl_valid_q[1] && !ctl_q[1].out && ctl_q[1].first;
+  assign channel_read_en   = ctl_valid_q[1] && ctl_q[1].out;
   assign old_msg_en        = ctl_valid_q[2] && !ctl_q[2].out;
-  assign channel_read_en   = ctl_valid_q[2] && ctl_q[2].out;
   assign update_en_s3      = ctl_valid_q[3] && !ctl_q[3].out;
   assign out_en_s3         = ctl_valid_q[3] && ctl_q[3].out;
   assign out_beat_s3       = ctl_q[3].beat;

@@ -4,7 +4,7 @@ module kr_ldpc_out
 #(
     parameter  int unsigned LLR_W   = 6,
     parameter  int unsigned DEC_CPC = 2,
-    parameter  int unsigned DEPTH   = 5,
+    parameter  int unsigned DEPTH   = 6,
     localparam int unsigned POST_W  = LLR_W + 2
 ) (
     input  logic                                          clk,

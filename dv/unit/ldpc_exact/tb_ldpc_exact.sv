@@ -19,7 +19,7 @@ module tb_ldpc_exact;
   localparam int unsigned META_WORDS = 8;
   localparam int unsigned ROUND_WATCHDOG = 60_000;
   localparam int unsigned MAX_ITERS = 4;
-  localparam int unsigned ABORT_DRAIN = 8;
+  localparam int unsigned ABORT_DRAIN = 9;
   localparam int unsigned FLAG_ZERO_INPUT = 1;
   localparam int unsigned FLAG_START_IN_DONE = 2;
 
@@ -453,9 +453,9 @@ module tb_ldpc_exact;
     int iteration;
     iteration = CODE_ROWS * issue_cycles;
     if (seen_converged && seen_iters < round_limit) begin
-      return t_last_beat + iteration * seen_iters + 2 * issue_cycles + 18;
+      return t_last_beat + iteration * seen_iters + 2 * issue_cycles + 21;
     end
-    return t_last_beat + iteration * round_limit + issue_cycles + 12;
+    return t_last_beat + iteration * round_limit + issue_cycles + 14;
   endfunction
 
   task automatic check_timing(int number);
