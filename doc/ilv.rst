@@ -216,6 +216,12 @@ The two sides never use the same half, except that the media side may reach
 into both halves for a beat that crosses a group boundary, and then the word
 side is idle because both halves belong to the media side.
 
+The bank ports and the read data are registered. Both sides pass the same
+port register, so a write lands one cycle after it is made, a read returns
+its data three cycles after it is made, and two accesses to one bank reach it
+in the order in which they were made. The half hand-overs above therefore
+need no extra wait.
+
 A group takes 390 cycles on the word side. The inline forward transposer
 takes 8 LLRs per cycle, so a group arrives in at least 585 cycles and the
 word side keeps up with room to spare. With 8 banks by ``d mod 8`` the column
@@ -235,6 +241,9 @@ Inline path
 ~~~~~~~~~~~
 
 A framed beat of index ``8k`` goes to the media side after erasure injection.
+The stream bit of the next beat, which addresses the erasure map, is formed
+one cycle ahead of the beat, so a sector takes framed beats from the second
+cycle after its framing decision and after the end of the previous sector.
 When the last entry of a group (``l = 4679``) has been written, the word side
 drains the half: for ``p`` from 0 to 194 it reads column ``p`` and writes word
 ``(c, (g + ILV_SKEW[c]) mod 8)`` into the receiving slot. The half is free
@@ -293,7 +302,8 @@ Step                                                   Cycles
 =====================================================  ============================
 Front-end word written to the inline reader able        1
 to read it
-Framed beat accepted to its transposer write           3
+Framed beat accepted to its transposer write           4
+Transposer read to its data                            3
 Last framed beat accepted to ``ilv_sched_rx_done``     up to about 400 (group 7 drain)
 ``ldpc_ilv_load_req`` rise to the first load beat      2
 Load, ``DEC_CPC = 2`` / ``DEC_CPC = 1``                98 / 196 consecutive beats

@@ -1,3 +1,4 @@
+rtl/ilv/kr_ilv_pkg.sv
 rtl/ilv/kr_ilv_transpose.sv
 rtl/ilv/kr_ilv_fwd.sv
 rtl/ilv/kr_ilv_rev.sv

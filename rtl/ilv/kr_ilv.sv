@@ -5,81 +5,87 @@
 // circulants, and a global pass rewrites the words through two transposers.
 module kr_ilv
   import kr_pkg::*;
+  import kr_ilv_pkg::*;
 #(
     parameter int unsigned LLR_W   = 6,
     parameter int unsigned DEC_CPC = 2
 ) (
-    input  logic                                          clk,
-    input  logic                                          rst_n,
+    input  logic                                                 clk,
+    input  logic                                                 rst_n,
     // slot ownership from the scheduler
-    input  logic                                          sched_ilv_rx_start,
-    input  logic  [ SLOT_W-1:0]                           sched_ilv_rx_slot,
-    input  logic                                          sched_ilv_gdet_start,
-    input  logic  [ SLOT_W-1:0]                           sched_ilv_gdet_slot,
-    input  logic                                          sched_ilv_gdet_abort,
-    input  logic  [ SLOT_W-1:0]                           sched_ilv_ldpc_slot,
-    input  logic                                          sched_ilv_ldpc_export,
-    output logic                                          ilv_sched_rx_done,
-    output logic                                          ilv_sched_gdet_done,
+    input  logic                                                 sched_ilv_rx_start,
+    input  logic  [        SLOT_W-1:0]                           sched_ilv_rx_slot,
+    input  logic                                                 sched_ilv_gdet_start,
+    input  logic  [        SLOT_W-1:0]                           sched_ilv_gdet_slot,
+    input  logic                                                 sched_ilv_gdet_abort,
+    input  logic  [        SLOT_W-1:0]                           sched_ilv_ldpc_slot,
+    input  logic                                                 sched_ilv_ldpc_export,
+    output logic                                                 ilv_sched_rx_done,
+    output logic                                                 ilv_sched_gdet_done,
     // equalized samples from the front end
-    input  logic                                          fe_eq_valid,
-    input  logic  [  LANES-1:0][     EQ_W-1:0]            fe_eq_sample,
-    input  logic  [  LANES-1:0]                           fe_eq_erasure,
+    input  logic                                                 fe_eq_valid,
+    input  logic  [         LANES-1:0][     EQ_W-1:0]            fe_eq_sample,
+    input  logic  [         LANES-1:0]                           fe_eq_erasure,
     // inline detector bank
-    output logic                                          ilv_idet_valid,
-    input  logic                                          ilv_idet_ready,
-    output logic                                          ilv_idet_start,
-    output logic  [2*LANES-1:0][     EQ_W-1:0]            ilv_idet_sample,
-    output logic  [2*LANES-1:0]                           ilv_idet_erasure,
+    output logic                                                 ilv_idet_valid,
+    input  logic                                                 ilv_idet_ready,
+    output logic                                                 ilv_idet_start,
+    output logic  [DETECTOR_LANES-1:0][     EQ_W-1:0]            ilv_idet_sample,
+    output logic  [DETECTOR_LANES-1:0]                           ilv_idet_erasure,
     // framed LLRs in media order
-    input  logic                                          sync_ilv_valid,
-    output logic                                          sync_ilv_ready,
-    input  logic  [  LANES-1:0][    LLR_W-1:0]            sync_ilv_llr,
+    input  logic                                                 sync_ilv_valid,
+    output logic                                                 sync_ilv_ready,
+    input  logic  [         LANES-1:0][    LLR_W-1:0]            sync_ilv_llr,
     // verilator lint_off UNUSEDSIGNAL
     // The index only feeds the checker, the unit counts beats itself
-    input  logic  [       15:0]                           sync_ilv_index,
+    input  logic  [      STREAM_W-1:0]                           sync_ilv_index,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                                          sync_ilv_frame_valid,
-    input  mark_e                                         sync_ilv_frame_mark,
-    input  logic  [       15:0]                           sync_ilv_frame_start,
+    input  logic                                                 sync_ilv_frame_valid,
+    input  mark_e                                                sync_ilv_frame_mark,
+    input  logic  [      STREAM_W-1:0]                           sync_ilv_frame_start,
     // global detector bank
-    output logic                                          ilv_gdet_valid,
-    input  logic                                          ilv_gdet_ready,
-    output logic                                          ilv_gdet_start,
-    output logic  [2*LANES-1:0][     EQ_W-1:0]            ilv_gdet_sample,
-    output logic  [2*LANES-1:0]                           ilv_gdet_erasure,
-    output logic  [2*LANES-1:0][    LLR_W-1:0]            ilv_gdet_apriori,
-    input  logic                                          gdet_ilv_valid,
-    output logic                                          gdet_ilv_ready,
-    input  logic  [2*LANES-1:0][    LLR_W-1:0]            gdet_ilv_llr,
+    output logic                                                 ilv_gdet_valid,
+    input  logic                                                 ilv_gdet_ready,
+    output logic                                                 ilv_gdet_start,
+    output logic  [DETECTOR_LANES-1:0][     EQ_W-1:0]            ilv_gdet_sample,
+    output logic  [DETECTOR_LANES-1:0]                           ilv_gdet_erasure,
+    output logic  [DETECTOR_LANES-1:0][    LLR_W-1:0]            ilv_gdet_apriori,
+    input  logic                                                 gdet_ilv_valid,
+    output logic                                                 gdet_ilv_ready,
+    input  logic  [DETECTOR_LANES-1:0][    LLR_W-1:0]            gdet_ilv_llr,
     // decoder load and export
-    input  logic                                          ldpc_ilv_load_req,
-    output logic                                          ilv_ldpc_load_valid,
-    output logic  [        7:0]                           ilv_ldpc_load_circ,
-    output logic  [DEC_CPC-1:0][CIRC_BITS-1:0][LLR_W-1:0] ilv_ldpc_load_llr,
-    input  logic                                          ldpc_ilv_export_valid,
-    output logic                                          ilv_ldpc_export_ready,
-    input  logic  [        7:0]                           ldpc_ilv_export_circ,
-    input  logic  [DEC_CPC-1:0][CIRC_BITS-1:0][LLR_W-1:0] ldpc_ilv_export_llr
+    input  logic                                                 ldpc_ilv_load_req,
+    output logic                                                 ilv_ldpc_load_valid,
+    output logic  [        CIRC_W-1:0]                           ilv_ldpc_load_circ,
+    output logic  [       DEC_CPC-1:0][CIRC_BITS-1:0][LLR_W-1:0] ilv_ldpc_load_llr,
+    input  logic                                                 ldpc_ilv_export_valid,
+    output logic                                                 ilv_ldpc_export_ready,
+    input  logic  [        CIRC_W-1:0]                           ldpc_ilv_export_circ,
+    input  logic  [       DEC_CPC-1:0][CIRC_BITS-1:0][LLR_W-1:0] ldpc_ilv_export_llr
 );
 
-  localparam int unsigned WORDS = SECTOR_BITS / LANES;
-  localparam int unsigned PAIRS = WORDS / 2;
-  localparam int unsigned FRAMED_BEATS = MEDIA_BITS / LANES;
-  localparam int unsigned GROUP = ILV_GROUP_ROWS * MEDIA_CIRCS;
-  localparam int unsigned LLR_BANKS = 2 * LLR_BLOCKS;
+  localparam int unsigned WORDS = SAMPLE_WORDS;
+  localparam int unsigned PAIRS = SAMPLE_PAIRS;
+  localparam int unsigned GROUP = GROUP_ENTRIES;
   localparam int unsigned LLR_ADDR_W = $clog2(CODE_CIRCS / 2);
   localparam int unsigned LOAD_BEATS = CODE_CIRCS / DEC_CPC;
+  localparam int unsigned LANE_W = $clog2(LANES);
   localparam int unsigned RX_ENTRIES = 4;
+  localparam int unsigned RX_INDEX_W = $clog2(RX_ENTRIES);
   localparam int unsigned READ_FIFO_DEPTH = 4;
+  localparam int unsigned READ_PTR_W = $clog2(READ_FIFO_DEPTH);
+  localparam int unsigned READ_COUNT_W = $clog2(READ_FIFO_DEPTH + 1);
+  localparam int unsigned BLOCK0_BEATS = BLOCK0_BITS / LANES;
 
   typedef logic [LLR_WORD_LANES-1:0][LLR_W-1:0] llr_word_t;
-  typedef logic [2:0] rx_pointer_t;
+
+  // Reception queue pointers carry a wrap bit above the entry index
+  typedef logic [RX_INDEX_W:0] rx_pointer_t;
 
   typedef struct packed {
-    logic                                 first;
-    logic [2*LANES-1:0][EQ_W-1:0] sample;
-    logic [2*LANES-1:0]                   erasure;
+    logic                                        first;
+    logic [DETECTOR_LANES-1:0][EQ_W-1:0] sample;
+    logic [DETECTOR_LANES-1:0]                   erasure;
   } read_beat_t;
 
   // Two-cycle cadence for word transfers
@@ -96,18 +102,18 @@ module kr_ilv
   // Slot memories
   logic [SLOTS-1:0] slot_sample_write_en;
   logic [SLOTS-1:0] slot_sample_read_en;
-  logic [SLOTS-1:0][11:0] slot_sample_read_pair;
-  logic [SLOTS-1:0][2*LANES-1:0][EQ_W-1:0] slot_sample_read_sample;
-  logic [SLOTS-1:0][2*LANES-1:0] slot_sample_read_erasure;
+  logic [SLOTS-1:0][SAMPLE_PAIR_W-1:0] slot_sample_read_pair;
+  logic [SLOTS-1:0][DETECTOR_LANES-1:0][EQ_W-1:0] slot_sample_read_sample;
+  logic [SLOTS-1:0][DETECTOR_LANES-1:0] slot_sample_read_erasure;
   logic [SLOTS-1:0] slot_map_read_en;
-  logic [SLOTS-1:0][2*LANES-1:0] slot_map_read_flags;
+  logic [SLOTS-1:0][DETECTOR_LANES-1:0] slot_map_read_flags;
   logic [SLOTS-1:0][LLR_BANKS-1:0] slot_llr_en;
   logic [SLOTS-1:0][LLR_BANKS-1:0] slot_llr_we;
   logic [SLOTS-1:0][LLR_BANKS-1:0][LLR_ADDR_W-1:0] slot_llr_addr;
   llr_word_t [SLOTS-1:0][LLR_BANKS-1:0] slot_llr_wdata;
   llr_word_t [SLOTS-1:0][LLR_BANKS-1:0] slot_llr_rdata;
-  logic [12:0] writer_word_q;
-  logic [12:0] map_read_word;
+  logic [SAMPLE_WORD_W-1:0] writer_word_q;
+  logic [SAMPLE_WORD_W-1:0] map_read_word;
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
     kr_ilv_slot #(
@@ -136,8 +142,8 @@ module kr_ilv
   // Reception queue
   logic [RX_ENTRIES-1:0][SLOT_W-1:0] rx_slot_q;
   logic [RX_ENTRIES-1:0] rx_lost_q;
-  logic [RX_ENTRIES-1:0][15:0] rx_data_start_q;
-  logic [SLOTS-1:0][15:0] slot_data_start_q;
+  logic [RX_ENTRIES-1:0][STREAM_W-1:0] rx_data_start_q;
+  logic [SLOTS-1:0][STREAM_W-1:0] slot_data_start_q;
   rx_pointer_t push_q, writer_q, reader_q, decide_q, llr_q;
   logic [SLOT_W-1:0] writer_slot;
   logic [SLOT_W-1:0] reader_slot;
@@ -149,14 +155,14 @@ module kr_ilv
   logic llr_lost;
   logic frame_take;
 
-  assign writer_slot = rx_slot_q[writer_q[1:0]];
-  assign reader_slot = rx_slot_q[reader_q[1:0]];
-  assign llr_slot = rx_slot_q[llr_q[1:0]];
+  assign writer_slot = rx_slot_q[writer_q[RX_INDEX_W-1:0]];
+  assign reader_slot = rx_slot_q[reader_q[RX_INDEX_W-1:0]];
+  assign llr_slot = rx_slot_q[llr_q[RX_INDEX_W-1:0]];
   assign writer_active = (writer_q != push_q);
   assign reader_active = (reader_q != push_q);
   assign llr_active = (llr_q != push_q);
   assign llr_decided = llr_active && (llr_q != decide_q);
-  assign llr_lost = rx_lost_q[llr_q[1:0]];
+  assign llr_lost = rx_lost_q[llr_q[RX_INDEX_W-1:0]];
   assign frame_take = sync_ilv_frame_valid && (decide_q != push_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -169,14 +175,14 @@ module kr_ilv
       decide_q          <= '0;
     end else begin
       if (sched_ilv_rx_start) begin
-        rx_slot_q[push_q[1:0]] <= sched_ilv_rx_slot;
-        push_q <= push_q + 3'd1;
+        rx_slot_q[push_q[RX_INDEX_W-1:0]] <= sched_ilv_rx_slot;
+        push_q <= push_q + 1'b1;
       end
       if (frame_take) begin
-        rx_lost_q[decide_q[1:0]] <= (sync_ilv_frame_mark == MARK_NONE);
-        rx_data_start_q[decide_q[1:0]] <= sync_ilv_frame_start;
-        slot_data_start_q[rx_slot_q[decide_q[1:0]]] <= sync_ilv_frame_start;
-        decide_q <= decide_q + 3'd1;
+        rx_lost_q[decide_q[RX_INDEX_W-1:0]] <= (sync_ilv_frame_mark == MARK_NONE);
+        rx_data_start_q[decide_q[RX_INDEX_W-1:0]] <= sync_ilv_frame_start;
+        slot_data_start_q[rx_slot_q[decide_q[RX_INDEX_W-1:0]]] <= sync_ilv_frame_start;
+        decide_q <= decide_q + 1'b1;
       end
     end
   end
@@ -191,17 +197,17 @@ module kr_ilv
       writer_word_q <= '0;
       writer_q      <= '0;
     end else if (write_en) begin
-      if (writer_word_q == 13'(WORDS - 1)) begin
+      if (writer_word_q == SAMPLE_WORD_W'(WORDS - 1)) begin
         writer_word_q <= '0;
-        writer_q      <= writer_q + 3'd1;
+        writer_q      <= writer_q + 1'b1;
       end else begin
-        writer_word_q <= writer_word_q + 13'd1;
+        writer_word_q <= writer_word_q + 1'b1;
       end
     end
   end
 
   // Inline reader
-  logic [11:0] reader_pair_q;
+  logic [SAMPLE_PAIR_W-1:0] reader_pair_q;
   logic reader_available;
   logic reader_conflict;
   logic reader_issue;
@@ -209,17 +215,17 @@ module kr_ilv
   logic [SLOT_W-1:0] reader_slot_q;
   logic reader_first_q;
   read_beat_t read_fifo_q[READ_FIFO_DEPTH];
-  logic [1:0] read_head_q;
-  logic [1:0] read_tail_q;
-  logic [2:0] read_count_q;
+  logic [READ_PTR_W-1:0] read_head_q;
+  logic [READ_PTR_W-1:0] read_tail_q;
+  logic [READ_COUNT_W-1:0] read_count_q;
   logic read_pop;
 
   assign reader_available = (reader_q != writer_q) ||
-      (writer_word_q >= {reader_pair_q, 1'b1} + 13'd1);
+      (writer_word_q >= {reader_pair_q, 1'b1} + 1'b1);
   assign reader_conflict = write_en && (writer_slot == reader_slot) &&
       (writer_word_q[1] == reader_pair_q[0]);
   assign reader_issue = reader_active && reader_available && !reader_conflict &&
-      ((read_count_q + 3'(reader_issue_q)) < 3'(READ_FIFO_DEPTH));
+      ((read_count_q + READ_COUNT_W'(reader_issue_q)) < READ_COUNT_W'(READ_FIFO_DEPTH));
   assign read_pop = ilv_idet_valid && ilv_idet_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -233,19 +239,19 @@ module kr_ilv
     end else begin
       reader_issue_q <= reader_issue;
       if (reader_issue) begin
-        if (reader_pair_q == 12'(PAIRS - 1)) begin
+        if (reader_pair_q == SAMPLE_PAIR_W'(PAIRS - 1)) begin
           reader_pair_q <= '0;
-          reader_q      <= reader_q + 3'd1;
+          reader_q      <= reader_q + 1'b1;
         end else begin
-          reader_pair_q <= reader_pair_q + 12'd1;
+          reader_pair_q <= reader_pair_q + 1'b1;
         end
       end
-      read_count_q <= read_count_q + 3'(reader_issue_q) - 3'(read_pop);
+      read_count_q <= read_count_q + READ_COUNT_W'(reader_issue_q) - READ_COUNT_W'(read_pop);
       if (reader_issue_q) begin
-        read_tail_q <= read_tail_q + 2'd1;
+        read_tail_q <= read_tail_q + 1'b1;
       end
       if (read_pop) begin
-        read_head_q <= read_head_q + 2'd1;
+        read_head_q <= read_head_q + 1'b1;
       end
     end
   end
@@ -270,36 +276,64 @@ module kr_ilv
   assign ilv_idet_erasure = read_fifo_q[read_head_q].erasure;
 
   // Framed LLRs with erasure injection
-  logic [12:0] framed_beat_q;
-  logic [2:0] framed_group_q;
-  logic signed [13:0] framed_local_q;
+  logic [FRAMED_BEAT_W-1:0] framed_beat_q;
+  logic [FRAMED_BEAT_W-1:0] framed_beat_step;
+  logic [STREAM_W-1:0] framed_sample_stay;
+  logic [STREAM_W-1:0] framed_sample_step;
+  logic [GROUP_W-1:0] framed_group_q;
+  logic signed [LOCAL_W-1:0] framed_local_q;
   logic framed_all_q;
+  logic llr_decided_q;
   logic framed_open;
   logic framed_take;
   logic rx_fwd_ready;
-  logic [15:0] framed_sample;
-  logic [2:0] framed_shift_q;
+  logic [STREAM_W-1:0] framed_sample_q;
+  logic [LANE_W-1:0] framed_shift_q;
   logic [SLOT_W-1:0] map_slot_q;
   logic [LANES-1:0] framed_erase_s1;
   logic rx_word_valid;
-  logic [7:0] rx_word_circ;
-  logic [2:0] rx_word_block;
+  logic [CIRC_W-1:0] rx_word_circ;
+  logic [BLOCK_W-1:0] rx_word_block;
   logic rx_word_last;
   llr_word_t rx_word_llr;
   logic rx_fwd_idle_unused;
   logic rx_done_framed;
   logic rx_done_lost;
 
-  assign framed_open = llr_decided && !llr_lost && !framed_all_q;
+  assign framed_open = llr_decided_q && !llr_lost && !framed_all_q;
   assign sync_ilv_ready = framed_open && rx_fwd_ready;
   assign framed_take = sync_ilv_valid && sync_ilv_ready;
-  assign framed_sample = rx_data_start_q[llr_q[1:0]] + {framed_beat_q, 3'b000} +
-      ((framed_beat_q >= 13'(BLOCK0_BITS / LANES)) ? 16'(MARK_BITS) : 16'd0);
-  assign map_read_word = framed_sample[15:3];
+
+  // The stream bit of the next framed beat is formed a cycle ahead of its
+  // take, so the erasure map is addressed from a flop. Both candidates are
+  // summed from registers and the take only selects one. For the same reason
+  // a sector opens for framed beats one cycle after its decision and after
+  // the previous sector's end, when the sum has caught up.
+  assign framed_beat_step = framed_beat_q + 1'b1;
+  assign framed_sample_stay = rx_data_start_q[llr_q[RX_INDEX_W-1:0]] +
+      {framed_beat_q, LANE_W'(0)} +
+      ((framed_beat_q >= FRAMED_BEAT_W'(BLOCK0_BEATS)) ? STREAM_W'(MARK_BITS) : '0);
+  assign framed_sample_step = rx_data_start_q[llr_q[RX_INDEX_W-1:0]] +
+      {framed_beat_step, LANE_W'(0)} +
+      ((framed_beat_step >= FRAMED_BEAT_W'(BLOCK0_BEATS)) ? STREAM_W'(MARK_BITS) : '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      llr_decided_q <= 1'b0;
+    end else begin
+      llr_decided_q <= llr_decided && !ilv_sched_rx_done;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    framed_sample_q <= framed_take ? framed_sample_step : framed_sample_stay;
+  end
+
+  assign map_read_word = framed_sample_q[STREAM_W-1:LANE_W];
 
   always_ff @(posedge clk) begin
     if (framed_take) begin
-      framed_shift_q <= framed_sample[2:0];
+      framed_shift_q <= framed_sample_q[LANE_W-1:0];
       map_slot_q     <= llr_slot;
     end
   end
@@ -341,14 +375,14 @@ module kr_ilv
       llr_q          <= '0;
     end else begin
       if (framed_take) begin
-        framed_beat_q <= framed_beat_q + 13'd1;
-        if (framed_local_q == 14'(GROUP - LANES)) begin
+        framed_beat_q <= framed_beat_step;
+        if (framed_local_q == LOCAL_W'(GROUP - LANES)) begin
           framed_local_q <= '0;
-          framed_group_q <= framed_group_q + 3'd1;
+          framed_group_q <= framed_group_q + 1'b1;
         end else begin
-          framed_local_q <= framed_local_q + 14'(LANES);
+          framed_local_q <= framed_local_q + LOCAL_W'(LANES);
         end
-        if (framed_beat_q == 13'(FRAMED_BEATS - 1)) begin
+        if (framed_beat_q == FRAMED_BEAT_W'(FRAMED_BEATS - 1)) begin
           framed_all_q <= 1'b1;
         end
       end
@@ -357,21 +391,21 @@ module kr_ilv
         framed_group_q <= '0;
         framed_local_q <= '0;
         framed_all_q   <= 1'b0;
-        llr_q          <= llr_q + 3'd1;
+        llr_q          <= llr_q + 1'b1;
       end
     end
   end
 
   // Decoder load
-  logic [7:0] load_count_q;
+  logic [CIRC_W-1:0] load_count_q;
   logic load_issue;
   logic load_issue_q;
-  logic [7:0] load_circ_q;
+  logic [CIRC_W-1:0] load_circ_q;
   logic [SLOT_W-1:0] load_slot_q;
-  logic [7:0] load_circ;
+  logic [CIRC_W-1:0] load_circ;
 
-  assign load_issue = ldpc_ilv_load_req && (load_count_q < 8'(LOAD_BEATS));
-  assign load_circ  = (DEC_CPC == 2) ? {load_count_q[6:0], 1'b0} : load_count_q;
+  assign load_issue = ldpc_ilv_load_req && (load_count_q < CIRC_W'(LOAD_BEATS));
+  assign load_circ  = (DEC_CPC == 2) ? {load_count_q[CIRC_W-2:0], 1'b0} : load_count_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -384,7 +418,7 @@ module kr_ilv
       if (!ldpc_ilv_load_req) begin
         load_count_q <= '0;
       end else if (load_issue) begin
-        load_count_q <= load_count_q + 8'd1;
+        load_count_q <= load_count_q + 1'b1;
       end
     end
   end
@@ -398,8 +432,8 @@ module kr_ilv
       ilv_ldpc_load_circ <= load_circ_q;
       for (int d = 0; d < DEC_CPC; d++) begin
         for (int b = 0; b < LLR_BLOCKS; b++) begin
-          logic [3:0] bank;
-          bank = 4'(2 * b) + 4'(load_circ_q[0] ^ 1'(d));
+          logic [LLR_BANK_W-1:0] bank;
+          bank = LLR_BANK_W'(2 * b) + LLR_BANK_W'(load_circ_q[0] ^ 1'(d));
           for (int i = 0; i < LLR_WORD_LANES; i++) begin
             ilv_ldpc_load_llr[d][LLR_WORD_LANES*b+i] <= slot_llr_rdata[load_slot_q][bank][i];
           end
@@ -411,7 +445,7 @@ module kr_ilv
   // Decoder export, written the cycle after it is accepted. A last round has
   // already given its slot away, so its beats are taken and dropped.
   logic export_write_q;
-  logic [7:0] export_circ_q;
+  logic [CIRC_W-1:0] export_circ_q;
   logic [DEC_CPC-1:0][CIRC_BITS-1:0][LLR_W-1:0] export_llr_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -436,15 +470,15 @@ module kr_ilv
   logic gdet_owns;
   logic [SLOT_W-1:0] gdet_slot_q;
   logic gdet_sample_req;
-  logic [11:0] gdet_sample_pair;
+  logic [SAMPLE_PAIR_W-1:0] gdet_sample_pair;
   logic gdet_word_read_req;
-  logic [7:0] gdet_word_read_circ;
-  logic [2:0] gdet_word_read_block;
+  logic [CIRC_W-1:0] gdet_word_read_circ;
+  logic [BLOCK_W-1:0] gdet_word_read_block;
   llr_word_t gdet_word_read_data_q;
-  logic [3:0] gdet_read_bank_q;
+  logic [LLR_BANK_W-1:0] gdet_read_bank_q;
   logic gdet_word_write_valid;
-  logic [7:0] gdet_word_write_circ;
-  logic [2:0] gdet_word_write_block;
+  logic [CIRC_W-1:0] gdet_word_write_circ;
+  logic [BLOCK_W-1:0] gdet_word_write_block;
   llr_word_t gdet_word_write_llr;
   logic gdet_start;
 
@@ -512,8 +546,8 @@ module kr_ilv
       slot_map_read_en[s] = framed_take && (llr_slot == SLOT_W'(s));
 
       for (int k = 0; k < LLR_BANKS; k++) begin
-        logic [3:0] bank;
-        bank = 4'(k);
+        logic [LLR_BANK_W-1:0] bank;
+        bank = LLR_BANK_W'(k);
         slot_llr_en[s][k]    = 1'b0;
         slot_llr_we[s][k]    = 1'b0;
         slot_llr_addr[s][k]  = '0;

@@ -6,6 +6,7 @@
 module kr_ilv_fwd
   import kr_pkg::*;
   import kr_code_pkg::*;
+  import kr_ilv_pkg::*;
 #(
     parameter int unsigned LLR_W       = 6,
     parameter int unsigned MEDIA_LANES = 8
@@ -17,33 +18,35 @@ module kr_ilv_fwd
     // media-order beats
     input  logic                                     in_valid,
     output logic                                     in_ready,
-    input  logic        [            2:0]            in_group,
-    input  logic signed [           13:0]            in_local,
+    input  logic        [    GROUP_W-1:0]            in_group,
+    input  logic signed [    LOCAL_W-1:0]            in_local,
     input  logic        [MEDIA_LANES-1:0]            in_mask,
     input  logic        [MEDIA_LANES-1:0][LLR_W-1:0] in_llr,
     input  logic        [MEDIA_LANES-1:0]            in_erase_s1,
 
     // words
     output logic                                 word_valid,
-    output logic [               7:0]            word_circ,
-    output logic [               2:0]            word_block,
+    output logic [        CIRC_W-1:0]            word_circ,
+    output logic [       BLOCK_W-1:0]            word_block,
     output logic                                 word_last,
     output logic [LLR_WORD_LANES-1:0][LLR_W-1:0] word_llr,
     output logic                                 idle
 );
 
-  localparam int unsigned GROUP = ILV_GROUP_ROWS * MEDIA_CIRCS;
-  localparam logic [7:0] LAST_COLUMN = 8'(MEDIA_CIRCS - 1);
+  localparam int unsigned GROUP = GROUP_ENTRIES;
+  localparam int unsigned LOW_ROWS = 16;
+  localparam logic [CIRC_W-1:0] LAST_COLUMN = CIRC_W'(MEDIA_CIRCS - 1);
+  localparam logic [GROUP_W-1:0] LAST_GROUP = GROUP_W'(GROUPS - 1);
 
   // Half state
-  logic [1:0][2:0] half_group_q;
-  logic [1:0] half_full_q;
+  logic [HALVES-1:0][GROUP_W-1:0] half_group_q;
+  logic [HALVES-1:0] half_full_q;
 
   // Media pipe
   logic valid_s1_q, valid_s2_q;
   logic half_s1_q;
   logic half_s2_q;
-  logic signed [13:0] local_s1_q, local_s2_q;
+  logic signed [LOCAL_W-1:0] local_s1_q, local_s2_q;
   logic [MEDIA_LANES-1:0] mask_s1_q, mask_s2_q;
   logic [MEDIA_LANES-1:0][LLR_W-1:0] llr_s1_q, llr_s2_q;
   logic complete_s1_q, complete_s2_q;
@@ -57,7 +60,8 @@ module kr_ilv_fwd
   assign half_now = in_group[0];
   assign half_next = !in_group[0];
   assign in_ready = rst_n && (half_group_q[half_now] == in_group) && !half_full_q[half_now] &&
-      (!straddle || ((half_group_q[half_next] == 3'(in_group + 3'd1)) && !half_full_q[half_next]));
+      (!straddle || ((half_group_q[half_next] == GROUP_W'(in_group + 1'b1)) &&
+      !half_full_q[half_next]));
   assign in_take = in_valid && in_ready;
 
   // Lanes past the group, and entry 4679, which completes it
@@ -65,10 +69,10 @@ module kr_ilv_fwd
     complete = 1'b0;
     straddle = 1'b0;
     for (int i = 0; i < MEDIA_LANES; i++) begin
-      if (in_mask[i] && (in_local + 14'(i) >= $signed(14'(GROUP)))) begin
+      if (in_mask[i] && (in_local + LOCAL_W'(i) >= $signed(LOCAL_W'(GROUP)))) begin
         straddle = 1'b1;
       end
-      if (in_mask[i] && (in_local + 14'(i) == $signed(14'(GROUP - 1)))) begin
+      if (in_mask[i] && (in_local + LOCAL_W'(i) == $signed(LOCAL_W'(GROUP - 1)))) begin
         complete = 1'b1;
       end
     end
@@ -106,8 +110,8 @@ module kr_ilv_fwd
   // Drain
   logic drain_active_q;
   logic drain_phase_q;
-  logic [7:0] drain_column_q;
-  logic [2:0] drain_group_q;
+  logic [CIRC_W-1:0] drain_column_q;
+  logic [GROUP_W-1:0] drain_group_q;
   logic drain_half;
   logic drain_start;
   logic drain_end;
@@ -133,9 +137,9 @@ module kr_ilv_fwd
         if (drain_phase_q) begin
           if (drain_end) begin
             drain_active_q <= 1'b0;
-            drain_group_q  <= drain_group_q + 3'd1;
+            drain_group_q  <= drain_group_q + 1'b1;
           end else begin
-            drain_column_q <= drain_column_q + 8'd1;
+            drain_column_q <= drain_column_q + 1'b1;
           end
         end
       end
@@ -144,7 +148,7 @@ module kr_ilv_fwd
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      half_group_q <= {3'd1, 3'd0};
+      half_group_q <= {GROUP_W'(1), GROUP_W'(0)};
       half_full_q  <= '0;
     end else begin
       if (valid_s2_q && complete_s2_q) begin
@@ -152,7 +156,7 @@ module kr_ilv_fwd
       end
       if (drain_end) begin
         half_full_q[drain_half]  <= 1'b0;
-        half_group_q[drain_half] <= half_group_q[drain_half] + 3'd2;
+        half_group_q[drain_half] <= half_group_q[drain_half] + GROUP_W'(2);
       end
     end
   end
@@ -160,19 +164,20 @@ module kr_ilv_fwd
   // Storage
   logic word_en;
   logic word_phase;
-  logic [7:0] word_column;
+  logic [CIRC_W-1:0] word_column;
   logic [LLR_WORD_LANES-1:0][LLR_W-1:0] word_rdata;
   logic [MEDIA_LANES-1:0][LLR_W-1:0] media_rdata_unused;
 
   assign word_en = drain_start || drain_active_q;
   assign word_phase = drain_active_q && drain_phase_q;
-  assign word_column = drain_start ? 8'd0 : drain_column_q;
+  assign word_column = drain_start ? '0 : drain_column_q;
 
   kr_ilv_transpose #(
       .LLR_W      (LLR_W),
       .MEDIA_LANES(MEDIA_LANES)
   ) u_transpose (
       .clk        (clk),
+      .rst_n      (rst_n),
       .media_en   (valid_s2_q),
       .media_we   (1'b1),
       .media_half (half_s2_q),
@@ -189,46 +194,64 @@ module kr_ilv_fwd
       .word_rdata (word_rdata)
   );
 
-  // Word assembly: rows 0 to 15 one cycle, rows 16 to 23 the next
-  logic read_low_q, read_high_q;
-  logic [7:0] read_column_q;
-  logic [2:0] read_group_q;
-  logic [15:0][LLR_W-1:0] rows_low_q;
+  // Word assembly: rows 0 to 15 one cycle, rows 16 to 23 the next. The
+  // column and group of each read travel beside it through the transposer.
+  logic [TRANSPOSE_LATENCY-1:0] read_low_q;
+  logic [TRANSPOSE_LATENCY-1:0] read_high_q;
+  logic [TRANSPOSE_LATENCY-1:0][CIRC_W-1:0] read_column_q;
+  logic [TRANSPOSE_LATENCY-1:0][GROUP_W-1:0] read_group_q;
+  logic read_low;
+  logic read_high;
+  logic [CIRC_W-1:0] read_column;
+  logic [GROUP_W-1:0] read_group;
+  logic [LOW_ROWS-1:0][LLR_W-1:0] rows_low_q;
+
+  assign read_low = read_low_q[TRANSPOSE_LATENCY-1];
+  assign read_high = read_high_q[TRANSPOSE_LATENCY-1];
+  assign read_column = read_column_q[TRANSPOSE_LATENCY-1];
+  assign read_group = read_group_q[TRANSPOSE_LATENCY-1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_low_q  <= 1'b0;
-      read_high_q <= 1'b0;
+      read_low_q  <= '0;
+      read_high_q <= '0;
       word_valid  <= 1'b0;
     end else begin
-      read_low_q  <= word_en && !word_phase;
-      read_high_q <= word_en && word_phase;
-      word_valid  <= read_high_q;
+      read_low_q  <= {read_low_q[TRANSPOSE_LATENCY-2:0], word_en && !word_phase};
+      read_high_q <= {read_high_q[TRANSPOSE_LATENCY-2:0], word_en && word_phase};
+      word_valid  <= read_high;
     end
   end
 
   always_ff @(posedge clk) begin
     if (word_en) begin
-      read_column_q <= word_column;
-      read_group_q  <= drain_group_q;
+      read_column_q[0] <= word_column;
+      read_group_q[0]  <= drain_group_q;
     end
-    if (read_low_q) begin
-      for (int r = 0; r < 16; r++) begin
+    for (int stage = 1; stage < int'(TRANSPOSE_LATENCY); stage++) begin
+      if (read_low_q[stage-1] || read_high_q[stage-1]) begin
+        read_column_q[stage] <= read_column_q[stage-1];
+        read_group_q[stage]  <= read_group_q[stage-1];
+      end
+    end
+    if (read_low) begin
+      for (int r = 0; r < int'(LOW_ROWS); r++) begin
         rows_low_q[r] <= word_rdata[r];
       end
     end
-    if (read_high_q) begin
-      logic [7:0] circ;
-      circ = (read_column_q < 8'(SHORT_CIRC)) ? read_column_q : read_column_q + 8'd1;
+    if (read_high) begin
+      logic [CIRC_W-1:0] circ;
+      circ = (read_column < CIRC_W'(SHORT_CIRC)) ? read_column : read_column + 1'b1;
       word_circ  <= circ;
-      word_block <= read_group_q + ILV_SKEW[circ];
-      word_last  <= (read_column_q == LAST_COLUMN) && (read_group_q == 3'd7);
+      word_block <= read_group + ILV_SKEW[circ];
+      word_last  <= (read_column == LAST_COLUMN) && (read_group == LAST_GROUP);
       for (int r = 0; r < LLR_WORD_LANES; r++) begin
-        word_llr[r] <= (r < 16) ? rows_low_q[r] : word_rdata[r];
+        word_llr[r] <= (r < int'(LOW_ROWS)) ? rows_low_q[r] : word_rdata[r];
       end
     end
   end
 
-  assign idle = !valid_s1_q && !valid_s2_q && !drain_active_q && !half_full_q[0] && !half_full_q[1];
+  assign idle = !valid_s1_q && !valid_s2_q && !drain_active_q && !half_full_q[0] &&
+      !half_full_q[1] && (read_low_q == '0) && (read_high_q == '0) && !word_valid;
 
 endmodule

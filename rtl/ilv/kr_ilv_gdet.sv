@@ -6,6 +6,7 @@
 // the bank counts beats from reset.
 module kr_ilv_gdet
   import kr_pkg::*;
+  import kr_ilv_pkg::*;
 #(
     parameter int unsigned LLR_W = 6
 ) (
@@ -14,43 +15,48 @@ module kr_ilv_gdet
     input logic cycle_phase,
 
     // control
-    input  logic        start,
-    input  logic        abort,
-    input  logic [15:0] data_start,
-    output logic        active,
-    output logic        owns_slot,
-    output logic        done,
+    input  logic                start,
+    input  logic                abort,
+    input  logic [STREAM_W-1:0] data_start,
+    output logic                active,
+    output logic                owns_slot,
+    output logic                done,
 
     // slot samples, data one cycle after the request
-    output logic                         sample_req,
-    output logic [       11:0]           sample_pair,
-    input  logic [2*LANES-1:0][EQ_W-1:0] sample_data,
-    input  logic [2*LANES-1:0]           sample_erasure,
+    output logic                                sample_req,
+    output logic [ SAMPLE_PAIR_W-1:0]           sample_pair,
+    input  logic [DETECTOR_LANES-1:0][EQ_W-1:0] sample_data,
+    input  logic [DETECTOR_LANES-1:0]           sample_erasure,
 
     // slot LLR words
     output logic                                 word_read_req,
-    output logic [               7:0]            word_read_circ,
-    output logic [               2:0]            word_read_block,
+    output logic [        CIRC_W-1:0]            word_read_circ,
+    output logic [       BLOCK_W-1:0]            word_read_block,
     input  logic [LLR_WORD_LANES-1:0][LLR_W-1:0] word_read_data,
     output logic                                 word_write_valid,
-    output logic [               7:0]            word_write_circ,
-    output logic [               2:0]            word_write_block,
+    output logic [        CIRC_W-1:0]            word_write_circ,
+    output logic [       BLOCK_W-1:0]            word_write_block,
     output logic [LLR_WORD_LANES-1:0][LLR_W-1:0] word_write_llr,
 
     // global bank
-    output logic                          ilv_gdet_valid,
-    input  logic                          ilv_gdet_ready,
-    output logic                          ilv_gdet_start,
-    output logic [2*LANES-1:0][ EQ_W-1:0] ilv_gdet_sample,
-    output logic [2*LANES-1:0]            ilv_gdet_erasure,
-    output logic [2*LANES-1:0][LLR_W-1:0] ilv_gdet_apriori,
-    input  logic                          gdet_ilv_valid,
-    output logic                          gdet_ilv_ready,
-    input  logic [2*LANES-1:0][LLR_W-1:0] gdet_ilv_llr
+    output logic                                 ilv_gdet_valid,
+    input  logic                                 ilv_gdet_ready,
+    output logic                                 ilv_gdet_start,
+    output logic [DETECTOR_LANES-1:0][ EQ_W-1:0] ilv_gdet_sample,
+    output logic [DETECTOR_LANES-1:0]            ilv_gdet_erasure,
+    output logic [DETECTOR_LANES-1:0][LLR_W-1:0] ilv_gdet_apriori,
+    input  logic                                 gdet_ilv_valid,
+    output logic                                 gdet_ilv_ready,
+    input  logic [DETECTOR_LANES-1:0][LLR_W-1:0] gdet_ilv_llr
 );
 
-  localparam int unsigned MEDIA_LANES = 2 * LANES;
-  localparam int unsigned FIFO_DEPTH = 4;
+  localparam int unsigned MEDIA_LANES = DETECTOR_LANES;
+  localparam int unsigned ASSEMBLY_STAGES = TRANSPOSE_LATENCY;
+  // A beat holds its entry from the issue until it is popped, so the queue
+  // needs two entries more than the assembly stages to pass a beat per cycle
+  localparam int unsigned FIFO_DEPTH = ASSEMBLY_STAGES + 2;
+  localparam int unsigned FIFO_PTR_W = $clog2(FIFO_DEPTH);
+  localparam int unsigned FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
   localparam logic signed [LLR_W-1:0] LMAX = LLR_W'((1 << (LLR_W - 1)) - 1);
 
   typedef struct packed {
@@ -67,21 +73,31 @@ module kr_ilv_gdet
   logic pass_open_q;
 
   // Input side position
-  logic [11:0] in_beat;
+  logic [SAMPLE_PAIR_W-1:0] in_beat;
   logic in_first;
   logic in_last;
-  logic [2:0] in_group;
-  logic signed [13:0] in_local;
+  logic [GROUP_W-1:0] in_group;
+  logic signed [LOCAL_W-1:0] in_local;
   logic [MEDIA_LANES-1:0] in_data_mask;
   logic [MEDIA_LANES-1:0] in_mark_mask;
   logic [MEDIA_LANES-1:0] in_mark_bit;
   logic issue;
   logic rev_ready;
   logic [MEDIA_LANES-1:0][LLR_W-1:0] rev_llr;
-  logic [2:0] fifo_count_q;
-  logic fifo_push_q;
+  logic [FIFO_COUNT_W-1:0] fifo_count_q;
+  logic [ASSEMBLY_STAGES-1:0] assembly_valid_q;
+  logic [FIFO_COUNT_W-1:0] assembly_count;
+  logic fifo_push;
 
-  assign issue = issue_active_q && ((3'(fifo_count_q) + 3'(fifo_push_q)) < 3'(FIFO_DEPTH)) &&
+  // Beats in assembly hold their FIFO entries from the issue
+  always_comb begin
+    assembly_count = '0;
+    for (int stage = 0; stage < int'(ASSEMBLY_STAGES); stage++) begin
+      assembly_count += FIFO_COUNT_W'(assembly_valid_q[stage]);
+    end
+  end
+
+  assign issue = issue_active_q && ((fifo_count_q + assembly_count) < FIFO_COUNT_W'(FIFO_DEPTH)) &&
       (aborted_q || (in_data_mask == '0) || rev_ready);
 
   kr_ilv_media_map u_in_map (
@@ -122,35 +138,76 @@ module kr_ilv_gdet
   assign sample_req  = issue && !aborted_q;
   assign sample_pair = in_beat;
 
-  // Beat assembly, one cycle after the issue
-  logic first_s1_q;
-  logic aborted_s1_q;
-  logic [MEDIA_LANES-1:0] data_mask_s1_q;
-  logic [MEDIA_LANES-1:0] mark_mask_s1_q;
-  logic [MEDIA_LANES-1:0] mark_bit_s1_q;
+  // Beat assembly. The samples come one cycle after the issue and the
+  // a-priori LLRs TRANSPOSE_LATENCY cycles after it, so the lane flags and the
+  // samples wait beside them.
+  typedef struct packed {
+    logic                   first;
+    logic                   aborted;
+    logic [MEDIA_LANES-1:0] data_mask;
+    logic [MEDIA_LANES-1:0] mark_mask;
+    logic [MEDIA_LANES-1:0] mark_bit;
+  } lanes_t;
+
+  typedef struct packed {
+    logic [MEDIA_LANES-1:0][EQ_W-1:0] sample;
+    logic [MEDIA_LANES-1:0]                   erasure;
+  } samples_t;
+
+  lanes_t [ASSEMBLY_STAGES-1:0] lanes_q;
+  samples_t [ASSEMBLY_STAGES-1:1] samples_q;
+  lanes_t push_lanes;
+  samples_t push_samples;
   beat_t push_beat;
 
-  always_ff @(posedge clk) begin
-    if (issue) begin
-      first_s1_q     <= in_first;
-      aborted_s1_q   <= aborted_q;
-      data_mask_s1_q <= in_data_mask;
-      mark_mask_s1_q <= in_mark_mask;
-      mark_bit_s1_q  <= in_mark_bit;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      assembly_valid_q <= '0;
+    end else begin
+      assembly_valid_q <= {assembly_valid_q[ASSEMBLY_STAGES-2:0], issue};
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      lanes_q[0] <= '{
+          first: in_first,
+          aborted: aborted_q,
+          data_mask: in_data_mask,
+          mark_mask: in_mark_mask,
+          mark_bit: in_mark_bit
+      };
+    end
+    if (assembly_valid_q[0]) begin
+      samples_q[1] <= '{sample : sample_data, erasure: sample_erasure};
+    end
+    for (int stage = 1; stage < int'(ASSEMBLY_STAGES); stage++) begin
+      if (assembly_valid_q[stage-1]) begin
+        lanes_q[stage] <= lanes_q[stage-1];
+      end
+    end
+    for (int stage = 2; stage < int'(ASSEMBLY_STAGES); stage++) begin
+      if (assembly_valid_q[stage-1]) begin
+        samples_q[stage] <= samples_q[stage-1];
+      end
+    end
+  end
+
+  assign push_lanes = lanes_q[ASSEMBLY_STAGES-1];
+  assign push_samples = samples_q[ASSEMBLY_STAGES-1];
+  assign fifo_push = assembly_valid_q[ASSEMBLY_STAGES-1];
+
   always_comb begin
-    push_beat.first   = first_s1_q;
-    push_beat.sample  = aborted_s1_q ? '0 : sample_data;
-    push_beat.erasure = aborted_s1_q ? '1 : sample_erasure;
+    push_beat.first   = push_lanes.first;
+    push_beat.sample  = push_lanes.aborted ? '0 : push_samples.sample;
+    push_beat.erasure = push_lanes.aborted ? '1 : push_samples.erasure;
     for (int i = 0; i < MEDIA_LANES; i++) begin
-      if (aborted_s1_q) begin
+      if (push_lanes.aborted) begin
         push_beat.apriori[i] = '0;
-      end else if (data_mask_s1_q[i]) begin
+      end else if (push_lanes.data_mask[i]) begin
         push_beat.apriori[i] = rev_llr[i];
-      end else if (mark_mask_s1_q[i]) begin
-        push_beat.apriori[i] = mark_bit_s1_q[i] ? -LMAX : LMAX;
+      end else if (push_lanes.mark_mask[i]) begin
+        push_beat.apriori[i] = push_lanes.mark_bit[i] ? -LMAX : LMAX;
       end else begin
         push_beat.apriori[i] = '0;
       end
@@ -159,8 +216,8 @@ module kr_ilv_gdet
 
   // Output queue
   beat_t fifo_q[FIFO_DEPTH];
-  logic [1:0] fifo_head_q;
-  logic [1:0] fifo_tail_q;
+  logic [FIFO_PTR_W-1:0] fifo_head_q;
+  logic [FIFO_PTR_W-1:0] fifo_tail_q;
   logic fifo_pop;
 
   assign fifo_pop = ilv_gdet_valid && ilv_gdet_ready;
@@ -172,34 +229,32 @@ module kr_ilv_gdet
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fifo_push_q  <= 1'b0;
       fifo_count_q <= '0;
       fifo_head_q  <= '0;
       fifo_tail_q  <= '0;
     end else begin
-      fifo_push_q  <= issue;
-      fifo_count_q <= fifo_count_q + 3'(fifo_push_q) - 3'(fifo_pop);
-      if (fifo_push_q) begin
-        fifo_tail_q <= fifo_tail_q + 2'd1;
+      fifo_count_q <= fifo_count_q + FIFO_COUNT_W'(fifo_push) - FIFO_COUNT_W'(fifo_pop);
+      if (fifo_push) begin
+        fifo_tail_q <= (fifo_tail_q == FIFO_PTR_W'(FIFO_DEPTH - 1)) ? '0 : fifo_tail_q + 1'b1;
       end
       if (fifo_pop) begin
-        fifo_head_q <= fifo_head_q + 2'd1;
+        fifo_head_q <= (fifo_head_q == FIFO_PTR_W'(FIFO_DEPTH - 1)) ? '0 : fifo_head_q + 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (fifo_push_q) begin
+    if (fifo_push) begin
       fifo_q[fifo_tail_q] <= push_beat;
     end
   end
 
   // Output side position
-  logic [11:0] out_beat_unused;
+  logic [SAMPLE_PAIR_W-1:0] out_beat_unused;
   logic out_first_unused;
   logic out_last;
-  logic [2:0] out_group;
-  logic signed [13:0] out_local;
+  logic [GROUP_W-1:0] out_group;
+  logic signed [LOCAL_W-1:0] out_local;
   logic [MEDIA_LANES-1:0] out_data_mask;
   logic [MEDIA_LANES-1:0] out_mark_mask_unused;
   logic [MEDIA_LANES-1:0] out_mark_bit_unused;
@@ -293,7 +348,8 @@ module kr_ilv_gdet
   assign active = pass_open_q;
   assign owns_slot = pass_open_q && !aborted_q;
 
-  assign done = pass_open_q && !issue_active_q && !drain_active_q && (fifo_count_q == '0) &&
+  assign done = pass_open_q && !issue_active_q && !drain_active_q && (assembly_valid_q == '0) &&
+      (fifo_count_q == '0) &&
       (fwd_done_q || (fwd_word_valid && fwd_word_last));
 
 endmodule

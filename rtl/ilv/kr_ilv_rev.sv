@@ -6,6 +6,7 @@
 module kr_ilv_rev
   import kr_pkg::*;
   import kr_code_pkg::*;
+  import kr_ilv_pkg::*;
 #(
     parameter int unsigned LLR_W = 6
 ) (
@@ -16,31 +17,33 @@ module kr_ilv_rev
 
     // word reads, data back two cycles after the request
     output logic                                 word_req,
-    output logic [               7:0]            word_circ,
-    output logic [               2:0]            word_block,
+    output logic [        CIRC_W-1:0]            word_circ,
+    output logic [       BLOCK_W-1:0]            word_block,
     input  logic [LLR_WORD_LANES-1:0][LLR_W-1:0] word_data,
 
-    // media side
-    input  logic                                 media_valid,
-    output logic                                 media_ready,
-    input  logic        [        2:0]            media_group,
-    input  logic signed [       13:0]            media_local,
-    input  logic        [2*LANES-1:0]            media_mask,
-    output logic        [2*LANES-1:0][LLR_W-1:0] media_llr
+    // media side, data TRANSPOSE_LATENCY cycles after the beat is taken
+    input  logic                                        media_valid,
+    output logic                                        media_ready,
+    input  logic        [       GROUP_W-1:0]            media_group,
+    input  logic signed [       LOCAL_W-1:0]            media_local,
+    input  logic        [DETECTOR_LANES-1:0]            media_mask,
+    output logic        [DETECTOR_LANES-1:0][LLR_W-1:0] media_llr
 );
 
-  localparam int unsigned GROUP = ILV_GROUP_ROWS * MEDIA_CIRCS;
-  localparam int unsigned MEDIA_LANES = 2 * LANES;
-  localparam logic [7:0] LAST_COLUMN = 8'(MEDIA_CIRCS - 1);
+  localparam int unsigned GROUP = GROUP_ENTRIES;
+  localparam int unsigned MEDIA_LANES = DETECTOR_LANES;
+  localparam logic [CIRC_W-1:0] LAST_COLUMN = CIRC_W'(MEDIA_CIRCS - 1);
+  localparam logic [GROUP_W-1:0] LAST_GROUP = GROUP_W'(GROUPS - 1);
+  localparam int unsigned WRITE_STAGES = 3;
 
-  logic [1:0][2:0] half_group_q;
-  logic [1:0] half_full_q;
+  logic [HALVES-1:0][GROUP_W-1:0] half_group_q;
+  logic [HALVES-1:0] half_full_q;
 
   // Fill control
   logic fill_active_q;
   logic fill_done_q;
-  logic [2:0] fill_group_q;
-  logic [7:0] fill_column_q;
+  logic [GROUP_W-1:0] fill_group_q;
+  logic [CIRC_W-1:0] fill_column_q;
   logic fill_half;
   logic fill_issue;
   logic fill_last;
@@ -69,41 +72,41 @@ module kr_ilv_rev
     end else if (fill_issue) begin
       if (fill_last) begin
         fill_active_q <= 1'b0;
-        fill_group_q  <= fill_group_q + 3'd1;
-        fill_done_q   <= (fill_group_q == 3'd7);
+        fill_group_q  <= fill_group_q + 1'b1;
+        fill_done_q   <= (fill_group_q == LAST_GROUP);
       end else begin
-        fill_column_q <= fill_column_q + 8'd1;
+        fill_column_q <= fill_column_q + 1'b1;
       end
     end
   end
 
   always_comb begin
-    logic [7:0] circ;
-    circ = (fill_column_q < 8'(SHORT_CIRC)) ? fill_column_q : fill_column_q + 8'd1;
+    logic [CIRC_W-1:0] circ;
+    circ = (fill_column_q < CIRC_W'(SHORT_CIRC)) ? fill_column_q : fill_column_q + 1'b1;
     word_req = fill_issue;
     word_circ = circ;
     word_block = fill_group_q + ILV_SKEW[circ];
   end
 
   // Word writes two and three cycles after the request
-  logic [2:0] write_pending_q;
-  logic [2:0][7:0] write_column_q;
-  logic [2:0][2:0] write_group_q;
-  logic [2:0] write_last_q;
+  logic [WRITE_STAGES-1:0] write_pending_q;
+  logic [WRITE_STAGES-1:0][CIRC_W-1:0] write_column_q;
+  logic [WRITE_STAGES-1:0][GROUP_W-1:0] write_group_q;
+  logic [WRITE_STAGES-1:0] write_last_q;
   logic [LLR_WORD_LANES-1:0][LLR_W-1:0] word_hold_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_pending_q <= '0;
     end else begin
-      write_pending_q <= {write_pending_q[1:0], fill_issue};
+      write_pending_q <= {write_pending_q[WRITE_STAGES-2:0], fill_issue};
     end
   end
 
   always_ff @(posedge clk) begin
-    write_column_q <= {write_column_q[1:0], fill_column_q};
-    write_group_q  <= {write_group_q[1:0], fill_group_q};
-    write_last_q   <= {write_last_q[1:0], fill_last};
+    write_column_q <= {write_column_q[WRITE_STAGES-2:0], fill_column_q};
+    write_group_q  <= {write_group_q[WRITE_STAGES-2:0], fill_group_q};
+    write_last_q   <= {write_last_q[WRITE_STAGES-2:0], fill_last};
     if (write_pending_q[1]) begin
       word_hold_q <= word_data;
     end
@@ -111,7 +114,7 @@ module kr_ilv_rev
 
   logic word_en;
   logic word_phase;
-  logic [7:0] word_column;
+  logic [CIRC_W-1:0] word_column;
   logic word_half;
   logic [LLR_WORD_LANES-1:0][LLR_W-1:0] word_wdata;
   logic [LLR_WORD_LANES-1:0][LLR_W-1:0] word_rdata_unused;
@@ -132,17 +135,17 @@ module kr_ilv_rev
   assign half_next = !media_group[0];
   assign media_ready = rst_n && !restart && (half_group_q[half_now] == media_group) &&
       half_full_q[half_now] &&
-      (!straddle || ((half_group_q[half_next] == 3'(media_group + 3'd1)) &&
+      (!straddle || ((half_group_q[half_next] == GROUP_W'(media_group + 1'b1)) &&
       half_full_q[half_next]));
 
   always_comb begin
     release_now = 1'b0;
     straddle = 1'b0;
     for (int i = 0; i < MEDIA_LANES; i++) begin
-      if (media_mask[i] && (media_local + 14'(i) >= $signed(14'(GROUP)))) begin
+      if (media_mask[i] && (media_local + LOCAL_W'(i) >= $signed(LOCAL_W'(GROUP)))) begin
         straddle = 1'b1;
       end
-      if (media_mask[i] && (media_local + 14'(i) == $signed(14'(GROUP - 1)))) begin
+      if (media_mask[i] && (media_local + LOCAL_W'(i) == $signed(LOCAL_W'(GROUP - 1)))) begin
         release_now = 1'b1;
       end
     end
@@ -150,10 +153,10 @@ module kr_ilv_rev
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      half_group_q <= {3'd1, 3'd0};
+      half_group_q <= {GROUP_W'(1), GROUP_W'(0)};
       half_full_q  <= '0;
     end else if (restart) begin
-      half_group_q <= {3'd1, 3'd0};
+      half_group_q <= {GROUP_W'(1), GROUP_W'(0)};
       half_full_q  <= '0;
     end else begin
       if (write_pending_q[2] && write_last_q[2]) begin
@@ -161,7 +164,7 @@ module kr_ilv_rev
       end
       if (media_valid && media_ready && release_now) begin
         half_full_q[half_now]  <= 1'b0;
-        half_group_q[half_now] <= half_group_q[half_now] + 3'd2;
+        half_group_q[half_now] <= half_group_q[half_now] + GROUP_W'(2);
       end
     end
   end
@@ -171,6 +174,7 @@ module kr_ilv_rev
       .MEDIA_LANES(MEDIA_LANES)
   ) u_transpose (
       .clk        (clk),
+      .rst_n      (rst_n),
       .media_en   (media_valid && media_ready),
       .media_we   (1'b0),
       .media_half (half_now),

@@ -1,30 +1,30 @@
 // Memories of one slot: samples, erasure map and LLR words
 module kr_ilv_slot
   import kr_pkg::*;
+  import kr_ilv_pkg::*;
 #(
-    parameter int unsigned LLR_W = 6,
-    localparam int unsigned LLR_BANKS = 2 * LLR_BLOCKS,
-    localparam int unsigned LLR_DEPTH = CODE_CIRCS / 2,
+    parameter  int unsigned LLR_W      = 6,
+    localparam int unsigned LLR_DEPTH  = CODE_CIRCS / 2,
     localparam int unsigned LLR_ADDR_W = $clog2(LLR_DEPTH)
 ) (
     input logic clk,
 
     // front-end word w into sample bank w % 4 and map bank w % 2
-    input logic                       sample_write_en,
-    input logic [     12:0]           sample_write_word,
-    input logic [LANES-1:0][EQ_W-1:0] sample_write_sample,
-    input logic [LANES-1:0]           sample_write_erasure,
+    input logic                               sample_write_en,
+    input logic [SAMPLE_WORD_W-1:0]           sample_write_word,
+    input logic [        LANES-1:0][EQ_W-1:0] sample_write_sample,
+    input logic [        LANES-1:0]           sample_write_erasure,
 
     // detector beat m from words 2m and 2m + 1
-    input  logic                         sample_read_en,
-    input  logic [       11:0]           sample_read_pair,
-    output logic [2*LANES-1:0][EQ_W-1:0] sample_read_sample,
-    output logic [2*LANES-1:0]           sample_read_erasure,
+    input  logic                                sample_read_en,
+    input  logic [ SAMPLE_PAIR_W-1:0]           sample_read_pair,
+    output logic [DETECTOR_LANES-1:0][EQ_W-1:0] sample_read_sample,
+    output logic [DETECTOR_LANES-1:0]           sample_read_erasure,
 
     // flags of words w and w + 1
-    input  logic               map_read_en,
-    input  logic [       12:0] map_read_word,
-    output logic [2*LANES-1:0] map_read_flags,
+    input  logic                      map_read_en,
+    input  logic [ SAMPLE_WORD_W-1:0] map_read_word,
+    output logic [DETECTOR_LANES-1:0] map_read_flags,
 
     // LLR banks, bank 2b + parity
     input  logic [LLR_BANKS-1:0]                                llr_en,
@@ -34,8 +34,10 @@ module kr_ilv_slot
     output logic [LLR_BANKS-1:0][LLR_WORD_LANES-1:0][LLR_W-1:0] llr_rdata
 );
 
-  localparam int unsigned WORDS = SECTOR_BITS / LANES;
+  localparam int unsigned WORDS = SAMPLE_WORDS;
   localparam int unsigned SAMPLE_BANKS = 4;
+  localparam int unsigned SAMPLE_BANK_W = $clog2(SAMPLE_BANKS);
+  localparam int unsigned MAP_BANKS = 2;
   localparam int unsigned SAMPLE_DEPTH = (WORDS + SAMPLE_BANKS - 1) / SAMPLE_BANKS;
   localparam int unsigned SAMPLE_ADDR_W = $clog2(SAMPLE_DEPTH);
   localparam int unsigned MAP_DEPTH = (WORDS + 1) / 2;
@@ -58,10 +60,10 @@ module kr_ilv_slot
 
   always_comb begin
     for (int k = 0; k < SAMPLE_BANKS; k++) begin
-      if (sample_write_en && (sample_write_word[1:0] == 2'(k))) begin
+      if (sample_write_en && (sample_write_word[SAMPLE_BANK_W-1:0] == SAMPLE_BANK_W'(k))) begin
         bank_en[k]   = 1'b1;
         bank_we[k]   = 1'b1;
-        bank_addr[k] = SAMPLE_ADDR_W'(sample_write_word >> 2);
+        bank_addr[k] = SAMPLE_ADDR_W'(sample_write_word >> SAMPLE_BANK_W);
       end else begin
         bank_en[k]   = sample_read_en && (sample_read_pair[0] == 1'(k / 2));
         bank_we[k]   = 1'b0;
@@ -102,14 +104,14 @@ module kr_ilv_slot
   end
 
   // Erasure map
-  logic [1:0][LANES-1:0] map_rdata;
-  logic [1:0][MAP_ADDR_W-1:0] map_read_addr;
+  logic [MAP_BANKS-1:0][LANES-1:0] map_rdata;
+  logic [MAP_BANKS-1:0][MAP_ADDR_W-1:0] map_read_addr;
   logic map_odd_q;
 
-  assign map_read_addr[0] = MAP_ADDR_W'((map_read_word + 13'd1) >> 1);
+  assign map_read_addr[0] = MAP_ADDR_W'((map_read_word + 1'b1) >> 1);
   assign map_read_addr[1] = MAP_ADDR_W'(map_read_word >> 1);
 
-  for (genvar k = 0; k < 2; k++) begin : g_map
+  for (genvar k = 0; k < MAP_BANKS; k++) begin : g_map
     kr_ram_1r1w #(
         .WIDTH(LANES),
         .DEPTH(MAP_DEPTH)

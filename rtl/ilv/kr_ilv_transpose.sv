@@ -3,15 +3,18 @@
 // media side moves up to MEDIA_LANES consecutive entries per cycle, one per
 // bank, and the word side moves the 24 rows of one column in two cycles (rows
 // 0 to 15, then 16 to 23), again one per bank because 195 is 3 modulo 16.
+// Bank ports and read data are registered, so a read returns its data
+// TRANSPOSE_LATENCY cycles after the access and a write lands one cycle after
+// it.
 module kr_ilv_transpose
   import kr_pkg::*;
+  import kr_ilv_pkg::*;
 #(
-    parameter  int unsigned LLR_W       = 6,
-    parameter  int unsigned MEDIA_LANES = 16,
-    localparam int unsigned LOCAL_W     = 14,
-    localparam int unsigned COLUMN_W    = 8
+    parameter int unsigned LLR_W       = 6,
+    parameter int unsigned MEDIA_LANES = 16
 ) (
     input logic clk,
+    input logic rst_n,
 
     // media side, up to MEDIA_LANES consecutive entries
     input  logic                                     media_en,
@@ -27,29 +30,39 @@ module kr_ilv_transpose
     input  logic                                 word_we,
     input  logic                                 word_half,
     input  logic                                 word_phase,
-    input  logic [      COLUMN_W-1:0]            word_column,
+    input  logic [        CIRC_W-1:0]            word_column,
     input  logic [LLR_WORD_LANES-1:0][LLR_W-1:0] word_wdata,
     output logic [LLR_WORD_LANES-1:0][LLR_W-1:0] word_rdata
 );
 
-  localparam int unsigned BANKS = 16;
-  localparam int unsigned GROUP = ILV_GROUP_ROWS * MEDIA_CIRCS;
+  localparam int unsigned BANKS = TRANSPOSE_BANKS;
+  localparam int unsigned BANK_W = $clog2(BANKS);
+  localparam int unsigned GROUP = GROUP_ENTRIES;
   localparam int unsigned DEPTH = (GROUP + BANKS - 1) / BANKS;
   localparam int unsigned ADDR_W = $clog2(DEPTH);
+  localparam int unsigned ROW_W = $clog2(LLR_WORD_LANES);
+  localparam int unsigned ENTRY_W = $clog2(GROUP);
+  localparam int unsigned COLUMN_STEP = MEDIA_CIRCS % BANKS;
+  localparam int unsigned ROW_STEP = 11;  // inverse of COLUMN_STEP modulo BANKS
+  localparam int unsigned SELECT_STAGES = TRANSPOSE_LATENCY - 1;
 
   typedef logic [BANKS-1:0][ADDR_W-1:0] bank_addr_t;
 
-  bank_addr_t media_addr[2];
-  logic [1:0][BANKS-1:0] media_bank_en;
-  logic [1:0][BANKS-1:0][LLR_W-1:0] media_bank_wdata;
+  bank_addr_t media_addr[HALVES];
+  logic [HALVES-1:0][BANKS-1:0] media_bank_en;
+  logic [HALVES-1:0][BANKS-1:0][LLR_W-1:0] media_bank_wdata;
   bank_addr_t word_addr;
   logic [BANKS-1:0] word_bank_en;
   logic [BANKS-1:0][LLR_W-1:0] word_bank_wdata;
-  logic [1:0][BANKS-1:0] bank_en;
-  logic [1:0][BANKS-1:0] bank_we;
-  bank_addr_t bank_addr[2];
-  logic [1:0][BANKS-1:0][LLR_W-1:0] bank_wdata;
-  logic [1:0][BANKS-1:0][LLR_W-1:0] bank_rdata;
+  logic [HALVES-1:0][BANKS-1:0] bank_en;
+  logic [HALVES-1:0][BANKS-1:0] bank_we;
+  bank_addr_t bank_addr[HALVES];
+  logic [HALVES-1:0][BANKS-1:0][LLR_W-1:0] bank_wdata;
+  logic [HALVES-1:0][BANKS-1:0] bank_en_q;
+  logic [HALVES-1:0][BANKS-1:0] bank_we_q;
+  bank_addr_t bank_addr_q[HALVES];
+  logic [HALVES-1:0][BANKS-1:0][LLR_W-1:0] bank_wdata_q;
+  logic [HALVES-1:0][BANKS-1:0][LLR_W-1:0] bank_rdata;
 
   logic [BANKS-1:0] media_mask_wide;
   logic [BANKS-1:0][LLR_W-1:0] media_wdata_wide;
@@ -59,15 +72,15 @@ module kr_ilv_transpose
 
   // Media side: bank k of a half takes lane (k - base) mod 16
   always_comb begin
-    for (int h = 0; h < 2; h++) begin
+    for (int h = 0; h < HALVES; h++) begin
       logic signed [LOCAL_W-1:0] base;
       base = (1'(h) == media_half) ? media_local : media_local - $signed(LOCAL_W'(GROUP));
       for (int k = 0; k < BANKS; k++) begin
-        logic [3:0] lane;
+        logic [BANK_W-1:0] lane;
         logic signed [LOCAL_W-1:0] entry;
-        lane = 4'(k) - base[3:0];
+        lane = BANK_W'(k) - base[BANK_W-1:0];
         entry = base + LOCAL_W'(lane);
-        media_addr[h][k] = ADDR_W'(entry >>> 4);
+        media_addr[h][k] = ADDR_W'(entry >>> BANK_W);
         media_bank_en[h][k] = media_en && media_mask_wide[lane] && (entry >= 0) &&
             (entry < $signed(LOCAL_W'(GROUP)));
         media_bank_wdata[h][k] = media_wdata_wide[lane];
@@ -78,21 +91,21 @@ module kr_ilv_transpose
   // Word side: bank k holds row 11*(k - p) mod 16 of the phase
   always_comb begin
     for (int k = 0; k < BANKS; k++) begin
-      logic [ 3:0] row_low;
-      logic [ 4:0] row;
-      logic [12:0] entry;
-      row_low = 4'(4'(11) * (4'(k) - word_column[3:0]));
+      logic [ BANK_W-1:0] row_low;
+      logic [  ROW_W-1:0] row;
+      logic [ENTRY_W-1:0] entry;
+      row_low = BANK_W'(BANK_W'(ROW_STEP) * (BANK_W'(k) - word_column[BANK_W-1:0]));
       row = {word_phase, row_low};
-      entry = 13'(row) * 13'(MEDIA_CIRCS) + 13'(word_column);
-      word_addr[k] = ADDR_W'(entry >> 4);
-      word_bank_en[k] = word_en && (!word_phase || !row_low[3]);
-      word_bank_wdata[k] = word_wdata[(row<5'(LLR_WORD_LANES))?row : 5'(0)];
+      entry = ENTRY_W'(row) * ENTRY_W'(MEDIA_CIRCS) + ENTRY_W'(word_column);
+      word_addr[k] = ADDR_W'(entry >> BANK_W);
+      word_bank_en[k] = word_en && (!word_phase || !row_low[BANK_W-1]);
+      word_bank_wdata[k] = word_wdata[(row<ROW_W'(LLR_WORD_LANES))?row : ROW_W'(0)];
     end
   end
 
   // Bank ports
   always_comb begin
-    for (int h = 0; h < 2; h++) begin
+    for (int h = 0; h < HALVES; h++) begin
       for (int k = 0; k < BANKS; k++) begin
         if (media_bank_en[h][k]) begin
           bank_en[h][k]    = 1'b1;
@@ -109,38 +122,79 @@ module kr_ilv_transpose
     end
   end
 
-  for (genvar h = 0; h < 2; h++) begin : g_half
+  // Both sides go through the same port register, so the order of their
+  // accesses to a bank is the order in which they were made.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_en_q <= '0;
+    end else begin
+      bank_en_q <= bank_en;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    bank_we_q    <= bank_we;
+    bank_addr_q  <= bank_addr;
+    bank_wdata_q <= bank_wdata;
+  end
+
+  for (genvar h = 0; h < HALVES; h++) begin : g_half
     for (genvar k = 0; k < BANKS; k++) begin : g_bank
       kr_ram_1rw #(
           .WIDTH(LLR_W),
           .DEPTH(DEPTH)
       ) u_bank (
           .clk  (clk),
-          .en   (bank_en[h][k]),
-          .we   (bank_we[h][k]),
-          .addr (bank_addr[h][k]),
-          .wdata(bank_wdata[h][k]),
+          .en   (bank_en_q[h][k]),
+          .we   (bank_we_q[h][k]),
+          .addr (bank_addr_q[h][k]),
+          .wdata(bank_wdata_q[h][k]),
           .rdata(bank_rdata[h][k])
       );
     end
   end
 
-  // Read selection, one cycle behind the access
-  logic media_half_q;
-  logic signed [LOCAL_W-1:0] media_local_q;
-  logic word_half_q;
-  logic word_phase_q;
-  logic [3:0] word_column_q;
+  // Read selection, kept beside the access until the bank data arrives
+  logic [SELECT_STAGES-1:0] media_read_q;
+  logic [SELECT_STAGES-1:0] media_half_q;
+  logic [SELECT_STAGES-1:0][LOCAL_W-1:0] media_local_q;
+  logic [SELECT_STAGES-1:0] word_read_q;
+  logic [SELECT_STAGES-1:0] word_half_q;
+  logic [SELECT_STAGES-1:0] word_phase_q;
+  logic [SELECT_STAGES-1:0][BANK_W-1:0] word_column_q;
+  logic [MEDIA_LANES-1:0][LLR_W-1:0] media_select;
+  logic [LLR_WORD_LANES-1:0][LLR_W-1:0] word_select;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      media_read_q <= '0;
+      word_read_q  <= '0;
+    end else begin
+      media_read_q <= {media_read_q[SELECT_STAGES-2:0], media_en && !media_we};
+      word_read_q  <= {word_read_q[SELECT_STAGES-2:0], word_en && !word_we};
+    end
+  end
 
   always_ff @(posedge clk) begin
-    if (media_en) begin
-      media_half_q  <= media_half;
-      media_local_q <= media_local;
+    if (media_en && !media_we) begin
+      media_half_q[0]  <= media_half;
+      media_local_q[0] <= media_local;
     end
-    if (word_en) begin
-      word_half_q   <= word_half;
-      word_phase_q  <= word_phase;
-      word_column_q <= word_column[3:0];
+    if (word_en && !word_we) begin
+      word_half_q[0]   <= word_half;
+      word_phase_q[0]  <= word_phase;
+      word_column_q[0] <= word_column[BANK_W-1:0];
+    end
+    for (int stage = 1; stage < SELECT_STAGES; stage++) begin
+      if (media_read_q[stage-1]) begin
+        media_half_q[stage]  <= media_half_q[stage-1];
+        media_local_q[stage] <= media_local_q[stage-1];
+      end
+      if (word_read_q[stage-1]) begin
+        word_half_q[stage]   <= word_half_q[stage-1];
+        word_phase_q[stage]  <= word_phase_q[stage-1];
+        word_column_q[stage] <= word_column_q[stage-1];
+      end
     end
   end
 
@@ -148,23 +202,34 @@ module kr_ilv_transpose
     for (int i = 0; i < MEDIA_LANES; i++) begin
       logic signed [LOCAL_W-1:0] entry;
       logic half;
-      entry = media_local_q + LOCAL_W'(i);
-      half  = (entry >= $signed(LOCAL_W'(GROUP))) ? !media_half_q : media_half_q;
+      entry = media_local_q[SELECT_STAGES-1] + LOCAL_W'(i);
+      half = (entry >= $signed(LOCAL_W'(GROUP))) ? !media_half_q[SELECT_STAGES-1] :
+          media_half_q[SELECT_STAGES-1];
       if (entry >= $signed(LOCAL_W'(GROUP))) begin
         entry = entry - $signed(LOCAL_W'(GROUP));
       end
-      media_rdata[i] = bank_rdata[half][entry[3:0]];
+      media_select[i] = bank_rdata[half][entry[BANK_W-1:0]];
     end
   end
 
   always_comb begin
     for (int r = 0; r < LLR_WORD_LANES; r++) begin
-      logic [3:0] bank;
-      bank = 4'(4'(3 * (r % 16)) + word_column_q);
-      word_rdata[r] = '0;
-      if ((r < 16) != word_phase_q) begin
-        word_rdata[r] = bank_rdata[word_half_q][bank];
+      logic [BANK_W-1:0] bank;
+      bank = BANK_W'(BANK_W'(COLUMN_STEP * (r % BANKS)) + word_column_q[SELECT_STAGES-1]);
+      word_select[r] = '0;
+      if ((r < BANKS) != word_phase_q[SELECT_STAGES-1]) begin
+        word_select[r] = bank_rdata[word_half_q[SELECT_STAGES-1]][bank];
       end
+    end
+  end
+
+  // Read data
+  always_ff @(posedge clk) begin
+    if (media_read_q[SELECT_STAGES-1]) begin
+      media_rdata <= media_select;
+    end
+    if (word_read_q[SELECT_STAGES-1]) begin
+      word_rdata <= word_select;
     end
   end
 
