@@ -327,11 +327,15 @@ The erasure map adds 37,712 bits per slot to the architecture's sample figure.
 Assertions
 ----------
 
-The checker bound to ``kr_ilv`` asserts that the receiver, the decoder and
-the global pass never use one slot at the same time, that a reception or a
-pass starts only on a slot that no other owner holds, that the framed beats
-arrive in index order, that the inline reader never meets the writer in a
-bank, and that a load sends no more than ``196 / DEC_CPC`` beats. The
+The checker bound to ``kr_ilv`` asserts in every cycle that each slot has at
+most one owner, counting every open reception, the global pass and the
+decoder, so two receptions on one slot are caught as well. The decoder counts
+as an owner only while it loads or exports, because the rest of its round is
+not visible at the buffer's ports. The checker also asserts that a reception
+or a pass starts only on a slot that no other owner holds, that the two sides
+of each transposer never meet in a bank, that the framed beats arrive in
+index order, that the inline reader never meets the writer in a bank, and
+that a load sends no more than ``196 / DEC_CPC`` beats. The
 read-before-overwrite order has no assertion of its own yet. The unit
 testbench checks it through the a-priori values of a global pass whose bank
 model answers 40 beats behind its input.

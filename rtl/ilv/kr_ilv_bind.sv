@@ -1,29 +1,47 @@
 // Checker binding for the interleave buffer
-bind kr_ilv kr_ilv_checker u_checker (
-    .clk                  (clk),
-    .rst_n                (rst_n),
-    .sched_ilv_rx_start   (sched_ilv_rx_start),
-    .sched_ilv_rx_slot    (sched_ilv_rx_slot),
-    .ilv_sched_rx_done    (ilv_sched_rx_done),
-    .sched_ilv_gdet_start (sched_ilv_gdet_start),
-    .sched_ilv_gdet_slot  (sched_ilv_gdet_slot),
-    .gdet_owns            (gdet_owns),
-    .gdet_slot            (gdet_slot_q),
-    .sched_ilv_ldpc_slot  (sched_ilv_ldpc_slot),
-    .ldpc_ilv_load_req    (ldpc_ilv_load_req),
+bind kr_ilv kr_ilv_checker #(
+    .DEC_CPC   (DEC_CPC),
+    .RX_ENTRIES(RX_ENTRIES)
+) u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .sched_ilv_rx_start(sched_ilv_rx_start),
+    .sched_ilv_rx_slot(sched_ilv_rx_slot),
+    .ilv_sched_rx_done(ilv_sched_rx_done),
+    .sched_ilv_gdet_start(sched_ilv_gdet_start),
+    .sched_ilv_gdet_slot(sched_ilv_gdet_slot),
+    .gdet_owns(gdet_owns),
+    .gdet_slot(gdet_slot_q),
+    .sched_ilv_ldpc_slot(sched_ilv_ldpc_slot),
+    .ldpc_ilv_load_req(ldpc_ilv_load_req),
     .ldpc_ilv_export_valid(ldpc_ilv_export_valid),
     .sched_ilv_ldpc_export(sched_ilv_ldpc_export),
-    .ilv_ldpc_load_valid  (ilv_ldpc_load_valid),
-    .sync_ilv_valid       (sync_ilv_valid),
-    .sync_ilv_ready       (sync_ilv_ready),
-    .sync_ilv_index       (sync_ilv_index),
-    .framed_beat          (framed_beat_q),
-    .rx_slot              (rx_slot_q),
-    .rx_first             (llr_q),
-    .rx_next              (push_q),
-    .writer_bank_pair     (writer_word_q[1]),
-    .reader_issue         (reader_issue),
-    .reader_same_slot     (writer_slot == reader_slot),
-    .writer_en            (write_en),
-    .reader_bank_pair     (reader_pair_q[0])
+    .ilv_ldpc_load_valid(ilv_ldpc_load_valid),
+    .sync_ilv_valid(sync_ilv_valid),
+    .sync_ilv_ready(sync_ilv_ready),
+    .sync_ilv_index(sync_ilv_index),
+    .framed_beat(framed_beat_q),
+    .rx_slot(rx_slot_q),
+    .rx_first(llr_q),
+    .rx_next(push_q),
+    .writer_bank_pair(writer_word_q[1]),
+    .reader_issue(reader_issue),
+    .reader_same_slot(writer_slot == reader_slot),
+    .writer_en(write_en),
+    .reader_bank_pair(reader_pair_q[0]),
+    .transpose_media_en({
+      u_gdet.u_fwd.u_transpose.media_bank_en,
+      u_gdet.u_rev.u_transpose.media_bank_en,
+      u_rx_fwd.u_transpose.media_bank_en
+    }),
+    .transpose_word_en({
+      u_gdet.u_fwd.u_transpose.word_bank_en,
+      u_gdet.u_rev.u_transpose.word_bank_en,
+      u_rx_fwd.u_transpose.word_bank_en
+    }),
+    .transpose_word_half({
+      u_gdet.u_fwd.u_transpose.word_half,
+      u_gdet.u_rev.u_transpose.word_half,
+      u_rx_fwd.u_transpose.word_half
+    })
 );

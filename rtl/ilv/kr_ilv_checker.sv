@@ -1,52 +1,92 @@
 // Assertions for the interleave buffer
 module kr_ilv_checker
   import kr_pkg::*;
-(
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic                          sched_ilv_rx_start,
-    input logic [SLOT_W-1:0]             sched_ilv_rx_slot,
-    input logic                          ilv_sched_rx_done,
-    input logic                          sched_ilv_gdet_start,
-    input logic [SLOT_W-1:0]             sched_ilv_gdet_slot,
-    input logic                          gdet_owns,
-    input logic [SLOT_W-1:0]             gdet_slot,
-    input logic [SLOT_W-1:0]             sched_ilv_ldpc_slot,
-    input logic                          ldpc_ilv_load_req,
-    input logic                          ldpc_ilv_export_valid,
-    input logic                          sched_ilv_ldpc_export,
-    input logic                          ilv_ldpc_load_valid,
-    input logic                          sync_ilv_valid,
-    input logic                          sync_ilv_ready,
-    input logic [      15:0]             sync_ilv_index,
-    input logic [      12:0]             framed_beat,
-    input logic [       3:0][SLOT_W-1:0] rx_slot,
-    input logic [       2:0]             rx_first,
-    input logic [       2:0]             rx_next,
-    input logic                          writer_bank_pair,
-    input logic                          reader_issue,
-    input logic                          reader_same_slot,
-    input logic                          writer_en,
-    input logic                          reader_bank_pair
+  import kr_ilv_pkg::*;
+#(
+    parameter  int unsigned DEC_CPC    = 2,
+    parameter  int unsigned RX_ENTRIES = 4,
+    parameter  int unsigned TRANSPOSERS = 3,
+    localparam int unsigned RX_INDEX_W = $clog2(RX_ENTRIES)
+) (
+    input logic                                                               clk,
+    input logic                                                               rst_n,
+    input logic                                                               sched_ilv_rx_start,
+    input logic [       SLOT_W-1:0]                                           sched_ilv_rx_slot,
+    input logic                                                               ilv_sched_rx_done,
+    input logic                                                               sched_ilv_gdet_start,
+    input logic [       SLOT_W-1:0]                                           sched_ilv_gdet_slot,
+    input logic                                                               gdet_owns,
+    input logic [       SLOT_W-1:0]                                           gdet_slot,
+    input logic [       SLOT_W-1:0]                                           sched_ilv_ldpc_slot,
+    input logic                                                               ldpc_ilv_load_req,
+    input logic                                                               ldpc_ilv_export_valid,
+    input logic                                                               sched_ilv_ldpc_export,
+    input logic                                                               ilv_ldpc_load_valid,
+    input logic                                                               sync_ilv_valid,
+    input logic                                                               sync_ilv_ready,
+    input logic [     STREAM_W-1:0]                                           sync_ilv_index,
+    input logic [FRAMED_BEAT_W-1:0]                                           framed_beat,
+    input logic [   RX_ENTRIES-1:0][         SLOT_W-1:0]                      rx_slot,
+    input logic [     RX_INDEX_W:0]                                           rx_first,
+    input logic [     RX_INDEX_W:0]                                           rx_next,
+    input logic                                                               writer_bank_pair,
+    input logic                                                               reader_issue,
+    input logic                                                               reader_same_slot,
+    input logic                                                               writer_en,
+    input logic                                                               reader_bank_pair,
+    input logic [  TRANSPOSERS-1:0][         HALVES-1:0][TRANSPOSE_BANKS-1:0] transpose_media_en,
+    input logic [  TRANSPOSERS-1:0][TRANSPOSE_BANKS-1:0]                      transpose_word_en,
+    input logic [  TRANSPOSERS-1:0]                                           transpose_word_half
 );
 
   // Assertions sample the reset that the design uses asynchronously
   // verilator lint_off SYNCASYNCNET
 
+  localparam int unsigned LANE_W = $clog2(LANES);
+  localparam int unsigned LOAD_BEATS = CODE_CIRCS / DEC_CPC;
+  localparam int unsigned OWNERS_MAX = RX_ENTRIES + 2;
+  localparam int unsigned OWNER_COUNT_W = $clog2(OWNERS_MAX + 1);
+
   logic ldpc_uses;
+  logic [RX_ENTRIES-1:0] rx_open;
   logic [SLOTS-1:0] rx_owned;
+  logic [SLOTS-1:0][OWNER_COUNT_W-1:0] slot_owners;
 
   // Slots of open receptions
   always_comb begin
     rx_owned = '0;
-    for (int e = 0; e < 4; e++) begin
-      if ({1'b0, 2'(2'(e) - rx_first[1:0])} < 3'(rx_next - rx_first)) begin
+    for (int e = 0; e < int'(RX_ENTRIES); e++) begin
+      rx_open[e] = {1'b0, RX_INDEX_W'(RX_INDEX_W'(e) - rx_first[RX_INDEX_W-1:0])} <
+          (RX_INDEX_W + 1)'(rx_next - rx_first);
+      if (rx_open[e]) begin
         rx_owned[rx_slot[e]] = 1'b1;
       end
     end
   end
 
   assign ldpc_uses = ldpc_ilv_load_req || (ldpc_ilv_export_valid && sched_ilv_ldpc_export);
+
+  // Owners of each slot: every open reception, the global pass and the decoder
+  always_comb begin
+    slot_owners = '0;
+    for (int e = 0; e < int'(RX_ENTRIES); e++) begin
+      if (rx_open[e]) begin
+        slot_owners[rx_slot[e]] += 1'b1;
+      end
+    end
+    if (gdet_owns) begin
+      slot_owners[gdet_slot] += 1'b1;
+    end
+    if (ldpc_uses) begin
+      slot_owners[sched_ilv_ldpc_slot] += 1'b1;
+    end
+  end
+
+  for (genvar s = 0; s < int'(SLOTS); s++) begin : g_slot
+    one_owner :
+    assert property (@(posedge clk) disable iff (!rst_n) slot_owners[s] <= OWNER_COUNT_W'(1))
+    else $error("slot %0d has %0d owners", s, $sampled(slot_owners[s]));
+  end
 
   // One owner per slot
   rx_start_free :
@@ -71,15 +111,36 @@ module kr_ilv_checker
   // Framed beats in index order
   framed_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (sync_ilv_valid && sync_ilv_ready) |-> (sync_ilv_index == {framed_beat, 3'b000}));
+      (sync_ilv_valid && sync_ilv_ready) |->
+      (sync_ilv_index == {framed_beat, LANE_W'(0)}));
 
   // The inline reader never shares a bank with the writer
   reader_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
       (reader_issue && reader_same_slot && writer_en) |-> (writer_bank_pair != reader_bank_pair));
 
+  // The two sides of a transposer never meet in a bank, because the media
+  // side would win it and the word access would be lost
+  for (genvar t = 0; t < int'(TRANSPOSERS); t++) begin : g_transpose
+    for (genvar h = 0; h < int'(HALVES); h++) begin : g_half
+      transpose_bank :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (transpose_word_half[t] == 1'(h)) |->
+          ((transpose_media_en[t][h] & transpose_word_en[t]) == '0))
+      else
+        $error(
+            "transposer %0d: both sides in half %0d, banks %b",
+            t,
+            h,
+            $sampled(
+                transpose_media_en[t][h] & transpose_word_en[t]
+            )
+        );
+    end
+  end
+
   // A load sends exactly its beats
-  logic [8:0] load_beats_q;
+  logic [CIRC_W:0] load_beats_q;
   logic load_req_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -91,14 +152,14 @@ module kr_ilv_checker
       if (ldpc_ilv_load_req && !load_req_q) begin
         load_beats_q <= '0;
       end else if (ilv_ldpc_load_valid) begin
-        load_beats_q <= load_beats_q + 9'd1;
+        load_beats_q <= load_beats_q + 1'b1;
       end
     end
   end
 
   load_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ilv_ldpc_load_valid |-> (load_beats_q < 9'(CODE_CIRCS)));
+      ilv_ldpc_load_valid |-> (load_beats_q < (CIRC_W + 1)'(LOAD_BEATS)));
 
   rx_done_open :
   assert property (@(posedge clk) disable iff (!rst_n) ilv_sched_rx_done |-> (rx_owned != '0));
