@@ -37,7 +37,7 @@ Port              Dir  Width         Description
 ================  ===  ============  ==============================================================
 ``clk``           in   1             Channel clock
 ``rst_n``         in   1             Asynchronous reset, active low
-``start``         in   1             With an input beat: the beat is the first of a sector
+``start``         in   1             With an input beat: the beat is the first of a record
 ``target``        in   5 x 8         Target taps ``t0`` to ``t4``, signed, sampled with the start beat
 ``llr_scale``     in   8             LLR scale ``S``, unsigned, 5 fraction bits, sampled with the start beat
 ``in_valid``      in   1             Input beat valid
@@ -59,18 +59,20 @@ low while ``rst_n`` is low and in the first cycle after reset, and
 Stream
 ------
 
-The input stream is a sequence of whole sectors. A sector is 37,712 samples
-(2,357 beats), sample ``k`` being sector bit ``k`` as defined in the sector
-format specification (section Sector on the media), so it starts with the
-first preamble bit and ends with the last postamble bit. ``start`` must be set
-on the first beat of every sector and on no other beat. The bank counts beats
+The input stream is a sequence of whole read records. A record is 37,792
+samples (2,362 beats) counted from the first sample of the read, and sample
+``k`` is record bit ``k``. It holds the 37,712-bit sector (sector format
+specification, section Sector on the media) with the read-gate lead before
+it and the rest of the record after its postamble. The bank does not care
+where the sector lies in the record. ``start`` must be set on the first beat
+of every record and on no other beat. The bank counts beats
 itself from reset, and ``start`` only marks where ``target`` and
-``llr_scale`` are sampled. These two values hold for the whole sector, even if
-the ports change while the sector is still in the cores.
+``llr_scale`` are sampled. These two values hold for the whole record, even if
+the ports change while the record is still in the cores.
 
 The output stream carries exactly one LLR and one hard decision per input
 sample, in the same order and in beats of the same 16 samples, with no gap
-between sectors. Output beat ``n`` belongs to input beat ``n``.
+between records. Output beat ``n`` belongs to input beat ``n``.
 
 Trellis
 -------
@@ -196,9 +198,9 @@ and never wrap.
 Windowing
 ---------
 
-Segment ``g`` of a sector covers bits ``256g`` to ``256g + 255``. A sector has
-148 segments, and the last (``g = 147``) covers only bits 37,632 to 37,711,
-80 bits. Within a segment we use positions ``p`` relative to its first bit,
+Segment ``g`` of a record covers bits ``256g`` to ``256g + 255``. A record has
+148 segments, and the last (``g = 147``) covers only bits 37,632 to 37,791,
+160 bits. Within a segment we use positions ``p`` relative to its first bit,
 in blocks of 32 (block ``b`` covers ``p = 32b`` to ``32b + 31``). A core
 works on positions -32 to 287, blocks -1 to 8.
 
@@ -219,18 +221,18 @@ of the same segment run and the backward recursion of block ``b``. Two
 neighbouring segments therefore overlap by 32 positions at each end, and the
 overlap is computed twice, once by each core.
 
-Positions that lie outside the sector have no sample and no a-priori input:
+Positions that lie outside the record have no sample and no a-priori input:
 ``D_j = 0`` and ``La = 0`` there, so every branch metric is 0. This covers the
-32 positions before bit 0 of a sector and, in the last segment, every
-position from 80 on. The forward recursion of segment 0 therefore reaches bit
+32 positions before bit 0 of a record and, in the last segment, every
+position from 160 on. The forward recursion of segment 0 therefore reaches bit
 0 with all-equal metrics, and the backward warm-up behind the last bit of the
-sector ends in all-equal metrics. The bank produces LLRs for bits 0 to 79 of
+record ends in all-equal metrics. The bank produces LLRs for bits 0 to 159 of
 the last segment only.
 
-For example, bit 300 of a sector is position 44 of segment 1, in block 1. Its
-forward metric comes from a forward run that started at sector bit 224 from
+For example, bit 300 of a record is position 44 of segment 1, in block 1. Its
+forward metric comes from a forward run that started at record bit 224 from
 all-equal metrics. Its backward metric comes from a warm-up that started at
-sector bit 351 from all-equal metrics and ran down to bit 320, followed by the
+record bit 351 from all-equal metrics and ran down to bit 320, followed by the
 backward run from bit 319 down to bit 288.
 
 Core schedule
@@ -308,14 +310,14 @@ read never meets a write of the same entry.
 Stream rules
 ------------
 
-The bank has no flush. A stream that stops in the middle of a sector leaves
-that sector's last segments waiting in the cores, and only a reset clears
+The bank has no flush. A stream that stops in the middle of a record leaves
+that record's last segments waiting in the cores, and only a reset clears
 them. Reset clears every segment in flight and the beat count, so the first
-beat after reset is the first beat of a sector.
+beat after reset is the first beat of a record.
 
 The path-metric bound of the section Path-metric arithmetic is checked by an
 assertion on every recursion in simulation, as are the stream handshakes,
-``start`` on the first beat of each sector, no output beat ahead of its input
+``start`` on the first beat of each record, no output beat ahead of its input
 beat and the symmetric LLR range.
 
 Measured results
@@ -323,19 +325,19 @@ Measured results
 
 The unit tests ``det`` (noiseless data, every hard decision and LLR sign
 checked) and ``det_exact`` (every LLR and hard decision compared with a
-bit-exact model of this document, on noisy sectors with erasures and a-priori
+bit-exact model of this document, on noisy records with erasures and a-priori
 input) measured the figures below. Both run in ``make test``.
 
 ==========================================  =========  ==========================================
 Measurement                                 Target     Result
 ==========================================  =========  ==========================================
 Cycles per 256 LLRs per core                288        288.00 at 6, 10 and 12 cores
-LLR and hard-decision mismatches            0          0 of 188,560 samples per configuration
-Hard decisions equal to the float model     \-         99.79% (windowed fixed point against an
+LLR and hard-decision mismatches            0          0 of 188,960 samples per configuration
+Hard decisions equal to the float model     \-         99.78% (windowed fixed point against an
                                                        unwindowed floating-point max-log-MAP)
-Last LLR after last input, media rate       about 320  337 cycles at 10 and 12 cores
-Last LLR after last input, media rate       \-         552 cycles at 6 cores, which cannot keep up
+Last LLR after last input, media rate       about 320  332 cycles at 10 and 12 cores
+Last LLR after last input, media rate       \-         547 cycles at 6 cores, which cannot keep up
 ==========================================  =========  ==========================================
 
-The lag of 337 cycles is 17 cycles above the architecture's budget of about
+The lag of 332 cycles is 12 cycles above the architecture's budget of about
 320.

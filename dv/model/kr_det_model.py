@@ -4,12 +4,13 @@ from dataclasses import dataclass
 
 import numpy as np
 
-SECTOR_BITS = 37712
+# A read record: the sector, the largest read-gate lead (64) and the SM1 search margin (16)
+RECORD_BITS = 37792
 SEGMENT_BITS = 256
 BLOCK_BITS = 32
 WARMUP_BITS = 32
 BLOCKS = SEGMENT_BITS // BLOCK_BITS
-SECTOR_SEGMENTS = -(-SECTOR_BITS // SEGMENT_BITS)
+RECORD_SEGMENTS = -(-RECORD_BITS // SEGMENT_BITS)
 BEAT_SAMPLES = 16
 
 STATES = 16

@@ -57,11 +57,11 @@ def window_reference(samples, erasures, apriori, target, scale, width, bit, wind
     return max(sums[0::2]) - max(sums[1::2])
 
 
-def test_sector_geometry():
-    assert det.SECTOR_BITS == 37712
-    assert det.SECTOR_SEGMENTS == 148
-    assert det.SECTOR_BITS - 256 * 147 == 80
-    assert det.SECTOR_BITS % det.BEAT_SAMPLES == 0
+def test_record_geometry():
+    assert det.RECORD_BITS == 37712 + 64 + 16
+    assert det.RECORD_SEGMENTS == 148
+    assert det.RECORD_BITS - 256 * 147 == 160
+    assert det.RECORD_BITS % det.BEAT_SAMPLES == 0
     assert det.target_word(det.DEFAULT_TARGET) == 0x10282810
     assert [det.branch_range(width) for width in WIDTHS] == [285, 317, 381]
     assert 5 * det.branch_range(7) == 1905
@@ -78,7 +78,7 @@ def test_default_target_range():
 @pytest.mark.parametrize("target", [det.DEFAULT_TARGET, OTHER_TARGET])
 def test_noiseless_decisions(width, target):
     rng = np.random.default_rng(10 + width)
-    bits = rng.integers(0, 2, det.SECTOR_BITS)
+    bits = rng.integers(0, 2, det.RECORD_BITS)
     result = det.detect(det.noiseless(bits, target), target=target, width=width)
     assert np.array_equal(result.hard, bits)
     assert np.all(np.where(bits == 0, result.llr > 0, result.llr < 0))
@@ -112,7 +112,7 @@ def test_single_error_cost_all_zero_sector(width):
     # With constant data every error event costs at least the single error,
     # so every extrinsic value is 58 half units, less at the sector end where
     # the flipped bit touches fewer samples
-    samples = np.full(det.SECTOR_BITS, -112)
+    samples = np.full(det.RECORD_BITS, -112)
     result = det.detect(samples, width=width)
     assert np.all(result.extrinsic[:-3] == 58)
     assert list(result.extrinsic[-3:]) == [25 + 25 + 4, 25 + 4, 4]
@@ -124,11 +124,11 @@ def test_single_error_cost_all_zero_sector(width):
 
 @pytest.mark.parametrize("width", WIDTHS)
 def test_apriori_weight(width):
-    samples = np.full(det.SECTOR_BITS, -112)
+    samples = np.full(det.RECORD_BITS, -112)
     bit = 1000
     base = det.detect(samples, width=width)
     for value in range(-det.llr_max(width), det.llr_max(width) + 1, 3):
-        apriori = np.zeros(det.SECTOR_BITS, np.int64)
+        apriori = np.zeros(det.RECORD_BITS, np.int64)
         apriori[bit] = value
         result = det.detect(samples, apriori=apriori, width=width)
         assert result.posterior[bit] == base.posterior[bit] + 2 * value
@@ -138,8 +138,8 @@ def test_apriori_weight(width):
 
 
 def test_apriori_tie_and_most_negative_code():
-    samples = np.full(det.SECTOR_BITS, -112)
-    apriori = np.zeros(det.SECTOR_BITS, np.int64)
+    samples = np.full(det.RECORD_BITS, -112)
+    apriori = np.zeros(det.RECORD_BITS, np.int64)
     apriori[500] = -29
     apriori[600] = -30
     result = det.detect(samples, apriori=apriori, width=6)
@@ -147,7 +147,7 @@ def test_apriori_tie_and_most_negative_code():
     assert result.posterior[600] == -2 and result.hard[600] == 1
 
     for width in WIDTHS:
-        low = np.zeros(det.SECTOR_BITS, np.int64)
+        low = np.zeros(det.RECORD_BITS, np.int64)
         low[700] = -(1 << (width - 1))
         clipped = low.copy()
         clipped[700] = -det.llr_max(width)
@@ -169,10 +169,10 @@ def test_erasure_distance_is_zero():
 
 def test_erased_sample_value_does_not_matter():
     rng = np.random.default_rng(4)
-    bits = rng.integers(0, 2, det.SECTOR_BITS)
+    bits = rng.integers(0, 2, det.RECORD_BITS)
     samples = noisy(rng, bits, det.DEFAULT_TARGET, 10.0)
-    erasures = np.zeros(det.SECTOR_BITS, bool)
-    places = [0, 255, 256, 5000, 5001, 5002, det.SECTOR_BITS - 1]
+    erasures = np.zeros(det.RECORD_BITS, bool)
+    places = [0, 255, 256, 5000, 5001, 5002, det.RECORD_BITS - 1]
     erasures[places] = True
     first = det.detect(samples, erasures)
     corrupted = samples.copy()
@@ -183,22 +183,22 @@ def test_erased_sample_value_does_not_matter():
 
 
 def test_all_erased_gives_zero():
-    samples = np.zeros(det.SECTOR_BITS, np.int64)
-    result = det.detect(samples, np.ones(det.SECTOR_BITS, bool))
+    samples = np.zeros(det.RECORD_BITS, np.int64)
+    result = det.detect(samples, np.ones(det.RECORD_BITS, bool))
     assert np.all(result.posterior == 0) and np.all(result.llr == 0) and np.all(result.hard == 0)
 
 
 def test_windowing_against_scalar_runs():
     rng = np.random.default_rng(5)
-    bits = rng.integers(0, 2, det.SECTOR_BITS)
+    bits = rng.integers(0, 2, det.RECORD_BITS)
     samples = noisy(rng, bits, OTHER_TARGET, 14.0)
-    erasures = rng.random(det.SECTOR_BITS) < 0.01
-    apriori = rng.integers(-32, 32, det.SECTOR_BITS)
+    erasures = rng.random(det.RECORD_BITS) < 0.01
+    apriori = rng.integers(-32, 32, det.RECORD_BITS)
     scale = 0x2C
     result = det.detect(samples, erasures, apriori, OTHER_TARGET, scale, 6)
     picks = [0, 1, 31, 32, 255, 256, 287, 288, 300, 511, 512, 4096 + 63, 4096 + 64]
-    picks += [256 * 146 + 255, 256 * 147, 256 * 147 + 31, 256 * 147 + 64, det.SECTOR_BITS - 1]
-    picks += list(rng.integers(0, det.SECTOR_BITS, 20))
+    picks += [256 * 146 + 255, 256 * 147, 256 * 147 + 31, 256 * 147 + 64, det.RECORD_BITS - 1]
+    picks += list(rng.integers(0, det.RECORD_BITS, 20))
     for bit in picks:
         expected = window_reference(samples, erasures, apriori, OTHER_TARGET, scale, 6, int(bit))
         assert result.posterior[bit] == expected, bit
@@ -207,14 +207,14 @@ def test_windowing_against_scalar_runs():
 def test_bit_300_window():
     # Bit 300 sees samples 224 to 351 only
     rng = np.random.default_rng(6)
-    bits = rng.integers(0, 2, det.SECTOR_BITS)
+    bits = rng.integers(0, 2, det.RECORD_BITS)
     samples = noisy(rng, bits, det.DEFAULT_TARGET, 16.0)
     base = det.detect(samples)
     outside = samples.copy()
     outside[:224] = rng.integers(-128, 128, 224)
-    outside[352:] = rng.integers(-128, 128, det.SECTOR_BITS - 352)
+    outside[352:] = rng.integers(-128, 128, det.RECORD_BITS - 352)
     assert det.detect(outside).posterior[300] == base.posterior[300]
-    zeros = np.zeros(det.SECTOR_BITS, np.int64)
+    zeros = np.zeros(det.RECORD_BITS, np.int64)
     expected = window_reference(samples, zeros.astype(bool), zeros, det.DEFAULT_TARGET,
                                 det.SCALE_ONE, 6, 300, (224, 351))
     assert base.posterior[300] == expected
@@ -225,11 +225,11 @@ def test_modulo_metrics_are_exact(width):
     # Large a-priori values of random sign and saturated distances widen the
     # metric spread as far as the inputs allow
     rng = np.random.default_rng(20 + width)
-    bits = rng.integers(0, 2, det.SECTOR_BITS)
+    bits = rng.integers(0, 2, det.RECORD_BITS)
     samples = noisy(rng, bits, det.DEFAULT_TARGET, 60.0)
     high = det.llr_max(width)
-    apriori = rng.choice([-high - 1, -high, high], det.SECTOR_BITS)
-    erasures = rng.random(det.SECTOR_BITS) < 0.05
+    apriori = rng.choice([-high - 1, -high, high], det.RECORD_BITS)
+    erasures = rng.random(det.RECORD_BITS) < 0.05
     exact = det.detect(samples, erasures, apriori, scale=255, width=width)
     modular = det.detect(samples, erasures, apriori, scale=255, width=width, modular=True)
     assert np.array_equal(exact.posterior, modular.posterior)
@@ -249,7 +249,7 @@ def test_llr_rounding_and_clip():
 
 def test_fixed_and_float_agree():
     rng = np.random.default_rng(7)
-    bits = rng.integers(0, 2, det.SECTOR_BITS)
+    bits = rng.integers(0, 2, det.RECORD_BITS)
     samples = noisy(rng, bits, det.DEFAULT_TARGET, 16.0)
     fixed = det.detect(samples, width=6)
     reference = det.detect_float(samples, width=6)
@@ -295,9 +295,9 @@ def test_committed_cases_match_model():
     for plan in det_case.PLANS:
         folder = det_case.CASES
         samples = unpack_beats(read_hex(folder / f"{plan.name}_sample.hex"), 8, signed=True)
-        erasures = np.zeros(det.SECTOR_BITS, bool)
+        erasures = np.zeros(det.RECORD_BITS, bool)
         erasures[[int(line, 16) for line in read_hex(folder / f"{plan.name}_erasure.hex")]] = True
-        stored = np.zeros(det.SECTOR_BITS, np.int64)
+        stored = np.zeros(det.RECORD_BITS, np.int64)
         if plan.apriori:
             stored = unpack_beats(read_hex(folder / f"{plan.name}_apriori.hex"),
                                   det_case.APRIORI_BITS, signed=True)

@@ -32,11 +32,11 @@ module kr_det
   localparam int unsigned CORE_W = $clog2(DET_CORES);
   localparam int unsigned WORD_W = 4;
   localparam int unsigned SEGMENT_BITS = 256;
-  localparam int unsigned SECTOR_SEGMENTS = (SECTOR_BITS + SEGMENT_BITS - 1) / SEGMENT_BITS;
-  localparam int unsigned SEGMENT_W = $clog2(SECTOR_SEGMENTS);
-  localparam int unsigned LAST_SEGMENT_BITS = SECTOR_BITS - (SECTOR_SEGMENTS - 1) * SEGMENT_BITS;
+  localparam int unsigned RECORD_SEGMENTS = (RECORD_BITS + SEGMENT_BITS - 1) / SEGMENT_BITS;
+  localparam int unsigned SEGMENT_W = $clog2(RECORD_SEGMENTS);
+  localparam int unsigned LAST_SEGMENT_BITS = RECORD_BITS - (RECORD_SEGMENTS - 1) * SEGMENT_BITS;
   localparam int unsigned LAST_SEGMENT_WORDS = LAST_SEGMENT_BITS / BEAT;
-  localparam logic [SEGMENT_W-1:0] LAST_SEGMENT = SEGMENT_W'(SECTOR_SEGMENTS - 1);
+  localparam logic [SEGMENT_W-1:0] LAST_SEGMENT = SEGMENT_W'(RECORD_SEGMENTS - 1);
   localparam logic [WORD_W-1:0] FULL_LAST_WORD = '1;
   localparam logic [WORD_W-1:0] SHORT_LAST_WORD = WORD_W'(LAST_SEGMENT_WORDS - 1);
   localparam logic [CORE_W-1:0] LAST_CORE = CORE_W'(DET_CORES - 1);
@@ -45,8 +45,8 @@ module kr_det
   localparam int unsigned QUEUE_DEPTH = 3;
   localparam int unsigned QUEUE_W = 2;
 
-  if (LAST_SEGMENT_BITS % BEAT != 0) begin : g_sector_check
-    $error("sector length must be a whole number of beats");
+  if (LAST_SEGMENT_BITS % BEAT != 0) begin : g_record_check
+    $error("record length must be a whole number of beats");
   end
 
   typedef struct packed {

@@ -44,8 +44,8 @@ module kr_det_core
   localparam int unsigned POS_W = 10;
   localparam int unsigned LANE_W = 4;
   localparam int unsigned SEGMENT_BITS = 256;
-  localparam int unsigned SECTOR_SEGMENTS = (SECTOR_BITS + SEGMENT_BITS - 1) / SEGMENT_BITS;
-  localparam int unsigned LAST_SEGMENT_BITS = SECTOR_BITS - (SECTOR_SEGMENTS - 1) * SEGMENT_BITS;
+  localparam int unsigned RECORD_SEGMENTS = (RECORD_BITS + SEGMENT_BITS - 1) / SEGMENT_BITS;
+  localparam int unsigned LAST_SEGMENT_BITS = RECORD_BITS - (RECORD_SEGMENTS - 1) * SEGMENT_BITS;
   localparam logic [PERIOD_W-1:0] LAST_PERIOD = 4'd8;
   localparam logic [PERIOD_W-1:0] TAIL_BLOCK = 4'd7;
   localparam int unsigned BUFFER_BANKS = 3;

@@ -16,7 +16,7 @@ module tb_kr_det;
 
   localparam real HALF_NS = 1.0415;
   localparam int unsigned BEAT = 2 * LANES;
-  localparam int unsigned SECTOR_BEATS = SECTOR_BITS / BEAT;
+  localparam int unsigned RECORD_BEATS = RECORD_BITS / BEAT;
   localparam int unsigned HISTORY = TARGET_TAPS - 1;
   localparam int unsigned WATCHDOG_CYCLES = 200_000;
   localparam logic [31:0] DEFAULT_TARGET = 32'h1028_2810;
@@ -117,7 +117,7 @@ module tb_kr_det;
       since_contrary = 0;
       unchecked_after = 0;
       for (int h = 0; h < int'(HISTORY); h++) history.push_back(1'($urandom));
-      for (int b = 0; b < int'(SECTOR_BEATS); b++) begin
+      for (int b = 0; b < int'(RECORD_BEATS); b++) begin
         logic [BEAT-1:0][EQ_W-1:0] samples;
         logic [BEAT-1:0] erasures;
         logic [BEAT-1:0][LLR_W-1:0] priors;
@@ -131,7 +131,7 @@ module tb_kr_det;
           // samples, which are all that the last bits of a sector are seen in
           since_erasure++;
           erasures[i] = (since_erasure > 5) && ($urandom_range(99, 0) < erase_percent) &&
-              (b * BEAT + i < SECTOR_BITS - HISTORY);
+              (b * BEAT + i < RECORD_BITS - HISTORY);
           if (erasures[i]) since_erasure = 0;
 
           // A-priori LLRs that agree with the data, so decisions stay exact
@@ -389,7 +389,7 @@ module tb_kr_det;
     fork
       send_sectors(sectors, 0);
       begin
-        while (cycle < WATCHDOG_CYCLES && out_beats < sectors * SECTOR_BEATS) @(posedge clk);
+        while (cycle < WATCHDOG_CYCLES && out_beats < sectors * RECORD_BEATS) @(posedge clk);
       end
     join
     repeat (400) @(posedge clk);
@@ -398,8 +398,8 @@ module tb_kr_det;
       $error("%0d output beats for %0d input beats", out_beats, in_beats);
       errors++;
     end
-    if (in_beats != sectors * SECTOR_BEATS) begin
-      $error("only %0d of %0d input beats taken (watchdog)", in_beats, sectors * SECTOR_BEATS);
+    if (in_beats != sectors * RECORD_BEATS) begin
+      $error("only %0d of %0d input beats taken (watchdog)", in_beats, sectors * RECORD_BEATS);
       errors++;
     end
 

@@ -6,15 +6,15 @@ module tb_det_exact #(
   import kr_pkg::*;
 
   localparam int unsigned BEAT = 2 * LANES;
-  localparam int unsigned SECTOR_BEATS = SECTOR_BITS / BEAT;
+  localparam int unsigned RECORD_BEATS = RECORD_BITS / BEAT;
   localparam int unsigned SEGMENT_BITS = 256;
   localparam int unsigned SEGMENT_BEATS = SEGMENT_BITS / BEAT;
-  localparam int unsigned SEGMENTS = (SECTOR_BITS + SEGMENT_BITS - 1) / SEGMENT_BITS;
+  localparam int unsigned SEGMENTS = (RECORD_BITS + SEGMENT_BITS - 1) / SEGMENT_BITS;
   localparam int LMAX = 2 ** (LLR_W - 1) - 1;
 
   // Case files, in the order of det_case.py
   localparam int unsigned CASES = 2;
-  localparam int unsigned CASE_BEATS = CASES * SECTOR_BEATS;
+  localparam int unsigned CASE_BEATS = CASES * RECORD_BEATS;
   localparam int unsigned APRIORI_BITS = 5;
   localparam int unsigned EXPECT_BITS = 8;
   localparam int unsigned CFG_WORDS = 7;
@@ -148,8 +148,8 @@ module tb_det_exact #(
     int unsigned count;
     int unsigned index;
     string name;
-    first = case_id * SECTOR_BEATS;
-    last  = first + SECTOR_BEATS - 1;
+    first = case_id * RECORD_BEATS;
+    last  = first + RECORD_BEATS - 1;
 
     name  = case_file(case_id, "cfg");
     need_file(name);
@@ -188,7 +188,7 @@ module tb_det_exact #(
       $readmemh(name, erasure_list, 0, count - 1);
       for (int unsigned i = 0; i < count; i++) begin
         index = int'(erasure_list[i]);
-        if (index >= SECTOR_BITS) $fatal(1, "%s: bad erasure index", name);
+        if (index >= RECORD_BITS) $fatal(1, "%s: bad erasure index", name);
         erasure_mem[first+index/BEAT][index%BEAT] = 1'b1;
       end
     end
@@ -228,7 +228,7 @@ module tb_det_exact #(
     int key;
     key = case_id * PATCH_KEY_STRIDE + int'(index);
     if (patch_map.exists(key)) return patch_map[key];
-    return expect_mem[case_id*SECTOR_BEATS+index/BEAT][index%BEAT];
+    return expect_mem[case_id*RECORD_BEATS+index/BEAT][index%BEAT];
   endfunction
 
   // Two generators, one for each process, so that a seed gives the same
@@ -300,7 +300,7 @@ module tb_det_exact #(
     sector_case[sector] = case_id;
     sectors_sent++;
     cfg = case_id * CFG_WORDS;
-    for (int unsigned beat = 0; beat < SECTOR_BEATS; beat++) begin
+    for (int unsigned beat = 0; beat < RECORD_BEATS; beat++) begin
       if (mode == SEND_RANDOM) begin
         while (drive_random() % 100 >= valid_pct) idle_cycle();
       end else if (mode == SEND_MEDIA && beat != 0) begin
@@ -316,9 +316,9 @@ module tb_det_exact #(
         target    <= noise[TARGET_TAPS*TARGET_W-1:0];
         llr_scale <= noise[64+:8];
       end
-      in_sample  <= sample_mem[case_id*SECTOR_BEATS+beat];
-      in_erasure <= erasure_mem[case_id*SECTOR_BEATS+beat];
-      in_apriori <= apriori_port(apriori_mem[case_id*SECTOR_BEATS+beat]);
+      in_sample  <= sample_mem[case_id*RECORD_BEATS+beat];
+      in_erasure <= erasure_mem[case_id*RECORD_BEATS+beat];
+      in_apriori <= apriori_port(apriori_mem[case_id*RECORD_BEATS+beat]);
       waited = 0;
       do begin
         @(negedge clk);
@@ -339,14 +339,14 @@ module tb_det_exact #(
     int unsigned quiet;
     seen  = out_beats;
     quiet = 0;
-    while (out_beats < sectors_sent * SECTOR_BEATS) begin
+    while (out_beats < sectors_sent * RECORD_BEATS) begin
       @(posedge clk);
       if (out_beats != seen) begin
         seen  = out_beats;
         quiet = 0;
       end else if (++quiet >= STALL_CYCLES) begin
         $error("%s: no output beat for %0d cycles, %0d of %0d beats out", phase, STALL_CYCLES,
-               out_beats, sectors_sent * SECTOR_BEATS);
+               out_beats, sectors_sent * RECORD_BEATS);
         $display("TEST FAILED");
         $finish;
       end
@@ -390,8 +390,8 @@ module tb_det_exact #(
     int seen_llr;
     logic expected_hard;
     logic float_hard;
-    sector = out_beats / SECTOR_BEATS;
-    beat   = out_beats % SECTOR_BEATS;
+    sector = out_beats / RECORD_BEATS;
+    beat   = out_beats % RECORD_BEATS;
     if (sector >= sectors_sent) begin
       protocol_errors++;
       $error("output beat %0d with no sector sent for it", out_beats);
@@ -406,7 +406,7 @@ module tb_det_exact #(
       if (expected_llr > LMAX) expected_llr = LMAX;
       if (expected_llr < -LMAX) expected_llr = -LMAX;
       seen_llr   = int'($signed(out_llr[lane]));
-      float_hard = float_mem[case_id*SECTOR_BEATS+beat][lane];
+      float_hard = float_mem[case_id*RECORD_BEATS+beat][lane];
       compared++;
       case_compared[case_id]++;
       if (out_hard[lane] === float_hard) begin
@@ -430,7 +430,7 @@ module tb_det_exact #(
     for (int i = 0; i < 2; i++) begin
       if (beat == mark_beat[i]) mark_cycle[sector][i] = cycle;
     end
-    if (beat == SECTOR_BEATS - 1) out_cycle[sector] = cycle;
+    if (beat == RECORD_BEATS - 1) out_cycle[sector] = cycle;
     out_beats++;
   endtask
 
@@ -524,7 +524,7 @@ module tb_det_exact #(
 
     core_cycles = real'(mark_cycle[full_sector][1] - mark_cycle[full_sector][0]) * DET_CORES /
         segment_span;
-    bank_rate = real'(SECTOR_BITS) / real'(out_cycle[full_sector] - first_in_cycle[full_sector]);
+    bank_rate = real'(RECORD_BITS) / real'(out_cycle[full_sector] - first_in_cycle[full_sector]);
     lag_full = int'(out_cycle[full_sector] - in_cycle[full_sector]);
     lag_media = int'(out_cycle[media_sector] - in_cycle[media_sector]);
 
@@ -547,9 +547,9 @@ module tb_det_exact #(
              lag_media);
     $display("  (limit %0d), %0d cycles with the input always valid", LAG_LIMIT, lag_full);
 
-    if (compared != sectors_sent * SECTOR_BITS) begin
+    if (compared != sectors_sent * RECORD_BITS) begin
       failures++;
-      $error("%0d samples compared, %0d sent", compared, sectors_sent * SECTOR_BITS);
+      $error("%0d samples compared, %0d sent", compared, sectors_sent * RECORD_BITS);
     end
     if (llr_mismatches != 0 || hard_mismatches != 0) begin
       failures++;

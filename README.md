@@ -110,7 +110,7 @@ tools are named in `tools/`.
 | Decoder issue cycles per iteration, two circulants per cycle | about 390 | 384 | `make test` (`unit/ldpc_exact_*`) |
 | Decoder against its bit-exact model | exact | 0 mismatches in 6 builds | `make test` (`unit/ldpc_exact_*`) |
 | Detector core throughput | 256 LLRs per 288 cycles | 288.00 | `make test` (`unit/det_exact*`) |
-| Last inline LLR after the last sample, 10 cores, media rate | about 320 cycles | 337 cycles | `make test` (`unit/det_exact`) |
+| Last inline LLR after the last sample, 10 cores, media rate | about 320 cycles | 332 cycles | `make test` (`unit/det_exact`) |
 | Detector against its bit-exact model | exact | 0 mismatches in 5 builds | `make test` (`unit/det_exact*`) |
 | Use case 3, RMS timing error over preamble bits 128 to 191, 16 phases at ±0.2% | below 3% of T | worst 8.2% of T, 6 of 32 runs miss | `make test` (`unit/tr`) |
 | Use case 3, RMS timing error through a sector with 2% jitter | below 5% of T | 0.92% to 2.45% of T in the unit testbench; lock lost at the top level at 30 dB | `make test` (`unit/tr`, `top/read_jitter`) |
@@ -154,7 +154,7 @@ target. Failing tests are listed with their reasons in
   too slow at full optimization. The interleave buffer's and the decoder's
   bring-up testbenches fail in Verilator only, where a signal written twice in
   one time step by one process keeps the first write.
-- The inline detector lag is 337 cycles against the budget's 320.
+- The inline detector lag is 332 cycles against the budget's 320.
 - A channel reset returns `pi_code` to 0 in one step, beyond the 16-code slew
   limit.
 - The write driver outputs are reset by the AND of two synchronized resets,
