@@ -23,14 +23,19 @@ Parameters and ports
 Parameter              Default  Meaning
 =====================  =======  ==============================================================
 ``LLR_W``              6        LLR width, 5 to 7
-``PREAMBLE_OFFSET``    16       Expected stream bit of the first preamble bit
-``SYNC_WINDOW``        16       Search half-width ``W`` in bits, for both marks
+``PREAMBLE_OFFSET``    32       Stream bit of the first preamble bit at the centre of the windows
+``SYNC_WINDOW``        48       Search half-width ``W`` in bits, for both marks
 =====================  =======  ==============================================================
 
-``PREAMBLE_OFFSET + SYNC_WINDOW`` must not exceed 32 (the postamble length),
-which an elaboration check enforces. The bank delivers 37,712 stream bits per
-sector counted from the start of the read, so a sector that begins later than
-that on the media would lose its last data bits.
+The defaults come from the read record in ``kr_pkg``. ``PREAMBLE_OFFSET`` is
+half the largest read-gate lead (``READ_LEAD_MAX_BITS``, 64), and
+``SYNC_WINDOW`` is that plus the search margin (``SM1_SEARCH_BITS``, 16). The
+windows therefore take every gate lead from 0 to 64 bits that the interface
+specification allows, and 16 bits more on either side. The bank delivers one
+read record of 37,792 stream bits per read, so ``PREAMBLE_OFFSET +
+SYNC_WINDOW`` plus the 37,712-bit sector must not exceed 37,792, which an
+elaboration check enforces. A sector found at the latest place in the window
+then still has its postamble in the record.
 
 Every port is on ``clk`` (``clk_ch``). Lane 0 is the earliest bit.
 
@@ -55,13 +60,13 @@ Port                   Dir  Width         Description
 Input stream
 ------------
 
-The input is the inline bank's output stream: whole sectors of 2,357 beats
-(37,712 bits) back to back, each starting with the first bit of its read
-(detector bank specification, section Stream). The read begins a few bits
-before the preamble, so stream bit 0 is not sector bit 0. We expect the
-preamble at stream bit ``PREAMBLE_OFFSET``.
+The input is the inline bank's output stream: whole read records of 2,362
+beats (37,792 bits) back to back, each starting with the first bit of its read
+(detector bank specification, section Stream). The read gate rises up to 64
+bits before the preamble, so stream bit 0 is not sector bit 0, and the
+preamble starts at the stream bit equal to the gate lead.
 
-Each ``seq_rx_start`` pulse allows one more sector into the unit. The unit
+Each ``seq_rx_start`` pulse allows one more record into the unit. The unit
 counts beats itself. At the first beat of a sector it holds
 ``idet_sync_ready`` low until a start has been received that no earlier
 sector has used, so the unit never runs ahead of the sequencer. Starts are
@@ -77,15 +82,19 @@ Hamming distance is the number of differing bits. A mark matches at ``s``
 when the distance is 2 or less. ``s`` is then the last bit of the mark, and
 data starts at the next stream bit.
 
-With ``E1 = PREAMBLE_OFFSET + 215``, the nominal last bit of SM1, the search
-windows are:
+With ``E1 = PREAMBLE_OFFSET + 215``, the last bit of SM1 at the centre of the
+window, the search windows are:
 
 =======  ========================================  ===========================
 Mark     Last mark bit ``s``                       Defaults
 =======  ========================================  ===========================
-SM1      ``E1 - W`` to ``E1 + W``                  stream bits 215 to 247
-SM2      ``E1 + 1176 - W`` to ``E1 + 1176 + W``    stream bits 1,391 to 1,423
+SM1      ``E1 - W`` to ``E1 + W``                  stream bits 199 to 295
+SM2      ``E1 + 1176 - W`` to ``E1 + 1176 + W``    stream bits 1,375 to 1,471
 =======  ========================================  ===========================
+
+For example, a gate that rises 64 bits before the preamble puts the last bit
+of SM1 at stream bit 279, and one that rises with the preamble puts it at 215.
+Both lie inside the SM1 window.
 
 Within a window the best match wins: the smallest distance, and among equal
 distances the earliest position. SM1 is decided when its window has been
@@ -107,8 +116,8 @@ start inside SM1 and run into the data overlap the mark itself. For shifts up
 to 16 bits both marks differ from their own shifted copy in at least 3 bits,
 so no such window matches without a wrong bit either. A purely random window
 matches with probability 301 / 2^24, about 1.8e-5. A corrupted SM1 is
-therefore mistaken for a random match in data block 0 in about 6e-4 of those
-sectors with the default window of 33 positions.
+therefore mistaken for a random match in data block 0 in at most about 1.8e-3
+of those sectors with the default window of 97 positions.
 
 Output
 ------
@@ -132,19 +141,19 @@ Delay line
 
 All input beats that could hold data go into a circular buffer of input beats
 (one word of 16 LLRs per beat) in a ``kr_ram_1r1w``. These are the beats from
-``(PREAMBLE_OFFSET + 216 - W) div 16`` (beat 13 with the defaults) to the beat
-of the latest possible last data bit (beat 2,356). Other beats are accepted
+``(PREAMBLE_OFFSET + 216 - W) div 16`` (beat 12 with the defaults) to the beat
+of the latest possible last data bit (beat 2,359). Other beats are accepted
 and dropped. A reader starts on a sector once its framing is decided, skips
 the stored beats before ``D0``, reads every beat that holds data, and then
 releases the rest of the sector. A lost sector is released at once.
 
 The worst case for the size is a sector framed on SM2 with its data start at
-the earliest position in the window. Its first data bit is in beat 13, and
+the earliest position in the window. Its first data bit is in beat 12, and
 the SM2 decision needs every beat up to the one holding the end of the SM2
-window (stream bit 1,423, beat 88). That is 76 beats. The search pipeline
+window (stream bit 1,471, beat 91). That is 80 beats. The search pipeline
 takes 5 more cycles to decide and the reader one cycle to pick the decision
 up, so we add 6 beats for input that keeps arriving in that time. The buffer
-holds 82 beats, 1,312 LLRs, which is 7,872 bits at ``LLR_W = 6``. The depth
+holds 86 beats, 1,376 LLRs, which is 8,256 bits at ``LLR_W = 6``. The depth
 follows the two parameters, and the figures above are for the defaults.
 
 Fetched words wait in a queue of four words in front of the rotator. A
@@ -193,8 +202,11 @@ Verification
 ------------
 
 The unit testbench (``dv/unit/sync``) builds each sector from the sector
-format, with random data, a random number of leading noise bits (0 to 32, so
-SM1 lands anywhere in its window) and bit errors in the hard decisions. Each
+format, with random data, a gate lead of -16 to 80 bits (random noise bits
+before the preamble, or a cut preamble when negative, so SM1 lands anywhere in
+its window) and bit errors in the hard decisions. The first four sectors of a
+run take leads of 64, 0, 80 and -16 bits, the ends of the specified range and
+of the window. Each
 sector gets one of these cases: SM1 clean, SM1 with one or two errors, SM1
 with 3 to 8 errors and SM2 with up to two (framed on SM2), both marks with 3
 to 8 errors (lost), three errors in the last 48 preamble bits, and SM1 with

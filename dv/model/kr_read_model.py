@@ -20,12 +20,12 @@ import kr_model as codec  # noqa: E402
 import kr_signal_model as signal_model  # noqa: E402
 
 LANES = 8
-SECTOR_BITS = det.SECTOR_BITS
-SECTOR_WORDS = SECTOR_BITS // LANES
+RECORD_BITS = det.RECORD_BITS
+RECORD_WORDS = RECORD_BITS // LANES
 SEGMENT_BITS = det.SEGMENT_BITS
 BLOCK_BITS = det.BLOCK_BITS
 WARMUP_BITS = det.WARMUP_BITS
-SEGMENTS = det.SECTOR_SEGMENTS
+SEGMENTS = det.RECORD_SEGMENTS
 BLOCKS = det.BLOCKS
 STATES = det.STATES
 
@@ -33,8 +33,8 @@ STATES = det.STATES
 WORDS_BEFORE_START = 2
 
 # Framer
-PREAMBLE_OFFSET = 16
-SYNC_WINDOW = 16
+PREAMBLE_OFFSET = 32
+SYNC_WINDOW = 48
 MARK_BITS = codec.MARK_BITS
 MARK_TOLERANCE = 2
 SM1_END = PREAMBLE_OFFSET + codec.PREAMBLE_BITS + MARK_BITS - 1
@@ -91,7 +91,7 @@ class ReadResult:
 
 # Front end
 def front_end(words, profile):
-    """Equalized samples and erasure flags of the sector's 37,712 stream bits.
+    """Equalized samples and erasure flags of the read record's 37,792 stream bits.
 
     Word 0 is the first word sampled with the read gate high. We differ from the
     block in three ways: the AGC preset is the exact T / sqrt(M) rather than the
@@ -99,14 +99,14 @@ def front_end(words, profile):
     input, and words 0 and 1 (taken before the start) carry no erasure flag.
     """
     words = np.asarray(words, dtype=np.float64).reshape(-1, LANES)
-    if len(words) < SECTOR_WORDS:
-        words = np.concatenate([words, np.zeros((SECTOR_WORDS - len(words), LANES))])
+    if len(words) < RECORD_WORDS:
+        words = np.concatenate([words, np.zeros((RECORD_WORDS - len(words), LANES))])
     frontend = signal_model.FrontEnd(profile.signal, runs=1, taps=profile.fir_taps)
-    for index in range(SECTOR_WORDS):
+    for index in range(RECORD_WORDS):
         frontend.step(words[index][None, :], valid=index >= WORDS_BEFORE_START)
-    samples = np.empty(SECTOR_BITS)
-    erasures = np.zeros(SECTOR_BITS, dtype=bool)
-    for index in range(SECTOR_WORDS):
+    samples = np.empty(RECORD_BITS)
+    erasures = np.zeros(RECORD_BITS, dtype=bool)
+    for index in range(RECORD_WORDS):
         equalized, flag = frontend.output(index)
         samples[index * LANES:(index + 1) * LANES] = equalized[0]
         erasures[index * LANES:(index + 1) * LANES] = bool(flag[0])
@@ -201,15 +201,15 @@ def media_values(values, data_start):
 
 def global_apriori(extrinsic, data_start, tables, mark_llr):
     """A-priori input of a global pass: decoder extrinsic on data, known mark bits, 0 elsewhere."""
-    apriori = np.zeros(SECTOR_BITS)
+    apriori = np.zeros(RECORD_BITS)
     media = codec.interleave(extrinsic, tables.ilv_skew).astype(np.float64)
     stream = media_stream_bits(data_start)
-    inside = stream < SECTOR_BITS
+    inside = stream < RECORD_BITS
     apriori[stream[inside]] = media[inside]
     for value, first in ((tables.sync_mark1, data_start - MARK_BITS), (tables.sync_mark2, data_start + BLOCK0_BITS)):
         known = mark_llr * (1.0 - 2.0 * codec.mark_bits(value))
         positions = first + np.arange(MARK_BITS)
-        inside = (positions >= 0) & (positions < SECTOR_BITS)
+        inside = (positions >= 0) & (positions < RECORD_BITS)
         apriori[positions[inside]] = known[inside]
     return apriori
 
@@ -244,7 +244,7 @@ class ReadModel:
         local_limit = ldpc.iteration_limit(profile.local_iters)
         mark_llr = float(det.llr_max(profile.llr_width))
 
-        llr, hard = detect(samples, erasures, np.zeros(SECTOR_BITS), profile.target, profile.llr_scale)
+        llr, hard = detect(samples, erasures, np.zeros(RECORD_BITS), profile.target, profile.llr_scale)
         mark, data_start = frame(hard, tables)
         erased = int(np.count_nonzero(erasures))
         if mark == MARK_NONE:

@@ -52,7 +52,7 @@ def sector(tables, seed, lba=None):
 def play(bits, codes, **config):
     source = plant.Plant(plant.PlantConfig(**config))
     source.load(bits, codes)
-    words = source.play(read_model.SECTOR_WORDS + 16).words
+    words = source.play(read_model.RECORD_WORDS + 16).words
     return np.concatenate([np.zeros((IDLE_WORDS, read_model.LANES)), words])
 
 
@@ -116,7 +116,7 @@ def test_low_snr_fails_without_data(tables, reader, profile):
 
 
 def test_silence_is_sync_lost(reader, profile):
-    words = np.zeros((read_model.SECTOR_WORDS, read_model.LANES))
+    words = np.zeros((read_model.RECORD_WORDS, read_model.LANES))
     result = reader.read(words, profile, 0, KEY)
     assert result.status == read_model.SYNC_LOST
 
@@ -147,7 +147,7 @@ def test_global_iterations_rescue_a_sector(tables, reader, profile):
 def test_windowed_detector_matches_whole_sector(tables):
     """Away from segment edges the windowed detector agrees with the whole-sector float detector."""
     rng = np.random.default_rng(11)
-    bits = rng.integers(0, 2, read_model.SECTOR_BITS)
+    bits = rng.integers(0, 2, read_model.RECORD_BITS)
     target = signal.DEFAULT_TARGET
     clean = det.noiseless(bits, target)
     samples = np.clip(np.rint(clean + rng.normal(0.0, 12.0, len(bits))), -128, 127)

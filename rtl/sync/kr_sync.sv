@@ -1,5 +1,5 @@
 // Sync-mark detector and framer.
-// The unit counts the inline bank's beats into sectors, searches the hard
+// The unit counts the inline bank's beats into read records, searches the hard
 // decisions for SM1 and then SM2 in windows around their expected places, and
 // sends the data LLRs of a framed sector in media order through a delay line that
 // still holds data block 0 when SM2 decides the framing.
@@ -7,8 +7,8 @@ module kr_sync
   import kr_pkg::*;
 #(
     parameter int unsigned LLR_W           = 6,
-    parameter int unsigned PREAMBLE_OFFSET = 16,
-    parameter int unsigned SYNC_WINDOW     = 16
+    parameter int unsigned PREAMBLE_OFFSET = READ_LEAD_MAX_BITS / 2,
+    parameter int unsigned SYNC_WINDOW     = READ_LEAD_MAX_BITS / 2 + SM1_SEARCH_BITS
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
@@ -27,8 +27,8 @@ module kr_sync
 );
 
   localparam int unsigned BEAT_LANES = 2 * LANES;
-  localparam int unsigned SECTOR_BEATS = SECTOR_BITS / BEAT_LANES;
-  localparam int unsigned BEAT_INDEX_W = $clog2(SECTOR_BEATS);
+  localparam int unsigned RECORD_BEATS = RECORD_WORDS * LANES / BEAT_LANES;
+  localparam int unsigned BEAT_INDEX_W = $clog2(RECORD_BEATS);
   localparam int unsigned SEARCH_LATENCY = 5;
   localparam int unsigned START_FIRST = PREAMBLE_OFFSET + BLOCK0_START - SYNC_WINDOW;
   localparam int unsigned START_LAST = PREAMBLE_OFFSET + BLOCK0_START + SYNC_WINDOW;
@@ -36,9 +36,9 @@ module kr_sync
   localparam int unsigned LAST_WORD = (START_LAST + MEDIA_BITS + MARK_BITS - 1) / BEAT_LANES;
   localparam int unsigned START_COUNT_W = 2;
 
-  // The stream holds one sector length from the start of the read
-  if (PREAMBLE_OFFSET + SYNC_WINDOW > POSTAMBLE_BITS) begin : g_offset_check
-    $error("PREAMBLE_OFFSET + SYNC_WINDOW must not exceed the postamble length");
+  // The record holds the whole sector at the latest start in the window
+  if (PREAMBLE_OFFSET + SYNC_WINDOW + SECTOR_BITS > RECORD_WORDS * LANES) begin : g_offset_check
+    $error("PREAMBLE_OFFSET + SYNC_WINDOW must leave the sector inside the record");
   end
   if (SYNC_WINDOW < 1 || SYNC_WINDOW > PREAMBLE_OFFSET + PREAMBLE_BITS) begin : g_window_check
     $error("SYNC_WINDOW out of range");
@@ -61,7 +61,7 @@ module kr_sync
     if (!rst_n) begin
       beat_q <= '0;
     end else if (beat_accept) begin
-      beat_q <= (beat_q == BEAT_INDEX_W'(SECTOR_BEATS - 1)) ? '0 : beat_q + 1'b1;
+      beat_q <= (beat_q == BEAT_INDEX_W'(RECORD_BEATS - 1)) ? '0 : beat_q + 1'b1;
     end
   end
 

@@ -8,8 +8,8 @@ module kr_sync_frame
   import kr_pkg::*;
 #(
     parameter  int unsigned LLR_W           = 6,
-    parameter  int unsigned PREAMBLE_OFFSET = 16,
-    parameter  int unsigned SYNC_WINDOW     = 16,
+    parameter  int unsigned PREAMBLE_OFFSET = READ_LEAD_MAX_BITS / 2,
+    parameter  int unsigned SYNC_WINDOW     = READ_LEAD_MAX_BITS / 2 + SM1_SEARCH_BITS,
     parameter  int unsigned SEARCH_LATENCY  = 5,
     localparam int unsigned BEAT_LANES      = 2 * LANES,
     localparam int unsigned STREAM_BIT_W    = 16

@@ -6,11 +6,11 @@
 module kr_sync_search
   import kr_pkg::*;
 #(
-    parameter  int unsigned PREAMBLE_OFFSET = 16,
-    parameter  int unsigned SYNC_WINDOW     = 16,
+    parameter  int unsigned PREAMBLE_OFFSET = READ_LEAD_MAX_BITS / 2,
+    parameter  int unsigned SYNC_WINDOW     = READ_LEAD_MAX_BITS / 2 + SM1_SEARCH_BITS,
     localparam int unsigned BEAT_LANES      = 2 * LANES,
-    localparam int unsigned SECTOR_BEATS    = SECTOR_BITS / BEAT_LANES,
-    localparam int unsigned BEAT_INDEX_W    = $clog2(SECTOR_BEATS),
+    localparam int unsigned RECORD_BEATS    = RECORD_WORDS * LANES / BEAT_LANES,
+    localparam int unsigned BEAT_INDEX_W    = $clog2(RECORD_BEATS),
     localparam int unsigned STREAM_BIT_W    = 16
 ) (
     input logic clk,

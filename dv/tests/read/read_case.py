@@ -45,9 +45,11 @@ SNR_DB = 30.0
 ERASED_MASK = 0xFFFF << 32
 READ_MASK = write_case.STATUS_MASK | (0x3 << 30) | ERASED_MASK
 
-# Framer defaults, in sector bits: the preamble sits at stream bit
-# PREAMBLE_OFFSET, so sector bit k is stream bit k + PREAMBLE_OFFSET
-SYNC_WINDOW = 16
+# Framer defaults: each mark window is centred where the mark ends at a gate
+# lead of PREAMBLE_OFFSET bits. The plant's lead is GATE_OFFSET, so in sector
+# bits the windows sit WINDOW_SHIFT bits after the marks.
+PREAMBLE_OFFSET = 32
+SYNC_WINDOW = 48
 MARK_MATCH = 2
 SM1_END = model.BLOCK0_START - 1
 SM2_END = SM1_END + model.BLOCK0_BITS + model.MARK_BITS
@@ -55,6 +57,7 @@ SM2_END = SM1_END + model.BLOCK0_BITS + model.MARK_BITS
 # Plant gate offset in bits, and the asperity detector's guard words before
 # and after at the profile's reset value
 GATE_OFFSET = 16
+WINDOW_SHIFT = PREAMBLE_OFFSET - GATE_OFFSET
 
 # Host registers for the cut completion
 IRQ_STATUS = 0x008
@@ -145,7 +148,7 @@ def wrong_seed_status(user, lba_written, lba_read, key):
 def mark_distances(bits, mark, last_bit):
     """Hamming distance to a mark of the 24 bits ending at each sector bit of its window."""
     pattern = model.mark_bits(mark)
-    ends = range(last_bit - SYNC_WINDOW, last_bit + SYNC_WINDOW + 1)
+    ends = range(last_bit + WINDOW_SHIFT - SYNC_WINDOW, last_bit + WINDOW_SHIFT + SYNC_WINDOW + 1)
     return {end: int(np.count_nonzero(bits[end - model.MARK_BITS + 1 : end + 1] != pattern)) for end in ends}
 
 
@@ -292,7 +295,7 @@ def case_read_asperity_sm1(case):
     assert start <= model.MARK1_START and start + length >= model.BLOCK0_START, "the asperity must cover SM1"
     fewest, most, last_sample = asperity_erased_range(start, length)
     # The flagged span must end well before the SM2 window
-    assert last_sample - GATE_OFFSET < SM2_END - SYNC_WINDOW - model.MARK_BITS
+    assert last_sample - GATE_OFFSET < SM2_END + WINDOW_SHIFT - SYNC_WINDOW - model.MARK_BITS
     print(f"asperity over record bits {start} to {start + length - 1}: expect {fewest} to {most} erased samples")
     written = write_then_read(case)
     command = case.push_read(0, written["lba"])

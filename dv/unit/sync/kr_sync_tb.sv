@@ -8,14 +8,16 @@ module kr_sync_tb #(
 
   localparam int CH_PERIOD = 2083;
   localparam int BEAT_LANES = 2 * LANES;
-  localparam int SECTOR_BEATS = SECTOR_BITS / BEAT_LANES;
-  localparam int PREAMBLE_OFFSET = 16;
-  localparam int SYNC_WINDOW = 16;
-  localparam int LEAD_MAX = PREAMBLE_OFFSET + SYNC_WINDOW;
+  localparam int RECORD_STREAM_BITS = RECORD_WORDS * LANES;
+  localparam int RECORD_BEATS = RECORD_STREAM_BITS / BEAT_LANES;
+  // The mark windows take gate leads from the specified range widened by the
+  // search margin on both sides
+  localparam int LEAD_FIRST = -int'(SM1_SEARCH_BITS);
+  localparam int LEAD_LAST = int'(READ_LEAD_MAX_BITS + SM1_SEARCH_BITS);
   localparam int LMAX = (1 << (LLR_W - 1)) - 1;
   localparam int MARK_SPACING = MARK2_START - MARK1_START;
-  localparam int WINDOW1_FIRST = PREAMBLE_OFFSET + MARK1_START + MARK_BITS - 1 - SYNC_WINDOW;
-  localparam int WINDOW1_LAST = WINDOW1_FIRST + 2 * SYNC_WINDOW;
+  localparam int WINDOW1_FIRST = LEAD_FIRST + MARK1_START + MARK_BITS - 1;
+  localparam int WINDOW1_LAST = LEAD_LAST + MARK1_START + MARK_BITS - 1;
   localparam int DATA_BEATS = MEDIA_BITS / LANES;
   localparam int WATCHDOG_SECTOR_CYCLES = 4_000;
 
@@ -44,9 +46,7 @@ module kr_sync_tb #(
   mark_e done_mark;
 
   kr_sync #(
-      .LLR_W          (LLR_W),
-      .PREAMBLE_OFFSET(PREAMBLE_OFFSET),
-      .SYNC_WINDOW    (SYNC_WINDOW)
+      .LLR_W(LLR_W)
   ) dut (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -74,7 +74,7 @@ module kr_sync_tb #(
     int scenario;
     int lead;
     bit data[MEDIA_BITS];
-    bit stream[SECTOR_BITS];
+    bit stream[RECORD_STREAM_BITS];
     mark_e mark_model;
     int start_model;
     mark_e mark_intended;
@@ -116,7 +116,7 @@ module kr_sync_tb #(
     foreach (picked[k]) s.stream[picked[k]] = !s.stream[picked[k]];
   endfunction
 
-  function automatic sector_c make_sector(int id, int scenario);
+  function automatic sector_c make_sector(int id, int scenario, int lead);
     sector_c s = new();
     int sm1_errors = 0;
     int sm2_errors = 0;
@@ -125,9 +125,9 @@ module kr_sync_tb #(
     int found;
     s.id = id;
     s.scenario = scenario;
-    s.lead = int'($urandom_range(LEAD_MAX));
+    s.lead = lead;
     foreach (s.data[d]) s.data[d] = 1'($urandom);
-    for (int t = 0; t < SECTOR_BITS; t++) begin
+    for (int t = 0; t < RECORD_STREAM_BITS; t++) begin
       int k = t - s.lead;
       bit value;
       if (k < 0) value = 1'($urandom);
@@ -231,7 +231,7 @@ module kr_sync_tb #(
   always @(posedge clk) cycle <= cycle + 1;
 
   always @(posedge clk) begin
-    if (cycle > (SECTOR_BEATS * 100 / (100 - in_busy) + DATA_BEATS * 100 / (100 - out_busy)
+    if (cycle > (RECORD_BEATS * 100 / (100 - in_busy) + DATA_BEATS * 100 / (100 - out_busy)
         + WATCHDOG_SECTOR_CYCLES) * (sectors + SCENARIOS + 2)) begin
       $error("watchdog: no end after %0d cycles (input beat %0d, %0d undecided, %0d framed)",
              cycle, beat_in_sector, undecided.size(), framed.size());
@@ -321,7 +321,7 @@ module kr_sync_tb #(
   // Input side
   task automatic drive_sector(sector_c s, bit holding);
     beat_in_sector = 0;
-    while (beat_in_sector < SECTOR_BEATS) begin
+    while (beat_in_sector < RECORD_BEATS) begin
       if (!holding && int'($urandom_range(99)) < in_busy) begin
         in_valid <= 1'b0;
         @(posedge clk);
@@ -352,10 +352,21 @@ module kr_sync_tb #(
     seq_rx_start <= 1'b0;
   endtask
 
+  // The first sectors take the ends of the specified lead range and of the windows
+  function automatic int draw_lead(int n);
+    case (n)
+      0: return int'(READ_LEAD_MAX_BITS);
+      1: return 0;
+      2: return LEAD_LAST;
+      3: return LEAD_FIRST;
+      default: return LEAD_FIRST + int'($urandom_range(LEAD_LAST - LEAD_FIRST));
+    endcase
+  endfunction
+
   task automatic run_sectors(int count, int first_id);
     for (int n = 0; n < count; n++) begin
       automatic int scenario = (n < SCENARIOS) ? n : int'($urandom_range(SCENARIOS - 1));
-      automatic sector_c s = make_sector(first_id + n, scenario);
+      automatic sector_c s = make_sector(first_id + n, scenario, draw_lead(n));
       automatic bit holding = 1'b0;
       window_end_cycle = -1;
       if (int'($urandom_range(99)) < late_start) begin
@@ -411,7 +422,7 @@ module kr_sync_tb #(
     run_sectors(sectors, 0);
 
     if (reset_mid != 0) begin
-      automatic sector_c s = make_sector(1000, SC_CLEAN);
+      automatic sector_c s = make_sector(1000, SC_CLEAN, draw_lead(SCENARIOS));
       undecided.push_back(s);
       pulse_start();
       fork
