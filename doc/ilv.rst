@@ -23,8 +23,10 @@ Stream bits and media indices
 -----------------------------
 
 Sample ``n`` of a slot is stream bit ``n`` of the detector bank specification
-(section Stream), and a sector is 37,712 samples, 4,714 front-end words of 8
-or 2,357 detector beats of 16. The framer reports the stream bit ``D0`` of
+(section Stream). A reception holds one read record of 37,792 samples, 4,724
+front-end words of 8 or 2,362 detector beats of 16. That is the 37,712-bit
+sector at the largest read-gate lead of 64 bits, with 16 bits to spare for a
+sector that the framer finds late in its window. The framer reports the stream bit ``D0`` of
 media data index 0 (sync-mark detector and framer specification, section Mark
 search). Media data index ``d`` then sits at stream bit
 
@@ -105,7 +107,7 @@ Scheduler contract
 
 ``sched_ilv_rx_start`` is given in the same cycle as the framer's
 ``seq_rx_start`` and no later than the front end's first word of the sector.
-From then on the next 4,714 words with ``fe_eq_valid`` high are the sector's
+From then on the next 4,724 words with ``fe_eq_valid`` high are the record's
 samples. Words that arrive while no reception is open are dropped. The slot
 must be free, and at most two receptions may be open at once (one whose
 samples are still arriving and one whose LLRs are still arriving), which full
@@ -140,7 +142,7 @@ end, and a new pass may start in that cycle.
 Sample region
 -------------
 
-Each slot has four sample banks of 1,179 words (``kr_ram_1rw``), a word being
+Each slot has four sample banks of 1,181 words (``kr_ram_1rw``), a word being
 one front-end word of 8 samples and 8 flags (72 bits). Front-end word ``w`` is
 at address ``w div 4`` in bank ``w mod 4``. The writer writes one word per
 valid cycle and always wins its bank, so the front end never stalls.
@@ -155,7 +157,7 @@ catches up. The global pass reads a slot with no writer and never waits on
 the banks.
 
 A second copy of the erasure flags, the erasure map, serves erasure
-injection. It has two banks of 2,357 bytes per slot (``kr_ram_1r1w``), word
+injection. It has two banks of 2,362 bytes per slot (``kr_ram_1r1w``), word
 ``w`` at address ``w div 2`` in bank ``w mod 2``. Any 8 consecutive flags lie
 in two consecutive words, one in each bank, so one read per bank gives them.
 The map avoids a third client on the sample banks while the inline bank reads
@@ -254,7 +256,7 @@ whole beats, a framed beat never crosses a group boundary.
 Global pass
 ~~~~~~~~~~~
 
-The pass reads the slot's samples in 2,357 beats of 16 and sends each beat
+The pass reads the slot's samples in 2,362 beats of 16 and sends each beat
 with 16 a-priori LLRs. The a-priori LLR of stream bit ``n`` is:
 
 =============================================  ==============================================
@@ -316,13 +318,13 @@ Memories
 =====================================  ========================================  ===============
 Memory                                 Size                                      Wrapper
 =====================================  ========================================  ===============
-Samples, per slot                      4 banks x 1,179 x 72 bits                 ``kr_ram_1rw``
-Erasure map, per slot                  2 banks x 2,357 x 8 bits                  ``kr_ram_1r1w``
+Samples, per slot                      4 banks x 1,181 x 72 bits                 ``kr_ram_1rw``
+Erasure map, per slot                  2 banks x 2,362 x 8 bits                  ``kr_ram_1r1w``
 LLR words, per slot                    16 banks x 98 x 24·LLR_W bits              ``kr_ram_1rw``
 Transposers, three                     2 x 16 banks x 293 x LLR_W bits            ``kr_ram_1rw``
 =====================================  ========================================  ===============
 
-The erasure map adds 37,712 bits per slot to the architecture's sample figure.
+The erasure map adds 37,792 bits per slot to the architecture's sample figure.
 
 Assertions
 ----------

@@ -132,8 +132,9 @@ open reception, respectively. ``rx_seq_busy`` is high while any reception is
 open.
 
 The erased-sample count of a sector is the number of set ``fe_eq_erasure``
-flags in the 4,714 front-end words with ``fe_eq_valid`` from the cycle after
-its receive start, the same words that the interleave buffer writes into the slot.
+flags in the 4,724 front-end words of its read record, with ``fe_eq_valid``
+from the cycle after its receive start, the same words that the interleave
+buffer writes into the slot.
 
 Deadline
 --------

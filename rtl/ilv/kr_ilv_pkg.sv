@@ -5,7 +5,7 @@ package kr_ilv_pkg;
   // Stream positions
   localparam int unsigned STREAM_W = 16;
   localparam int unsigned POSITION_W = STREAM_W + 2;
-  localparam int unsigned SAMPLE_WORDS = SECTOR_BITS / LANES;
+  localparam int unsigned SAMPLE_WORDS = RECORD_WORDS;
   localparam int unsigned SAMPLE_WORD_W = $clog2(SAMPLE_WORDS);
   localparam int unsigned SAMPLE_PAIRS = SAMPLE_WORDS / 2;
   localparam int unsigned SAMPLE_PAIR_W = $clog2(SAMPLE_PAIRS);

@@ -66,7 +66,7 @@ module kr_sched_jobs
 
   localparam int unsigned REMAIN_W = 3;
   localparam int unsigned RX_ORDER = 4;
-  localparam int unsigned WORD_COUNT_W = $clog2(SECTOR_CYCLES);
+  localparam int unsigned WORD_COUNT_W = $clog2(RECORD_WORDS);
   localparam int unsigned COUNT_W = $clog2(RESULT_BUFFERS + 1);
 
   typedef enum logic [3:0] {
@@ -200,7 +200,7 @@ module kr_sched_jobs
   end
 
   assign erasure_end = erasure_active_q && fe_eq_valid &&
-      (erasure_words_q == WORD_COUNT_W'(SECTOR_CYCLES - 1));
+      (erasure_words_q == WORD_COUNT_W'(RECORD_WORDS - 1));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -6,10 +6,10 @@ module tb_kr_ilv;
   localparam int unsigned LLR_W = 6;
   localparam int unsigned DEC_CPC = 2;
   localparam int LMAX = (1 << (LLR_W - 1)) - 1;
-  localparam int unsigned WORDS = SECTOR_BITS / LANES;
+  localparam int unsigned WORDS = RECORD_WORDS;
   localparam int unsigned PAIRS = WORDS / 2;
   localparam int unsigned LOAD_BEATS = CODE_CIRCS / DEC_CPC;
-  localparam int DATA_START = 237;
+  localparam int DATA_START = BLOCK0_START + READ_LEAD_MAX_BITS + SM1_SEARCH_BITS;
   localparam int SLOT = 2;
 
   logic clk = 1'b0;

@@ -289,10 +289,10 @@ module tb_kr_sched;
       erasure_words <= 0;
       erasure_count <= 0;
       erasure_tag   <= seq_rx_cmd.tag;
-    end else if (fe_eq_valid && erasure_words < int'(SECTOR_CYCLES)) begin
+    end else if (fe_eq_valid && erasure_words < int'(RECORD_WORDS)) begin
       erasure_words <= erasure_words + 1;
       erasure_count <= erasure_count + $countones(fe_eq_erasure);
-      if (erasure_words == int'(SECTOR_CYCLES) - 1) begin
+      if (erasure_words == int'(RECORD_WORDS) - 1) begin
         expect_erasures[erasure_tag] <= erasure_count + $countones(fe_eq_erasure);
       end
     end
