@@ -78,8 +78,8 @@ sector, and word ``w`` is the one sampled at edge ``S - 2 + w``.
 
 Word ``w`` is stored if ``read_gate`` was high at the edge that sampled it and
 the words before it were stored, up to 4,736 words (``FULL_RATE_CYCLES``). A
-sector lasts 4,714 cycles, so the 22 extra words cover a gate held a little
-longer than the sector and the +0.2% frequency offset (about 10 cycles). The
+read takes a record of 4,724 words, and the 12 extra words cover a gate held a
+little longer than that, so a REDECODE replays the whole record. The
 capture ends at the first word sampled with ``read_gate`` low or after the
 4,736th word. The buffer then holds exactly the words that the front end took
 as valid during the read, and ``ADAPT_STATUS`` shows the capture as held with

@@ -192,6 +192,11 @@ idle, just after the next sector pulse.
 
 ``sector_pulse`` comes before the gate of its sector. It counts deadlines.
 
+A READ takes its read record, 4,724 words, from the first word that
+``read_gate`` admits, and a REDECODE takes the same number of replayed words.
+The read gate must therefore stay high for at least 4,724 cycles. Words after
+the record are not used by the read.
+
 A gate is judged in the cycle after the edge that first samples it high, and
 the start pulse to the formatter or receiver leaves a flop one edge later. The
 block expects the controller to keep these timing rules, which any real sector
