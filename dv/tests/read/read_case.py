@@ -12,6 +12,7 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "write"))
 sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
 
+import kr_det_model as det  # noqa: E402
 import kr_model as model  # noqa: E402
 import kr_signal_model as signal  # noqa: E402
 import write_case  # noqa: E402
@@ -35,9 +36,9 @@ write_case.OPS.update(
      "cpl_hold": 0x2A, "cpl_take": 0x2B, "cut_reset": 0x2C, "read_cut": 0x2D}
 )
 
-# Plant word 0 is sampled by the edge that first samples the gate high, so a
-# gate as long as the write's covers the sector and its gate offset
-READ_GATE = write_case.FULL_GATE
+# Plant word 0 is sampled by the edge that first samples the gate high. A READ
+# takes its read record from that word, so the gate is held for the record.
+READ_GATE = det.RECORD_BITS // model.LANES
 READ_TIMEOUT = 60000
 SNR_DB = 30.0
 
