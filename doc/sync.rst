@@ -32,9 +32,9 @@ half the largest read-gate lead (``READ_LEAD_MAX_BITS``, 64), and
 ``SYNC_WINDOW`` is that plus the search margin (``SM1_SEARCH_BITS``, 16). The
 windows therefore take every gate lead from 0 to 64 bits that the interface
 specification allows, and 16 bits more on either side. The bank delivers one
-read record of 37,792 stream bits per read, so ``PREAMBLE_OFFSET +
-SYNC_WINDOW`` plus the 37,712-bit sector must not exceed 37,792, which an
-elaboration check enforces. A sector found at the latest place in the window
+read record of 37,792 stream bits per read, so the sum of the two parameters
+and the 37,712-bit sector must not exceed 37,792, which an elaboration check
+enforces. A sector found at the latest place in the window
 then still has its postamble in the record.
 
 Every port is on ``clk`` (``clk_ch``). Lane 0 is the earliest bit.
