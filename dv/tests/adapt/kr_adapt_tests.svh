@@ -1,0 +1,77 @@
+// Adaptation, capture and replay tests, included inside kr_tb
+
+// An adaptation test runs the operation list of adapt_case.py with the read
+// interpreter, plus the operations below, whose codes start at 0x40.
+localparam logic [7:0] AOP_APB_LOG = 8'h40;
+localparam logic [7:0] AOP_NOTE = 8'h41;
+
+int adapt_log_fd;
+
+function automatic bit adapt_test_exists(input string name);
+  case (name)
+    "adapt_target_redecode", "adapt_capture_held", "adapt_redecode_empty", "adapt_reset_replay",
+        "adapt_lms", "adapt_lms_short":
+    return 1'b1;
+    default: return 1'b0;
+  endcase
+endfunction
+
+function automatic void adapt_log_open();
+  if (adapt_log_fd == 0) begin
+    adapt_log_fd = $fopen({case_dir, "/adapt_log.txt"}, "w");
+    if (adapt_log_fd == 0) $fatal(1, "cannot open %s/adapt_log.txt", case_dir);
+  end
+endfunction
+
+// Register read written to adapt_log.txt as "reg ADDR VALUE", or a failure if
+// the access is refused
+task automatic adapt_apb_log(input int index, input logic [11:0] addr);
+  logic [31:0] data;
+  logic slverr;
+  apb_read(addr, data, slverr);
+  adapt_log_open();
+  if (slverr !== 1'b0) begin
+    read_fail(index, $sformatf("APB read 0x%03h for the log answered pslverr=%b", addr, slverr));
+    $fwrite(adapt_log_fd, "reg %03h error\n", addr);
+  end else begin
+    $fwrite(adapt_log_fd, "reg %03h %08h\n", addr, data);
+  end
+  $fflush(adapt_log_fd);
+endtask
+
+task automatic run_adapt_test(input string name);
+  write_op_t op;
+  bit done;
+  if (!capture_on) $fatal(1, "adaptation test %s needs +case_dir=DIR with the generated files", name);
+  $readmemh({case_dir, "/ops.hex"}, write_ops);
+  $readmemh({case_dir, "/beats.hex"}, write_beats);
+  $readmemh({case_dir, "/cpls.hex"}, write_cpls);
+  $readmemh({case_dir, "/read_data.hex"}, read_data);
+  write_events_fd = $fopen({case_dir, "/events.txt"}, "w");
+  if (write_events_fd == 0) $fatal(1, "cannot open %s/events.txt", case_dir);
+
+  done = 1'b0;
+  for (int index = 0; index < WRITE_OPS_MAX && !done; index++) begin
+    op = write_op_t'(write_ops[index]);
+    if ($isunknown(op)) $fatal(1, "ops.hex ends at line %0d without an end operation", index);
+    case (op.code)
+      AOP_APB_LOG: adapt_apb_log(index, op.a[11:0]);
+      // Marker line a in the log, so the check can split it into steps
+      AOP_NOTE: begin
+        adapt_log_open();
+        $fwrite(adapt_log_fd, "note %0d at %0d\n", op.a, ch_cycle);
+      end
+      default: read_run_op(index, op, done);
+    endcase
+  end
+  if (!done) $fatal(1, "ops.hex has no end operation");
+
+  $fclose(write_events_fd);
+  if (read_log_fd != 0) $fclose(read_log_fd);
+  if (adapt_log_fd != 0) $fclose(adapt_log_fd);
+  if (write_errors != 0 || read_errors != 0) begin
+    $error("%s: %0d checks failed", name, write_errors + read_errors);
+    $finish;
+  end
+  pass();
+endtask
