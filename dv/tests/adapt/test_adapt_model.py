@@ -1,0 +1,121 @@
+"""Checks of the adaptation model against worked examples and independent forms."""
+
+import os
+import sys
+
+import numpy as np
+import pytest
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+
+import kr_adapt_model as adapt  # noqa: E402
+
+
+def test_preset_gain_worked_example():
+    # Front-end specification, section AGC: M about 380 gives g = 845 for T = 64
+    assert adapt.preset_gain(380, 64) == 845
+
+
+def test_rounded_shift():
+    assert adapt.rounded_shift(5, 0) == 5
+    assert adapt.rounded_shift(5, 1) == 3
+    assert adapt.rounded_shift(-5, 1) == -2
+    assert adapt.rounded_shift(-6, 2) == -1
+    assert adapt.rounded_shift(1023, 10) == 1
+
+
+def test_stream_alignment():
+    edges = 40
+    ports = {
+        "tr_valid": np.ones(edges, dtype=bool),
+        "decision": np.arange(edges) & 0xFF,
+        "eq_valid": np.ones(edges, dtype=bool),
+        "eq": np.arange(edges)[:, None] * np.ones((1, 8), dtype=np.int64),
+        "ta_flag": np.zeros(edges, dtype=bool),
+        "adapt": 1000 + np.arange(edges)[:, None] * np.ones((1, 8), dtype=np.int64),
+    }
+    stream = adapt.stream_from_ports(ports, latency=5)
+    assert stream.y[20, 0] == 15
+    assert stream.a[20, 0] == 1006
+    assert not stream.used[4] and stream.used[5]
+
+
+def brute_force_window(stream, edges, target, fir_taps, sign_error):
+    """Window sums straight from the formulas, one sample at a time."""
+    symbols = stream.symbols()
+    a = stream.a.reshape(-1)
+    y = stream.y.reshape(-1)
+    sums_a = [0] * fir_taps
+    sums_b = [0] * 5
+    for edge in edges:
+        for lane in range(8):
+            n = 8 * edge + lane
+            ideal = sum(int(target[j]) * int(symbols[n - j]) for j in range(5))
+            error = max(-128, min(127, int(y[n]) - ideal))
+            q = (error > 0) - (error < 0) if sign_error else error
+            for k in range(fir_taps):
+                sums_a[k] += q * int(a[n - k])
+            for j in range(1, 5):
+                sums_b[j] += q * int(symbols[n - j])
+    return sums_a, sums_b
+
+
+@pytest.mark.parametrize("sign_error", [False, True])
+def test_one_window_against_the_formulas(sign_error):
+    rng = np.random.default_rng(3)
+    edges = 60
+    stream = adapt.Stream(rng.integers(0, 256, edges), rng.integers(-128, 128, (edges, 8)),
+                          rng.integers(-256, 256, (edges, 8)), rng.random(edges) < 0.8)
+    control = adapt.LmsControl(tap_en=True, target_en=True, sign_error=sign_error, decimation=0, tap_mu=3,
+                               target_mu=1)
+    lms = adapt.Lms(12)
+    profile_taps = list(rng.integers(-100, 100, 16))
+    lms.start(10 - adapt.RUN_DELAY - 5, control, profile_taps, (16, 32, 0, -32, -16))
+    h0 = list(lms.H)
+    t0 = list(lms.T)
+    used = [edge for edge in range(10, edges) if stream.used[edge]]
+    updates = lms.run(stream, control, 10, used[7] + 1)
+    sums_a, sums_b = brute_force_window(stream, used[:8], (16, 32, 0, -32, -16), 12, sign_error)
+    assert [update.edge for update in updates] == [used[7]]
+    first = lms
+    assert first.H[12:] == h0[12:]
+    assert first.H[:12] == [max(-(1 << 23), min((1 << 23) - 1, h0[k] - ((sums_a[k] + 4) >> 3))) for k in range(12)]
+    assert first.T[1:] == [t0[j] + ((sums_b[j] + 1) >> 1) for j in range(1, 5)]
+    assert first.T[0] == t0[0]
+
+
+def test_wiener_matches_least_squares():
+    rng = np.random.default_rng(5)
+    samples = rng.normal(0, 50, 4000)
+    desired = np.convolve(samples, [0.1, -0.3, 1.0, 0.2])[:4000] + rng.normal(0, 1, 4000)
+    solution = adapt.wiener(samples, desired, 8, [0], 100, 3900)
+    rows = np.array([[samples[n - k] for k in range(8)] for n in range(100, 3900)])
+    taps, *_ = np.linalg.lstsq(rows, desired[100:3900], rcond=None)
+    assert np.allclose(solution.taps, taps, atol=1e-9)
+    assert solution.mse == pytest.approx(np.mean((rows @ taps - desired[100:3900]) ** 2))
+
+
+def lorentzian_channel(bits, rms=64.0, noise=2.0, seed=1):
+    symbols = 2.0 * bits - 1.0
+    transitions = np.zeros_like(symbols)
+    transitions[1:] = (symbols[1:] - symbols[:-1]) / 2
+    t = np.arange(-8, 9)
+    raw = np.convolve(transitions, 1.0 / (1.0 + (2.0 * t / 2.5) ** 2))[8:8 + len(bits)]
+    noise = np.random.default_rng(seed).normal(0, noise, len(bits))
+    return np.clip(np.round(raw * rms / np.sqrt(np.mean(raw ** 2)) + noise), -256, 255).astype(np.int64)
+
+
+def test_lms_from_the_reset_taps_reaches_the_wiener_solution():
+    # With correct decisions the specified update reaches use case 6's limit
+    bits = np.random.default_rng(2).integers(0, 2, 8 * 4000)
+    samples = lorentzian_channel(bits)
+    delay = 5
+    symbols = np.ones(len(bits))
+    symbols[delay:] = 2.0 * bits[:-delay] - 1.0
+    control = adapt.LmsControl(tap_en=True, decimation=3, tap_mu=0)
+    results = adapt.closed_loop(samples, symbols, control, 12, adapt.reset_taps(12), (16, 32, 0, -32, -16),
+                                first_word=40, passes=3)
+    desired = adapt.ideal_samples((symbols + 1) / 2)
+    solution = adapt.wiener(samples, desired, 12, [0], 2000, len(samples) - 8)
+    mse = adapt.equalizer_mse(samples, desired, adapt.codes_to_taps(results[-1][:12]), 0, 2000, len(samples) - 8)
+    assert 10 * np.log10(mse / solution.mse) <= 0.5
