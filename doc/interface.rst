@@ -337,10 +337,10 @@ Words 0x6C to 0x7C are unmapped.
 =======  ===========  ==================================================================  =============
 Offset   Name         Fields                                                              Reset
 =======  ===========  ==================================================================  =============
-0x00     FIR_TAP0     [9:0] tap 0, signed, 8 fraction bits (taps at or above              0
+0x00     FIR_TAP0     [9:0] tap 0, signed, 8 fraction bits (taps at or above              below
                       ``FIR_TAPS`` are ignored)
 ...      ...          one word per tap
-0x3C     FIR_TAP15    [9:0] tap 15                                                        0
+0x3C     FIR_TAP15    [9:0] tap 15                                                        below
 0x40     TARGET       [7:0] t0, [15:8] t1, [23:16] t2, [31:24] t3, signed                 0xE0002010
 0x44     TARGET4      [7:0] t4, signed                                                    0xF0
 0x48     AGC          [11:0] initial gain, 8 fraction bits, [15:12] loop shift,           0x0040_6100
@@ -357,8 +357,13 @@ Offset   Name         Fields                                                    
                       pulses (0 means 4)
 =======  ===========  ==================================================================  =============
 
-FIR tap reset values are 0 except the tap at index ``FIR_TAPS/2``, which
-resets to 0x100 (1.0), so that a fresh block equalizes nothing. The target
+The FIR taps reset to a nominal equalizer, the Wiener taps from the AGC
+output to the reset target on the nominal channel (PW50/T 2.5, white noise at
+24 dB), one set for each ``FIR_TAPS``. They are the package constant
+``FIR_NOMINAL_TAPS``, which ``scripts/gen_fir_taps.py`` computes, and their
+largest tap sits at index ``FIR_TAPS/2``, so the signal has the same delay as
+through a single unit tap there. For 12 taps they are (tap 0 first) -1, -1,
+-2, -1, -47, 31, 148, 32, -47, -1, -1, -2. The target
 resets to (16, 32, 0, -32, -16), the shape 1, 2, 0, -2, -1. A longitudinal
 read-back signal has no DC content, so a target with DC gain could not be
 reached by any equalizer.

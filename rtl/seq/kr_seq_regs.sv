@@ -176,7 +176,7 @@ module kr_seq_regs #(
   function automatic profile_t profile_reset();
     profile_t profile;
     profile = '0;
-    profile.fir_tap[FIR_TAPS/2] = FIR_COEF_W'(10'h100);
+    profile.fir_tap = FIR_NOMINAL_TAPS[FIR_TAPS-FIR_TAPS_MIN];
     profile.target[0] = 8'h10;
     profile.target[1] = 8'h20;
     profile.target[2] = 8'h00;

@@ -11,7 +11,7 @@ localparam logic [3:0] BAD_OPCODE_0 = 4'h0;
 localparam logic [11:0] REG_ADAPT_CTRL = 12'h800;
 localparam logic [11:0] REG_ADAPT_STATUS = 12'h804;
 localparam logic [11:0] REG_ERR_HIST0 = 12'h900;
-localparam logic [11:0] ADAPT_HOLES[6] = '{12'h808, 12'h8FC, 12'h940, 12'hA00, 12'hFFC, 12'h8FE};
+localparam logic [11:0] ADAPT_HOLES[6] = '{12'h814, 12'h8FC, 12'h940, 12'hA48, 12'hFFC, 12'h8FE};
 localparam logic [31:0] ERR_BAD_HALT = (32'h1 << ERR_BAD_COMMAND) | (32'h1 << ERR_HALTED);
 
 function automatic bit host_test_exists(input string name);
@@ -108,8 +108,13 @@ task automatic recover();
   reg_expect(REG_ERR_STATUS, 32'h0, "ERR_STATUS after clearing");
 endtask
 
+function automatic logic adapt_listed(input logic [11:0] addr);
+  return (addr >= 12'h800 && addr <= 12'h810) || (addr >= 12'h900 && addr < 12'h940) ||
+      (addr >= 12'hA00 && addr <= 12'hA44) || (addr >= 12'hB00 && addr < 12'hC00);
+endfunction
+
 function automatic logic [31:0] profile_reset(input int offset);
-  if (offset < 'h40) return (offset / 4 == int'(FIR_TAPS / 2)) ? 32'h100 : 32'h0;
+  if (offset < 'h40) return 32'(FIR_NOMINAL_TAPS[FIR_TAPS-FIR_TAPS_MIN][offset/4]);
   case (offset)
     'h40: return 32'hE000_2010;
     'h44: return 32'hF0;
@@ -550,7 +555,7 @@ task automatic test_host_regs();
   repeat (48) begin
     do
     addr = 12'($urandom_range('hFFF, 'h808));
-    while (addr[1:0] == 2'b00 && addr >= REG_ERR_HIST0 && addr < REG_ERR_HIST0 + 12'h40);
+    while (addr[1:0] == 2'b00 && adapt_listed(addr));
     expect_slverr(1'($urandom_range(1, 0)), addr, "unlisted adaptation access");
   end
 
