@@ -313,9 +313,9 @@ one-cycle ``adapt_fe_tap_valid``
 
 * from edge ``S`` for a start, so the front end loads them at ``S + 1``, just
   after the profile taps, and they apply from word 0 of the sector,
-* from edge ``c + 8`` for an update of a window whose last word is at edge
-  ``c`` (the update itself is applied at ``c + 7``),
-* from edge ``A + 2`` for a write to ``LMS_TAPk``.
+* from edge ``c + 7`` for an update of a window whose last word is at edge
+  ``c``, the edge at which the update is applied,
+* from edge ``A + 1`` for a write to ``LMS_TAPk``.
 
 With ``TAP_EN`` clear the port stays idle and the front end runs on the
 profile taps. The taps change during a sector. A tap load reaches the errors
@@ -329,8 +329,8 @@ Target to the detector and timing recovery
 The target changes only between sectors. The unit keeps a sector open from a
 start ``S`` until the first later edge that samples both ``read_gate`` and
 ``rx_seq_replay_busy`` low. At every edge that finds no sector open and does
-not sample ``seq_rx_start`` high, it loads ``adapt_rx_target`` with ``t`` and
-``adapt_rx_target_apply`` with ``TARGET_EN``. The two outputs therefore hold
+not sample ``seq_rx_start`` high, it loads ``adapt_rx_target`` with ``t`` as
+it stands after that edge and ``adapt_rx_target_apply`` with ``TARGET_EN``. The two outputs therefore hold
 from the edge before a start until the sector's input has ended, and every
 unit that takes the target at the start, or later in the sector, sees the same
 value. The applied target of a sector is ``t`` after the last update applied
@@ -356,13 +356,12 @@ Edge     Step
 c        Stream word, FIR input history, decision history
 c + 1    Partial ideal sums ``u0 x[n] + u1 x[n-1] + u2 x[n-2]`` and
          ``u3 x[n-3] + u4 x[n-4]``, error target switch
-c + 2    Error ``e``, ``q``
-c + 3    Products ``q a``, added in pairs, and ``Q_j``
+c + 2    Error ``e``
+c + 3    ``q``, products ``q a`` added in pairs, and ``Q_j``
 c + 4    ``P_k``
 c + 5    Window sums ``A_k``, ``B_j``
 c + 6    Rounded steps ``r(A_k, TAP_MU)``, ``r(B_j, TARGET_MU)``
-c + 7    ``H_k``, ``T_j``
-c + 8    Tap port
+c + 7    ``H_k``, ``T_j``, tap port
 =======  =================================================================
 
 The error target switch at ``c + 1`` for the last word of window ``m - 1``
@@ -444,8 +443,9 @@ Address     Name               Type  Reset       Fields
 
 Bits outside the listed fields read as zero. The LMS registers have the
 layout of the zone profile's FIR_TAP, TARGET and TARGET4 words, and reset to
-the profile's reset values (``LMS_TAPk`` is 0x100 for ``k = FIR_TAPS/2`` and 0
-otherwise), so a word read from one can be written to the other unchanged.
+the profile's reset values (``LMS_TAPk`` resets to the nominal equalizer of
+the interface specification), so a word read from one can be written to the
+other unchanged.
 A byte strobe that is clear keeps the byte, and for ``LMS_TAPk`` byte 1 holds
 bits 9:8 of the tap.
 
@@ -500,10 +500,10 @@ gap, that the capture length never exceeds 4,736, and that no histogram
 counter decreases except at a clear or, for the LLR histogram in sector mode,
 at a sector's end. For the LMS it asserts that ``adapt_fe_tap_valid`` is high
 only with ``TAP_EN`` set, that ``adapt_rx_target`` and its select never change
-while a sector is open or at a start, that ``tr_adapt_valid`` is high only on
-a stream word whose equalized word is valid, and that with the target
-adaptation off the unit's error equals ``tr_adapt_error`` on every used word,
-which checks ``DECISION_LATENCY`` against timing recovery.
+while a sector is open or at a start. The checker does not yet compare the
+unit's error with ``tr_adapt_error``, because timing recovery drives its
+decisions two cycles and its errors one cycle ahead of ``tr_adapt_valid``
+today, against its own specification.
 
 Bring-up tests
 --------------

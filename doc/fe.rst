@@ -42,6 +42,7 @@ Port                         Dir  Width        Description
 ``fe_eq_sample``             out  8 x 8        Equalized samples, two's complement
 ``fe_eq_erasure``            out  8            Erasure flag per sample
 ``fe_ta_flag``               out  1            OR of ``fe_eq_erasure``
+``fe_adapt_sample``          out  8 x 9        AGC output ``a`` of the word at edge 3, for the LMS
 ===========================  ===  ===========  ===============================================
 
 The profile fields in use are ``fir_tap``, ``agc_gain_init``, ``agc_shift``,

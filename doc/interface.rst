@@ -387,17 +387,29 @@ Adaptation and statistics
 The range 0x800 to 0xFFF belongs to the adaptation and statistics unit. An
 address in it that is not listed below completes with ``apb_pslverr``.
 
-==========  =================  ====  =====  ========================================================
-Address     Name               Type  Reset  Fields
-==========  =================  ====  =====  ========================================================
-0x800       ADAPT_CTRL         WO    0      [0] CAPTURE_ARM, [1] CAPTURE_CLEAR, [4] HIST_CLEAR,
-                                            write 1 to act
-0x804       ADAPT_STATUS       RO    0      [0] capture held, [1] capturing, [2] armed,
-                                            [3] replaying, [4] REPLAY_EMPTY, [28:16] capture length
-                                            in words
-0x900 ..    ERR_HIST0 .. 15    RO    0      Error histogram bin 0 to 15, at ``0x900 + 4 * bin``
+==========  =================  ====  ==========  ========================================================
+Address     Name               Type  Reset       Fields
+==========  =================  ====  ==========  ========================================================
+0x800       ADAPT_CTRL         WO    0           [0] CAPTURE_ARM, [1] CAPTURE_CLEAR, [4] HIST_CLEAR,
+                                                 [5] LLR_HIST_CLEAR, write 1 to act
+0x804       ADAPT_STATUS       RO    0           [0] capture held, [1] capturing, [2] armed,
+                                                 [3] replaying, [4] REPLAY_EMPTY, [28:16] capture
+                                                 length in words
+0x808       LMS_CTRL           RW    0           [0] TAP_EN, [1] TAP_FREEZE, [2] TARGET_EN,
+                                                 [3] TARGET_FREEZE, [4] SIGN_ERROR, [5] CARRY,
+                                                 [10:8] DECIMATION, [19:16] TAP_MU, [27:24] TARGET_MU
+0x80C       LMS_STATUS         RO    0           [0] adapted target applied, [1] sector open,
+                                                 [31:16] windows ended in the current run
+0x810       LLR_HIST_CFG       RW    0           [0] ACCUMULATE
+0x900 ..    ERR_HIST0 .. 15    RO    0           Error histogram bin 0 to 15, at ``0x900 + 4 * bin``
 0x93C
-==========  =================  ====  =====  ========================================================
+0xA00 ..    LMS_TAP0 .. 15     RW    profile     Adapted FIR tap ``k`` at ``0xA00 + 4 * k``, layout of
+0xA3C                                            FIR_TAP0
+0xA40       LMS_TARGET         RW    0xE0002010  Adapted target t0 to t3, layout of TARGET
+0xA44       LMS_TARGET4        RW    0xF0        Adapted t4, layout of TARGET4
+0xB00 ..    LLR_HIST0 .. 63    RO    0           LLR histogram bin 0 to 63, at ``0xB00 + 4 * bin``
+0xBFC
+==========  =================  ====  ==========  ========================================================
 
 A READ with the capture flag, or the first READ after a write of
 CAPTURE_ARM, stores the raw ADC words of its sector from the first word that
@@ -410,9 +422,18 @@ SYNC_LOST, and sets REPLAY_EMPTY until the next replay.
 Histogram bin ``k`` counts the slicer errors (eight per cycle) whose magnitude
 is ``4k`` to ``4k + 3``, and bin 15 those of 60 and above. The counters are
 32 bits and saturate. HIST_CLEAR zeroes all 16 and drops the errors still
-in flight. The LMS adaptation of the taps and target is not built, so the
-front end always runs on the profile taps. The design of the unit is described
-in the adaptation and statistics document.
+in flight.
+
+With TAP_EN set the FIR taps follow the LMS from the start of every read or
+replay, and with TARGET_EN set the adapted target replaces the profile's in
+the detector banks and timing recovery from the next sector start on, never
+within a sector. The LMS registers have the layout and reset values of the
+profile words, so software copies adapted values into a zone profile word for
+word. LLR histogram bin ``m`` counts the inline bank's LLRs of magnitude ``m``
+(bins above ``2^(LLR_W - 1) - 1`` read 0). With ACCUMULATE clear the bins show
+the last complete sector, otherwise the counts since the last LLR_HIST_CLEAR,
+in saturating 32-bit counters. The arithmetic, the timing and the outcome of
+requests that meet are given in the adaptation and statistics document.
 
 Requests that meet
 ------------------

@@ -140,4 +140,32 @@ struct kr_status_beat {
 #define KR_ADAPT_STATUS_REPLAY_EMPTY  (1u << 4)
 #define KR_ADAPT_STATUS_LENGTH(v)     (((v) >> 16) & 0x1FFFu)
 
+/* LMS of the FIR taps and target */
+#define KR_LMS_CTRL           0x808u
+#define KR_LMS_STATUS         0x80Cu
+#define KR_LMS_TAP(n)         (0xA00u + 4u * (uint32_t)(n))
+#define KR_LMS_TARGET         0xA40u
+#define KR_LMS_TARGET4        0xA44u
+
+#define KR_LMS_CTRL_TAP_EN         (1u << 0)
+#define KR_LMS_CTRL_TAP_FREEZE     (1u << 1)
+#define KR_LMS_CTRL_TARGET_EN      (1u << 2)
+#define KR_LMS_CTRL_TARGET_FREEZE  (1u << 3)
+#define KR_LMS_CTRL_SIGN_ERROR     (1u << 4)
+#define KR_LMS_CTRL_CARRY          (1u << 5)
+#define KR_LMS_CTRL_DECIMATION(v)  (((uint32_t)(v) & 0x7u) << 8)
+#define KR_LMS_CTRL_TAP_MU(v)      (((uint32_t)(v) & 0xFu) << 16)
+#define KR_LMS_CTRL_TARGET_MU(v)   (((uint32_t)(v) & 0xFu) << 24)
+
+#define KR_LMS_STATUS_APPLIED      (1u << 0)
+#define KR_LMS_STATUS_OPEN         (1u << 1)
+#define KR_LMS_STATUS_WINDOWS(v)   (((v) >> 16) & 0xFFFFu)
+
+/* LLR magnitude histogram of the inline bank */
+#define KR_LLR_HIST_CFG            0x810u
+#define KR_LLR_HIST_CFG_ACCUMULATE (1u << 0)
+#define KR_LLR_HIST(bin)           (0xB00u + 4u * (uint32_t)(bin))
+#define KR_LLR_HIST_BINS           64u
+#define KR_ADAPT_CTRL_LLR_HIST_CLEAR (1u << 5)
+
 #endif

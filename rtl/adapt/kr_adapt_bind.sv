@@ -17,5 +17,13 @@ bind kr_adapt kr_adapt_checker u_checker (
     .ram_addr             (u_capture.ram_addr_q),
     .capture_length       (capture_length),
     .hist_clear           (hist_clear),
-    .hist_count           (hist_count)
+    .hist_count           (hist_count),
+    .llr_hist_clear       (llr_hist_clear),
+    .llr_snapshot         (u_llr_hist.snapshot_take),
+    .llr_accumulate       (llr_accumulate),
+    .llr_hist_count       (llr_hist_count),
+    .tap_enable           (tap_enable),
+    .sector_open          (sector_open),
+    .adapt_rx_target_apply(adapt_rx_target_apply),
+    .adapt_rx_target      (adapt_rx_target)
 );

@@ -1,9 +1,12 @@
 // Assertions for the adaptation and statistics unit
 module kr_adapt_checker #(
-    localparam int unsigned BINS       = 16,
-    localparam int unsigned COUNT_W    = 32,
-    localparam int unsigned LENGTH_W   = $clog2(kr_pkg::FULL_RATE_CYCLES + 1),
-    localparam int unsigned RAM_ADDR_W = $clog2(kr_pkg::FULL_RATE_CYCLES)
+    localparam int unsigned TARGET_TAPS = kr_pkg::TARGET_TAPS,
+    localparam int unsigned TARGET_W    = kr_pkg::TARGET_W,
+    localparam int unsigned LLR_BINS    = 1 << (kr_pkg::LLR_W_MAX - 1),
+    localparam int unsigned BINS        = 16,
+    localparam int unsigned COUNT_W     = 32,
+    localparam int unsigned LENGTH_W    = $clog2(kr_pkg::FULL_RATE_CYCLES + 1),
+    localparam int unsigned RAM_ADDR_W  = $clog2(kr_pkg::FULL_RATE_CYCLES)
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,7 +27,17 @@ module kr_adapt_checker #(
     input logic [RAM_ADDR_W-1:0]              ram_addr,
     input logic [  LENGTH_W-1:0]              capture_length,
     input logic                               hist_clear,
-    input logic [      BINS-1:0][COUNT_W-1:0] hist_count
+    input logic [      BINS-1:0][COUNT_W-1:0] hist_count,
+
+    input logic                             llr_hist_clear,
+    input logic                             llr_snapshot,
+    input logic                             llr_accumulate,
+    input logic [LLR_BINS-1:0][COUNT_W-1:0] llr_hist_count,
+
+    input logic                                 tap_enable,
+    input logic                                 sector_open,
+    input logic                                 adapt_rx_target_apply,
+    input logic [TARGET_TAPS-1:0][TARGET_W-1:0] adapt_rx_target
 );
 
   // Assertions sample the reset that the design uses asynchronously
@@ -41,9 +54,9 @@ module kr_adapt_checker #(
   ))
   else $error("adaptation control output unknown");
 
-  a_tap_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !adapt_fe_tap_valid)
-  else $error("tap load while tap adaptation is not built");
+  a_tap_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n) adapt_fe_tap_valid |-> $past(tap_enable))
+  else $error("tap load with the tap adaptation off");
 
   // Register handshake
   a_one_in_flight :
@@ -121,5 +134,28 @@ module kr_adapt_checker #(
     ))
     else $error("histogram bin %0d decreased without a clear", bin);
   end
+
+  for (genvar bin = 0; bin < LLR_BINS; bin++) begin : g_llr_bin
+    a_llr_count_rises :
+    assert property (@(posedge clk) disable iff (!rst_n) !$past(
+        llr_hist_clear
+    ) && !$past(
+        llr_snapshot
+    ) && $stable(
+        llr_accumulate
+    ) |-> llr_hist_count[bin] >= $past(
+        llr_hist_count[bin]
+    ))
+    else $error("LLR histogram bin %0d decreased without a clear or a sector end", bin);
+  end
+
+  // LMS
+  a_target_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) sector_open || seq_rx_start |=> $stable(
+      adapt_rx_target
+  ) && $stable(
+      adapt_rx_target_apply
+  ))
+  else $error("applied target changed inside a sector");
 
 endmodule

@@ -24,7 +24,8 @@ module kr_fe
     output logic                                        fe_eq_valid,
     output logic     [       LANES-1:0][      EQ_W-1:0] fe_eq_sample,
     output logic     [       LANES-1:0]                 fe_eq_erasure,
-    output logic                                        fe_ta_flag
+    output logic                                        fe_ta_flag,
+    output logic     [       LANES-1:0][     ADC_W+1:0] fe_adapt_sample
 );
 
   localparam int unsigned LATENCY = 12;
@@ -191,5 +192,6 @@ module kr_fe
   assign fe_eq_sample = out_sample_q;
   assign fe_eq_erasure = {LANES{out_flag_q}};
   assign fe_ta_flag = out_flag_q;
+  assign fe_adapt_sample = agc_fir_sample_s3;
 
 endmodule

@@ -102,6 +102,9 @@ module kr_rdc
   logic sched_seq_data_last;
   logic [EPOCH_W-1:0] seq_sched_epoch;
 
+  // Cycles from an equalized word to its decisions in timing recovery
+  localparam int unsigned TR_DECISION_LATENCY = 5;
+
   // Adaptation registers
   logic seq_adapt_reg_valid;
   logic adapt_seq_reg_ready;
@@ -121,6 +124,10 @@ module kr_rdc
   logic tr_adapt_valid;
   logic [LANES-1:0] tr_adapt_decision;
   logic [LANES-1:0][EQ_W-1:0] tr_adapt_error;
+  logic [LANES-1:0][ADC_W+1:0] fe_adapt_sample;
+  logic adapt_rx_target_apply;
+  logic [TARGET_TAPS-1:0][TARGET_W-1:0] adapt_rx_target;
+  profile_t rx_profile;
 
   // Detector banks, framer and interleave buffer
   logic ilv_idet_valid;
@@ -333,8 +340,17 @@ module kr_rdc
       .fe_eq_valid           (fe_eq_valid),
       .fe_eq_sample          (fe_eq_sample),
       .fe_eq_erasure         (fe_eq_erasure),
-      .fe_ta_flag            (fe_ta_flag)
+      .fe_ta_flag            (fe_ta_flag),
+      .fe_adapt_sample       (fe_adapt_sample)
   );
+
+  // Adapted target in place of the profile's, switched between sectors only
+  always_comb begin
+    rx_profile = seq_rx_profile;
+    if (adapt_rx_target_apply) begin
+      rx_profile.target = adapt_rx_target;
+    end
+  end
 
   kr_tr u_tr (
       .clk              (clk_ch),
@@ -343,7 +359,7 @@ module kr_rdc
       .read_gate        (read_gate),
       .seq_rx_start     (seq_rx_start),
       .seq_rx_cmd       (seq_rx_cmd),
-      .seq_rx_profile   (seq_rx_profile),
+      .seq_rx_profile   (rx_profile),
       .fe_eq_valid      (fe_eq_valid),
       .fe_eq_sample     (fe_eq_sample),
       .fe_ta_flag       (fe_ta_flag),
@@ -360,7 +376,7 @@ module kr_rdc
       .clk       (clk_ch),
       .rst_n     (ch_core_rst_n),
       .start     (ilv_idet_start),
-      .target    (seq_rx_profile.target),
+      .target    (rx_profile.target),
       .llr_scale (seq_rx_profile.llr_scale),
       .in_valid  (ilv_idet_valid),
       .in_ready  (ilv_idet_ready),
@@ -499,7 +515,7 @@ module kr_rdc
       .sched_seq_slot        (sched_seq_slot),
       .seq_rx_start          (seq_rx_start),
       .seq_rx_cmd            (seq_rx_cmd),
-      .seq_rx_profile        (seq_rx_profile),
+      .seq_rx_profile        (rx_profile),
       .rx_seq_busy           (rx_seq_busy),
       .sched_seq_cpl_valid   (sched_seq_cpl_valid),
       .seq_sched_cpl_ready   (seq_sched_cpl_ready),
@@ -541,7 +557,9 @@ module kr_rdc
   );
 
   kr_adapt #(
-      .FIR_TAPS(FIR_TAPS)
+      .FIR_TAPS        (FIR_TAPS),
+      .LLR_W           (LLR_W),
+      .DECISION_LATENCY(TR_DECISION_LATENCY)
   ) u_adapt (
       .clk                   (clk_ch),
       .rst_n                 (ch_core_rst_n),
@@ -554,16 +572,24 @@ module kr_rdc
       .read_gate             (read_gate),
       .seq_rx_start          (seq_rx_start),
       .seq_rx_cmd            (seq_rx_cmd),
+      .seq_rx_profile        (seq_rx_profile),
       .rx_seq_replay_busy    (rx_seq_replay_busy),
       .adapt_fe_replay_valid (adapt_fe_replay_valid),
       .adapt_fe_replay_sample(adapt_fe_replay_sample),
+      .fe_adapt_sample       (fe_adapt_sample),
       .fe_eq_valid           (fe_eq_valid),
       .fe_eq_sample          (fe_eq_sample),
+      .fe_ta_flag            (fe_ta_flag),
       .tr_adapt_valid        (tr_adapt_valid),
       .tr_adapt_decision     (tr_adapt_decision),
       .tr_adapt_error        (tr_adapt_error),
       .adapt_fe_tap_valid    (adapt_fe_tap_valid),
-      .adapt_fe_tap          (adapt_fe_tap)
+      .adapt_fe_tap          (adapt_fe_tap),
+      .adapt_rx_target_apply (adapt_rx_target_apply),
+      .adapt_rx_target       (adapt_rx_target),
+      .idet_sync_valid       (idet_sync_valid),
+      .idet_sync_ready       (idet_sync_ready),
+      .idet_sync_llr         (idet_sync_llr)
   );
 
 endmodule

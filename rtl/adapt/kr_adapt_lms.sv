@@ -1,0 +1,322 @@
+// LMS of the FIR taps and the target. The gradient half delivers one word of
+// gradient terms per cycle; here we sum them over each window, scale the sums
+// by the step shifts and move the working taps and target. The taps go to the
+// front end after every change, while the target reaches the read path only
+// between sectors.
+module kr_adapt_lms
+  import kr_pkg::*;
+#(
+    parameter int unsigned FIR_TAPS = 12,
+    parameter int unsigned DECISION_LATENCY = 5,
+    localparam int unsigned A_W = ADC_W + 2,
+    localparam int unsigned MU_W = 4,
+    localparam int unsigned DECIMATION_W = 3,
+    localparam int unsigned WINDOWS_W = 16
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                                    seq_rx_start,
+    input logic [FIR_TAPS_MAX-1:0][FIR_COEF_W-1:0] profile_tap,
+    input logic [ TARGET_TAPS-1:0][  TARGET_W-1:0] profile_target,
+    input logic                                    read_gate,
+    input logic                                    replay_busy,
+
+    input logic                    tap_enable,
+    input logic                    tap_freeze,
+    input logic                    target_enable,
+    input logic                    target_freeze,
+    input logic                    sign_error,
+    input logic                    carry,
+    input logic [DECIMATION_W-1:0] decimation,
+    input logic [        MU_W-1:0] tap_mu,
+    input logic [        MU_W-1:0] target_mu,
+
+    input logic [LANES-1:0][ A_W-1:0] fe_adapt_sample,
+    input logic                       fe_eq_valid,
+    input logic [LANES-1:0][EQ_W-1:0] fe_eq_sample,
+    input logic                       fe_ta_flag,
+    input logic                       tr_adapt_valid,
+    input logic [LANES-1:0]           tr_adapt_decision,
+
+    input logic [FIR_TAPS_MAX-1:0]               tap_write,
+    input logic [  FIR_COEF_W-1:0]               tap_write_value,
+    input logic [ TARGET_TAPS-1:0]               target_write,
+    input logic [ TARGET_TAPS-1:0][TARGET_W-1:0] target_write_value,
+
+    output logic [FIR_TAPS_MAX-1:0][FIR_COEF_W-1:0] tap,
+    output logic [ TARGET_TAPS-1:0][  TARGET_W-1:0] target,
+    output logic [   WINDOWS_W-1:0]                 windows,
+    output logic                                    sector_open,
+
+    output logic                                    adapt_fe_tap_valid,
+    output logic [FIR_TAPS_MAX-1:0][FIR_COEF_W-1:0] adapt_fe_tap,
+    output logic                                    adapt_rx_target_apply,
+    output logic [ TARGET_TAPS-1:0][  TARGET_W-1:0] adapt_rx_target
+);
+
+  localparam int unsigned GRAD_W = 20;
+  localparam int unsigned TARGET_GRAD_W = 12;
+  localparam int unsigned SUM_W = 30;
+  localparam int unsigned TARGET_SUM_W = 22;
+  localparam int unsigned TAP_FRACTION = 14;
+  localparam int unsigned TARGET_FRACTION = 10;
+  localparam int unsigned TAP_W = FIR_COEF_W + TAP_FRACTION;
+  localparam int unsigned WORK_TARGET_W = TARGET_W + TARGET_FRACTION;
+  localparam int unsigned MOVE_W = SUM_W + 2;
+  localparam logic signed [MOVE_W-1:0] TAP_MAX = MOVE_W'((1 << (TAP_W - 1)) - 1);
+  localparam logic signed [MOVE_W-1:0] TAP_MIN = -TAP_MAX - 1;
+  localparam logic signed [MOVE_W-1:0] TARGET_MAX = MOVE_W'((1 << (WORK_TARGET_W - 1)) - 1);
+  localparam logic signed [MOVE_W-1:0] TARGET_MIN = -TARGET_MAX - 1;
+  localparam logic [TARGET_TAPS-1:0][TARGET_W-1:0] TARGET_RESET = {
+    8'hF0, 8'hE0, 8'h00, 8'h20, 8'h10
+  };
+
+  // Gradient half
+  logic                                       grad_valid;
+  logic                                       grad_first;
+  logic                                       grad_last;
+  logic [FIR_TAPS_MAX-1:0][       GRAD_W-1:0] grad_tap;
+  logic [ TARGET_TAPS-1:1][TARGET_GRAD_W-1:0] grad_target;
+  logic [ TARGET_TAPS-1:0][     TARGET_W-1:0] target_next;
+
+  kr_adapt_lms_grad #(
+      .FIR_TAPS        (FIR_TAPS),
+      .DECISION_LATENCY(DECISION_LATENCY)
+  ) u_grad (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .start            (seq_rx_start),
+      .sign_error       (sign_error),
+      .decimation       (decimation),
+      .target_now       (target),
+      .target_start     (target_next),
+      .fe_adapt_sample  (fe_adapt_sample),
+      .fe_eq_valid      (fe_eq_valid),
+      .fe_eq_sample     (fe_eq_sample),
+      .fe_ta_flag       (fe_ta_flag),
+      .tr_adapt_valid   (tr_adapt_valid),
+      .tr_adapt_decision(tr_adapt_decision),
+      .grad_valid       (grad_valid),
+      .grad_first       (grad_first),
+      .grad_last        (grad_last),
+      .grad_tap         (grad_tap),
+      .grad_target      (grad_target)
+  );
+
+  // Window sums
+  logic                                      sum_last_q;
+  logic [FIR_TAPS_MAX-1:0][       SUM_W-1:0] sum_tap_q;
+  logic [ TARGET_TAPS-1:1][TARGET_SUM_W-1:0] sum_target_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sum_last_q <= 1'b0;
+    end else begin
+      sum_last_q <= grad_valid && grad_last && !seq_rx_start;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (grad_valid) begin
+      for (int k = 0; k < FIR_TAPS_MAX; k++) begin
+        sum_tap_q[k] <= (grad_first ? '0 : sum_tap_q[k]) + SUM_W'(signed'(grad_tap[k]));
+      end
+      for (int j = 1; j < TARGET_TAPS; j++) begin
+        sum_target_q[j] <= (grad_first ? '0 : sum_target_q[j]) +
+            TARGET_SUM_W'(signed'(grad_target[j]));
+      end
+    end
+  end
+
+  // Rounded steps
+  function automatic logic [SUM_W-1:0] round_shift(input logic [SUM_W-1:0] value,
+                                                   input logic [MU_W-1:0] shift);
+    logic signed [SUM_W:0] biased;
+    biased = (SUM_W + 1)'(signed'(value));
+    if (shift != '0) begin
+      biased = biased + ((SUM_W + 1)'(1) << (shift - 1'b1));
+    end
+    return SUM_W'(biased >>> shift);
+  endfunction
+
+  logic                               update_q;
+  logic [FIR_TAPS_MAX-1:0][SUM_W-1:0] step_tap_q;
+  logic [ TARGET_TAPS-1:1][SUM_W-1:0] step_target_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      update_q <= 1'b0;
+    end else begin
+      update_q <= sum_last_q && !seq_rx_start;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sum_last_q) begin
+      for (int k = 0; k < FIR_TAPS_MAX; k++) begin
+        step_tap_q[k] <= round_shift(sum_tap_q[k], tap_mu);
+      end
+      for (int j = 1; j < TARGET_TAPS; j++) begin
+        step_target_q[j] <= round_shift(SUM_W'(signed'(sum_target_q[j])), target_mu);
+      end
+    end
+  end
+
+  // Working taps and target
+  logic                                       reload_taps;
+  logic                                       reload_target;
+  logic                                       tap_update;
+  logic                                       target_update;
+  logic [FIR_TAPS_MAX-1:0][        TAP_W-1:0] tap_q;
+  logic [FIR_TAPS_MAX-1:0][        TAP_W-1:0] tap_next;
+  logic [ TARGET_TAPS-1:0][WORK_TARGET_W-1:0] target_q;
+  logic [ TARGET_TAPS-1:0][WORK_TARGET_W-1:0] target_work_next;
+
+  assign reload_taps = seq_rx_start && !(tap_enable && carry);
+  assign reload_target = seq_rx_start && !(target_enable && carry);
+  assign tap_update = update_q && !seq_rx_start && tap_enable && !tap_freeze;
+  assign target_update = update_q && !seq_rx_start && target_enable && !target_freeze;
+
+  function automatic logic [TAP_W-1:0] tap_step(input logic [TAP_W-1:0] value,
+                                                input logic [SUM_W-1:0] step);
+    logic signed [MOVE_W-1:0] moved;
+    moved = MOVE_W'(signed'(value)) - MOVE_W'(signed'(step));
+    if (moved > TAP_MAX) begin
+      moved = TAP_MAX;
+    end else if (moved < TAP_MIN) begin
+      moved = TAP_MIN;
+    end
+    return moved[TAP_W-1:0];
+  endfunction
+
+  function automatic logic [WORK_TARGET_W-1:0] target_step(input logic [WORK_TARGET_W-1:0] value,
+                                                           input logic [SUM_W-1:0] step);
+    logic signed [MOVE_W-1:0] moved;
+    moved = MOVE_W'(signed'(value)) + MOVE_W'(signed'(step));
+    if (moved > TARGET_MAX) begin
+      moved = TARGET_MAX;
+    end else if (moved < TARGET_MIN) begin
+      moved = TARGET_MIN;
+    end
+    return moved[WORK_TARGET_W-1:0];
+  endfunction
+
+  always_comb begin
+    for (int k = 0; k < FIR_TAPS_MAX; k++) begin
+      if (reload_taps) begin
+        tap_next[k] = {profile_tap[k], TAP_FRACTION'(0)};
+      end else if (tap_write[k]) begin
+        tap_next[k] = {tap_write_value, TAP_FRACTION'(0)};
+      end else if (tap_update && k < FIR_TAPS) begin
+        tap_next[k] = tap_step(tap_q[k], step_tap_q[k]);
+      end else begin
+        tap_next[k] = tap_q[k];
+      end
+    end
+    for (int j = 0; j < TARGET_TAPS; j++) begin
+      if (reload_target) begin
+        target_work_next[j] = {profile_target[j], TARGET_FRACTION'(0)};
+      end else if (target_write[j]) begin
+        target_work_next[j] = {target_write_value[j], TARGET_FRACTION'(0)};
+      end else if (target_update && j > 0) begin
+        target_work_next[j] = target_step(target_q[j], step_target_q[j]);
+      end else begin
+        target_work_next[j] = target_q[j];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k < FIR_TAPS_MAX; k++) begin
+        tap_q[k] <= {FIR_NOMINAL_TAPS[FIR_TAPS-FIR_TAPS_MIN][k], TAP_FRACTION'(0)};
+      end
+      for (int j = 0; j < TARGET_TAPS; j++) begin
+        target_q[j] <= {TARGET_RESET[j], TARGET_FRACTION'(0)};
+      end
+    end else begin
+      tap_q <= tap_next;
+      target_q <= target_work_next;
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < FIR_TAPS_MAX; k++) begin
+      tap[k] = tap_q[k][TAP_W-1:TAP_FRACTION];
+    end
+    for (int j = 0; j < TARGET_TAPS; j++) begin
+      target[j] = target_q[j][WORK_TARGET_W-1:TARGET_FRACTION];
+      target_next[j] = target_work_next[j][WORK_TARGET_W-1:TARGET_FRACTION];
+    end
+  end
+
+  // Taps to the front end
+  logic                                    tap_push;
+  logic                                    fe_tap_valid_q;
+  logic [FIR_TAPS_MAX-1:0][FIR_COEF_W-1:0] fe_tap_q;
+
+  assign tap_push = tap_enable && (seq_rx_start || tap_write != '0 || tap_update);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_tap_valid_q <= 1'b0;
+      fe_tap_q <= '0;
+    end else begin
+      fe_tap_valid_q <= tap_push;
+      if (tap_push) begin
+        for (int k = 0; k < FIR_TAPS_MAX; k++) begin
+          fe_tap_q[k] <= tap_next[k][TAP_W-1:TAP_FRACTION];
+        end
+      end
+    end
+  end
+
+  assign adapt_fe_tap_valid = fe_tap_valid_q;
+  assign adapt_fe_tap = fe_tap_q;
+
+  // Target to the read path, changed only between sectors
+  logic                                 open_q;
+  logic                                 apply_q;
+  logic [TARGET_TAPS-1:0][TARGET_W-1:0] rx_target_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q <= 1'b0;
+    end else if (seq_rx_start) begin
+      open_q <= 1'b1;
+    end else if (!read_gate && !replay_busy) begin
+      open_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apply_q <= 1'b0;
+      rx_target_q <= TARGET_RESET;
+    end else if (!open_q && !seq_rx_start) begin
+      apply_q <= target_enable;
+      rx_target_q <= target_next;
+    end
+  end
+
+  assign sector_open = open_q;
+  assign adapt_rx_target_apply = apply_q;
+  assign adapt_rx_target = rx_target_q;
+
+  // Windows in the current run
+  logic [WINDOWS_W-1:0] windows_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      windows_q <= '0;
+    end else if (seq_rx_start) begin
+      windows_q <= '0;
+    end else if (sum_last_q && windows_q != '1) begin
+      windows_q <= windows_q + 1'b1;
+    end
+  end
+
+  assign windows = windows_q;
+
+endmodule
