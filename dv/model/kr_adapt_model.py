@@ -2,6 +2,7 @@
 
 import math
 import os
+import re
 import sys
 from dataclasses import dataclass
 
@@ -252,10 +253,32 @@ def rounded_shift(value, shift):
     return value if shift == 0 else (value + (1 << (shift - 1))) >> shift
 
 
-def reset_taps(fir_taps):
+PACKAGE = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "rtl", "pkg", "kr_pkg.sv")
+FIR_TAPS_MIN = 8
+
+
+def unit_taps(fir_taps):
+    """A single tap of 1.0 at FIR_TAPS/2, which passes the signal through."""
     codes = [0] * FIR_TAPS_MAX
     codes[fir_taps // 2] = TAP_FRACTION
     return codes
+
+
+def nominal_taps(fir_taps, package=PACKAGE):
+    """Reset taps of the profile and of LMS_TAPk: the package constant FIR_NOMINAL_TAPS.
+
+    The constant lists one row per FIR_TAPS from 16 down to 8, each with tap 15
+    first, as the interface specification's section Zone profiles describes.
+    """
+    with open(package) as source:
+        text = source.read()
+    start = text.index("FIR_NOMINAL_TAPS")
+    body = text[start:text.index("};", start)]
+    rows = re.findall(r"\{((?:\s*10'h[0-9A-Fa-f]{3}\s*,?)+)\}", body)
+    values = [[tap_code(int(code, 16)) for code in re.findall(r"10'h([0-9A-Fa-f]{3})", row)] for row in rows]
+    assert len(values) == FIR_TAPS_MAX - FIR_TAPS_MIN + 1 and all(len(row) == FIR_TAPS_MAX for row in values), \
+        "FIR_NOMINAL_TAPS does not have the expected shape"
+    return values[FIR_TAPS_MAX - fir_taps][::-1]
 
 
 @dataclass
@@ -275,7 +298,7 @@ class Lms:
     def __init__(self, fir_taps, latency=5):
         self.fir_taps = fir_taps
         self.latency = latency
-        self.H = [code << H_FRACTION for code in reset_taps(fir_taps)]
+        self.H = [code << H_FRACTION for code in nominal_taps(fir_taps)]
         self.T = [int(code) << T_FRACTION for code in signal.DEFAULT_TARGET]
         self.run_first_edge = None
         self.used = 0

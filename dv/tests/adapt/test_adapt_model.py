@@ -16,6 +16,15 @@ def test_preset_gain_worked_example():
     assert adapt.preset_gain(380, 64) == 845
 
 
+def test_nominal_taps_of_the_interface_example():
+    # Interface specification, section Zone profiles: the 12 reset taps
+    assert adapt.nominal_taps(12)[:12] == [-1, -1, -2, -1, -47, 31, 148, 32, -47, -1, -1, -2]
+    assert adapt.nominal_taps(12)[12:] == [0, 0, 0, 0]
+    for count in range(8, 17):
+        taps = adapt.nominal_taps(count)
+        assert max(range(count), key=lambda k: taps[k]) == count // 2
+
+
 def test_rounded_shift():
     assert adapt.rounded_shift(5, 0) == 5
     assert adapt.rounded_shift(5, 1) == 3
@@ -105,7 +114,7 @@ def lorentzian_channel(bits, rms=64.0, noise=2.0, seed=1):
     return np.clip(np.round(raw * rms / np.sqrt(np.mean(raw ** 2)) + noise), -256, 255).astype(np.int64)
 
 
-def test_lms_from_the_reset_taps_reaches_the_wiener_solution():
+def test_lms_from_a_unit_tap_reaches_the_wiener_solution():
     # With correct decisions the specified update reaches use case 6's limit
     bits = np.random.default_rng(2).integers(0, 2, 8 * 4000)
     samples = lorentzian_channel(bits)
@@ -113,7 +122,7 @@ def test_lms_from_the_reset_taps_reaches_the_wiener_solution():
     symbols = np.ones(len(bits))
     symbols[delay:] = 2.0 * bits[:-delay] - 1.0
     control = adapt.LmsControl(tap_en=True, decimation=3, tap_mu=0)
-    results = adapt.closed_loop(samples, symbols, control, 12, adapt.reset_taps(12), (16, 32, 0, -32, -16),
+    results = adapt.closed_loop(samples, symbols, control, 12, adapt.unit_taps(12), (16, 32, 0, -32, -16),
                                 first_word=40, passes=3)
     desired = adapt.ideal_samples((symbols + 1) / 2)
     solution = adapt.wiener(samples, desired, 12, [0], 2000, len(samples) - 8)
