@@ -5,3 +5,5 @@ rtl/common/kr_ram_1rw.sv
 rtl/adapt/kr_adapt_checker.sv
 rtl/adapt/kr_adapt_bind.sv
 dv/unit/adapt/kr_adapt_tb.sv
+dv/unit/adapt/kr_adapt_tb_taps8.sv
+dv/unit/adapt/kr_adapt_tb_taps16.sv

@@ -1,5 +1,8 @@
-// Adaptation unit bring-up testbench
-module kr_adapt_tb;
+// Adaptation unit testbench
+module kr_adapt_tb #(
+    parameter int TAPS  = 12,
+    parameter int LLR_W = 6
+);
   timeunit 1ps; timeprecision 1ps;
 
   import kr_pkg::*;
@@ -8,6 +11,7 @@ module kr_adapt_tb;
   localparam int DEPTH = FULL_RATE_CYCLES;
   localparam int BINS = 16;
   localparam int WATCHDOG_CYCLES = 400_000;
+  localparam int DECISION_LATENCY = 5;
 
   localparam logic [11:0] A_CTRL = 12'h800;
   localparam logic [11:0] A_STATUS = 12'h804;
@@ -37,9 +41,19 @@ module kr_adapt_tb;
   logic [LANES-1:0][EQ_W-1:0] adapt_error;
   logic tap_valid;
   logic [FIR_TAPS_MAX-1:0][FIR_COEF_W-1:0] tap;
+  profile_t profile;
+  logic [LANES-1:0][ADC_W+1:0] adapt_sample;
+  logic ta_flag;
+  logic target_apply;
+  logic [TARGET_TAPS-1:0][TARGET_W-1:0] target;
+  logic llr_valid;
+  logic llr_ready;
+  logic [2*LANES-1:0][LLR_W-1:0] llr;
 
   kr_adapt #(
-      .FIR_TAPS(12)
+      .FIR_TAPS        (TAPS),
+      .LLR_W           (LLR_W),
+      .DECISION_LATENCY(DECISION_LATENCY)
   ) dut (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -52,16 +66,24 @@ module kr_adapt_tb;
       .read_gate             (read_gate),
       .seq_rx_start          (rx_start),
       .seq_rx_cmd            (rx_cmd),
+      .seq_rx_profile        (profile),
       .rx_seq_replay_busy    (replay_busy),
       .adapt_fe_replay_valid (replay_valid),
       .adapt_fe_replay_sample(replay_sample),
+      .fe_adapt_sample       (adapt_sample),
       .fe_eq_valid           (eq_valid),
       .fe_eq_sample          (eq_sample),
+      .fe_ta_flag            (ta_flag),
       .tr_adapt_valid        (adapt_valid),
       .tr_adapt_decision     (adapt_decision),
       .tr_adapt_error        (adapt_error),
       .adapt_fe_tap_valid    (tap_valid),
-      .adapt_fe_tap          (tap)
+      .adapt_fe_tap          (tap),
+      .adapt_rx_target_apply (target_apply),
+      .adapt_rx_target       (target),
+      .idet_sync_valid       (llr_valid),
+      .idet_sync_ready       (llr_ready),
+      .idet_sync_llr         (llr)
   );
 
   int errors = 0;
@@ -98,9 +120,11 @@ module kr_adapt_tb;
     return edge_count + 1;
   endfunction
 
-  // Tap port stays idle
+  // Tap port stays idle while the LMS is off, which is the case outside the LMS test
+  bit lms_on;
+  int trace_fd;
   always @(negedge clk) begin
-    if (rst_n && (tap_valid !== 1'b0 || tap !== '0)) begin
+    if (rst_n && !lms_on && tap_valid !== 1'b0) begin
       $error("tap port not idle");
       errors++;
     end
@@ -143,6 +167,18 @@ module kr_adapt_tb;
                             output longint taken_edge);
     reg_issue(addr, write, wdata, strb, taken_edge);
     reg_finish(addr, rdata, slverr);
+    if (trace_fd != 0)
+      $fwrite(
+          trace_fd,
+          "r %0d %0d %03h %08h %h %08h %0d\n",
+          taken_edge,
+          write,
+          addr,
+          wdata,
+          strb,
+          rdata,
+          slverr
+      );
   endtask
 
   task automatic reg_write(input logic [11:0] addr, input logic [31:0] wdata);
@@ -255,6 +291,537 @@ module kr_adapt_tb;
     rst_n <= 1'b0;
     repeat (cycles) @(negedge clk);
     rst_n <= 1'b1;
+  endtask
+
+  //--------------------------------------------------------------------------
+  // LMS: a channel and a small front end closed around the tap port. Every
+  // edge's port values go to lms_trace.txt, and check_lms.py runs the model
+  // on them afterwards.
+  //--------------------------------------------------------------------------
+
+  localparam logic [11:0] A_LMS_CTRL = 12'h808;
+  localparam logic [11:0] A_LMS_STATUS = 12'h80C;
+  localparam logic [11:0] A_LMS_TAP0 = 12'hA00;
+  localparam logic [11:0] A_LMS_TARGET = 12'hA40;
+  localparam logic [11:0] A_LMS_TARGET4 = 12'hA44;
+  localparam logic [31:0] LMS_TAP_EN = 32'h1;
+  localparam logic [31:0] LMS_TAP_FREEZE = 32'h2;
+  localparam logic [31:0] LMS_TARGET_EN = 32'h4;
+  localparam logic [31:0] LMS_SIGN_ERROR = 32'h10;
+  localparam logic [31:0] LMS_CARRY = 32'h20;
+  localparam int FE_TAKE_TO_ADAPT = 4;
+  localparam int FE_TAKE_TO_EQ = 13;
+  localparam int FE_TAP_LEAD = 3;
+  localparam int CHANNEL_SPAN = 8;
+  localparam int CHANNEL_SAMPLES = 40_000;
+  localparam int CHANNEL_RMS = 64;
+
+  // Decisions lag the FIR input by the best equalizer delay of this channel
+  // for the default target, one sample before the centre tap
+  localparam int DECISION_DELAY = TAPS / 2 - 1;
+
+  logic [TARGET_TAPS-1:0][TARGET_W-1:0] default_target;
+  int channel_symbol[CHANNEL_SAMPLES];
+  int channel_input[CHANNEL_SAMPLES];
+  int channel_next;
+
+  // Front-end words by the edge that samples them
+  typedef struct {
+    int first_sample;
+    bit flagged;
+    bit gap;
+    longint taken;
+  } fe_word_t;
+  fe_word_t adapt_at[longint];
+  fe_word_t eq_at[longint];
+  fe_word_t decision_at[longint];
+  logic [LANES-1:0][EQ_W-1:0] eq_of_word[longint];
+
+  // Working taps of the small front end, loaded at a start and from the port
+  typedef struct {
+    longint at_edge;
+    logic [FIR_TAPS_MAX-1:0][FIR_COEF_W-1:0] taps;
+  } tap_load_t;
+  tap_load_t tap_loads[$];
+  logic [TARGET_TAPS-1:0][TARGET_W-1:0] sector_target;
+  int decision_history[4];
+
+  always @(posedge clk) begin
+    if (trace_fd != 0) begin
+      $fwrite(trace_fd,
+              "e %0d %0d %0d %0d %0d %0d %0d %02h %0d %016h %0d %018h %0d %040h %0d %010h\n",
+              edge_count + 1, rst_n, rx_start, rx_cmd.replay, read_gate, replay_busy, adapt_valid,
+              adapt_decision, eq_valid, eq_sample, ta_flag, adapt_sample, tap_valid, tap,
+              target_apply, target);
+      if (rx_start)
+        $fwrite(trace_fd, "p %0d %040h %010h\n", edge_count + 1, profile.fir_tap, profile.target);
+    end
+    if (lms_on && tap_valid === 1'b1) tap_loads.push_back('{edge_count + 1, tap});
+  end
+
+  // Lorentzian transitions at PW50/T 2.5 with a little white noise, scaled
+  // to an RMS near that of the AGC output
+  function automatic void make_channel();
+    real pulse[2*CHANNEL_SPAN+1];
+    real raw[CHANNEL_SAMPLES];
+    real power = 0.0;
+    real scale;
+    int bits[CHANNEL_SAMPLES+CHANNEL_SPAN+1];
+    foreach (pulse[k]) pulse[k] = 1.0 / (1.0 + (2.0 * (k - CHANNEL_SPAN) / 2.5) ** 2);
+    foreach (bits[m]) bits[m] = $urandom_range(1, 0) ? 1 : -1;
+    for (int n = 0; n < CHANNEL_SAMPLES; n++) begin
+      raw[n] = 0.0;
+      for (int k = -CHANNEL_SPAN; k <= CHANNEL_SPAN; k++) begin
+        int m = n - k + CHANNEL_SPAN;
+        if (m >= 1) raw[n] += 0.5 * (bits[m] - bits[m-1]) * pulse[k+CHANNEL_SPAN];
+      end
+      power += raw[n] * raw[n];
+      channel_symbol[n] = n >= DECISION_DELAY + CHANNEL_SPAN ? bits[n-DECISION_DELAY+CHANNEL_SPAN] : 1;
+    end
+    scale = CHANNEL_RMS / $sqrt(power / CHANNEL_SAMPLES);
+    for (int n = 0; n < CHANNEL_SAMPLES; n++) begin
+      real noise = 0.0;
+      repeat (12) noise += $urandom_range(1000, 0) / 1000.0;
+      channel_input[n] = int'($floor(raw[n] * scale + 2.0 * (noise - 6.0) + 0.5));
+      if (channel_input[n] > 255) channel_input[n] = 255;
+      if (channel_input[n] < -256) channel_input[n] = -256;
+    end
+    channel_next = 64;
+  endfunction
+
+  function automatic logic [FIR_TAPS_MAX-1:0][FIR_COEF_W-1:0] taps_for(input longint taken);
+    logic [FIR_TAPS_MAX-1:0][FIR_COEF_W-1:0] taps = '0;
+    foreach (tap_loads[j])
+    if (tap_loads[j].at_edge <= taken + FE_TAP_LEAD) taps = tap_loads[j].taps;
+    return taps;
+  endfunction
+
+  function automatic logic [LANES-1:0][EQ_W-1:0] fir_word(input fe_word_t word);
+    logic [FIR_TAPS_MAX-1:0][FIR_COEF_W-1:0] taps = taps_for(word.taken);
+    logic [LANES-1:0][EQ_W-1:0] out;
+    for (int i = 0; i < LANES; i++) begin
+      longint sum = 0;
+      for (int k = 0; k < TAPS; k++)
+      sum += longint'($signed(taps[k])) * channel_input[word.first_sample+i-k];
+      sum = (sum + 128) >>> 8;
+      out[i] = EQ_W'(sum > 127 ? 127 : sum < -128 ? -128 : sum);
+    end
+    return out;
+  endfunction
+
+  // Drive the stream of the edge to come
+  always @(negedge clk) begin
+    automatic longint edge_next = next_edge();
+    if (lms_on) begin
+      adapt_sample <= '0;
+      eq_valid <= 1'b0;
+      eq_sample <= '0;
+      ta_flag <= 1'b0;
+      adapt_valid <= 1'b0;
+      adapt_decision <= '0;
+      adapt_error <= '0;
+      if (adapt_at.exists(edge_next)) begin
+        logic [LANES-1:0][ADC_W+1:0] word;
+        for (int i = 0; i < LANES; i++)
+        word[i] = (ADC_W + 2)'(channel_input[adapt_at[edge_next].first_sample+i]);
+        adapt_sample <= word;
+        adapt_at.delete(edge_next);
+      end
+      if (eq_at.exists(edge_next)) begin
+        automatic logic [LANES-1:0][EQ_W-1:0] word = fir_word(eq_at[edge_next]);
+        eq_of_word[eq_at[edge_next].taken] = word;
+        eq_valid  <= 1'b1;
+        eq_sample <= word;
+        ta_flag   <= eq_at[edge_next].flagged;
+        eq_at.delete(edge_next);
+      end
+      if (decision_at.exists(edge_next)) begin
+        automatic fe_word_t word = decision_at[edge_next];
+        logic [LANES-1:0] bits;
+        logic [LANES-1:0][EQ_W-1:0] error;
+        for (int i = 0; i < LANES; i++) begin
+          automatic int x = channel_symbol[word.first_sample+i];
+          automatic int ideal = $signed(sector_target[0]) * x;
+          int difference;
+          for (int j = 1; j < TARGET_TAPS; j++)
+          ideal += $signed(sector_target[j]) * decision_history[j-1];
+          difference = $signed(eq_of_word[word.taken][i]) - ideal;
+          error[i] = EQ_W'(difference > 127 ? 127 : difference < -128 ? -128 : difference);
+          bits[i] = x > 0;
+          for (int j = 3; j > 0; j--) decision_history[j] = decision_history[j-1];
+          decision_history[0] = x;
+        end
+        adapt_valid <= !word.flagged && !word.gap;
+        adapt_decision <= bits;
+        adapt_error <= error;
+        eq_of_word.delete(word.taken);
+        decision_at.delete(edge_next);
+      end else begin
+        for (int j = 0; j < 4; j++) decision_history[j] = -1;
+      end
+    end
+  end
+
+  // One sector of the channel: the gate, the start two edges later, and the
+  // front-end words with their stream edges
+  task automatic lms_sector(
+      input int words, input int gap_pct, input int flag_first, input int flag_words,
+      input logic [FIR_TAPS_MAX-1:0][FIR_COEF_W-1:0] taps,
+      input logic [TARGET_TAPS-1:0][TARGET_W-1:0] target, input int cut_after);
+    longint gate_edge;
+    @(negedge clk);
+    gate_edge = next_edge();
+    read_gate <= 1'b1;
+    for (int w = 0; w < words; w++) begin
+      fe_word_t word;
+      longint   taken = gate_edge + w;
+      word.first_sample = channel_next + LANES * w;
+      word.flagged = w >= flag_first && w < flag_first + flag_words;
+      word.gap = $urandom_range(99, 0) < gap_pct;
+      word.taken = taken;
+      adapt_at[taken+FE_TAKE_TO_ADAPT] = word;
+      eq_at[taken+FE_TAKE_TO_EQ] = word;
+      decision_at[taken+FE_TAKE_TO_EQ+DECISION_LATENCY] = word;
+    end
+    channel_next += LANES * (words + 4);
+    if (channel_next > CHANNEL_SAMPLES) $fatal(1, "channel record too short");
+    @(negedge clk);
+    @(negedge clk);
+    profile.fir_tap <= taps;
+    profile.target  <= target;
+    tap_loads.push_back('{next_edge(), taps});
+    sector_target = target;
+    rx_start <= 1'b1;
+    rx_cmd   <= '0;
+    @(negedge clk);
+    rx_start <= 1'b0;
+    while (next_edge() < gate_edge + words) begin
+      if (cut_after > 0 && next_edge() == gate_edge + cut_after) begin
+        apply_reset(2);
+        adapt_at.delete();
+        eq_at.delete();
+        decision_at.delete();
+        break;
+      end
+      @(negedge clk);
+    end
+    read_gate <= 1'b0;
+    @(negedge clk);
+  endtask
+
+  task automatic wait_for_tap_load(input int limit);
+    int waited = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+    end while (tap_valid !== 1'b1 && waited < limit);
+    if (waited >= limit) begin
+      $error("no tap load within %0d cycles", limit);
+      errors++;
+    end
+  endtask
+
+  task automatic lms_read_all();
+    logic [31:0] value;
+    for (int k = 0; k < FIR_TAPS_MAX; k++) reg_read(A_LMS_TAP0 + 12'(4 * k), value);
+    reg_read(A_LMS_TARGET, value);
+    reg_read(A_LMS_TARGET4, value);
+    reg_read(A_LMS_CTRL, value);
+    reg_read(A_LMS_STATUS, value);
+  endtask
+
+  task automatic lms_expect(input logic [11:0] addr, input logic [31:0] expected,
+                            input string what);
+    logic [31:0] value;
+    reg_read(addr, value);
+    if (value !== expected) begin
+      $error("%s: 0x%03h reads 0x%08h, expected 0x%08h", what, addr, value, expected);
+      errors++;
+    end
+  endtask
+
+  task automatic test_lms();
+    string out_dir;
+    logic [FIR_TAPS_MAX-1:0][FIR_COEF_W-1:0] unit_taps = '0;
+    logic [FIR_TAPS_MAX-1:0][FIR_COEF_W-1:0] nominal_taps = FIR_NOMINAL_TAPS[TAPS-FIR_TAPS_MIN];
+    logic [FIR_TAPS_MAX-1:0][FIR_COEF_W-1:0] other_taps;
+    if (!$value$plusargs("out=%s", out_dir)) $fatal(1, "the LMS test needs +out=DIR");
+    trace_fd = $fopen({out_dir, "/lms_trace.txt"}, "w");
+    if (trace_fd == 0) $fatal(1, "cannot open %s/lms_trace.txt", out_dir);
+    unit_taps[TAPS/2] = FIR_COEF_W'(256);
+    default_target = {8'hF0, 8'hE0, 8'h00, 8'h20, 8'h10};
+    make_channel();
+    lms_on = 1'b1;
+
+    // Reset values
+    for (int k = 0; k < FIR_TAPS_MAX; k++)
+      lms_expect(A_LMS_TAP0 + 12'(4 * k), 32'(nominal_taps[k]), "after reset");
+    lms_expect(A_LMS_TARGET, 32'hE0002010, "after reset");
+    lms_expect(A_LMS_TARGET4, 32'h000000F0, "after reset");
+    lms_expect(A_LMS_CTRL, 32'h0, "after reset");
+
+    // Taps from a single unit tap with the full error and 64-word windows
+    reg_write(A_LMS_CTRL, LMS_TAP_EN | (3 << 8));
+    lms_sector(2048, 0, 0, 0, unit_taps, default_target, 0);
+    repeat (40) @(negedge clk);
+    lms_read_all();
+
+    // Taps and target carried on with the sign of the error, 8-word windows,
+    // gaps in the decisions and an asperity flag
+    reg_write(
+        A_LMS_CTRL,
+        LMS_TAP_EN | LMS_TARGET_EN | LMS_SIGN_ERROR | LMS_CARRY | (0 << 8) | (6 << 16) | (5 << 24));
+    lms_sector(600, 15, 200, 6, unit_taps, default_target, 0);
+    repeat (40) @(negedge clk);
+    lms_read_all();
+    reg_write(A_LMS_TAP0 + 12'(4 * 3), 32'h3F0);
+
+    // New profile values, a tap write and a freeze in the middle of the sector
+    other_taps = unit_taps;
+    other_taps[TAPS/2-1] = FIR_COEF_W'(-40);
+    other_taps[TAPS/2+1] = FIR_COEF_W'(-40);
+    reg_write(A_LMS_CTRL, LMS_TAP_EN | LMS_TARGET_EN | (2 << 8) | (1 << 16) | (4 << 24));
+    fork
+      lms_sector(1200, 5, 0, 0, other_taps, default_target, 0);
+      begin
+        repeat (300) @(negedge clk);
+        wait_for_tap_load(400);
+        reg_write(A_LMS_TAP0 + 12'(4 * 5), 32'h050);
+        repeat (200) @(negedge clk);
+        wait_for_tap_load(400);
+        reg_write(A_LMS_CTRL,
+                  LMS_TAP_EN | LMS_TAP_FREEZE | LMS_TARGET_EN | (2 << 8) | (1 << 16) | (4 << 24));
+      end
+    join
+
+    // The next start follows at once, with updates still in the pipeline
+    reg_write(A_LMS_CTRL, LMS_TAP_EN | LMS_CARRY | (1 << 8) | (2 << 16));
+    lms_sector(400, 0, 0, 0, other_taps, default_target, 0);
+    repeat (40) @(negedge clk);
+    lms_read_all();
+
+    // A reset in the middle of a sector puts every LMS register back
+    lms_sector(300, 0, 0, 0, unit_taps, default_target, 150);
+    repeat (20) @(negedge clk);
+    for (int k = 0; k < FIR_TAPS_MAX; k++)
+      lms_expect(A_LMS_TAP0 + 12'(4 * k), 32'(nominal_taps[k]), "after a reset in a sector");
+    lms_expect(A_LMS_TARGET, 32'hE0002010, "after a reset in a sector");
+    lms_expect(A_LMS_TARGET4, 32'h000000F0, "after a reset in a sector");
+    lms_expect(A_LMS_CTRL, 32'h0, "after a reset in a sector");
+    if (target_apply !== 1'b0) begin
+      $error("target still applied after a reset");
+      errors++;
+    end
+    repeat (10) @(negedge clk);
+    $fclose(trace_fd);
+    trace_fd = 0;
+    lms_on   = 1'b0;
+  endtask
+
+  //--------------------------------------------------------------------------
+  // LLR histogram: the testbench keeps every beat taken and every mode change
+  // and clear, and replays them for the value a read must return
+  //--------------------------------------------------------------------------
+
+  localparam logic [11:0] A_LLR_CFG = 12'h810;
+  localparam logic [11:0] A_LLR_HIST0 = 12'hB00;
+  localparam logic [31:0] CTRL_LLR_CLEAR = 32'h20;
+  localparam int LLR_BINS = 64;
+  localparam int LLR_LAST_BIN = (1 << (LLR_W - 1)) - 1;
+  localparam int LLR_SECTOR_BEATS = 2357;
+  localparam int HIST_LATENCY = 3;
+
+  typedef struct {
+    longint at_edge;
+    logic [2*LANES-1:0][LLR_W-1:0] llr;
+  } llr_beat_t;
+  typedef struct {
+    longint at_edge;
+    bit clear;
+    bit accumulate;
+  } llr_event_t;
+  llr_beat_t llr_beats[$];
+  llr_event_t llr_events[$];
+  bit llr_traffic;
+  int llr_valid_pct = 60;
+  int llr_ready_pct = 70;
+  int llr_favourite = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && llr_valid === 1'b1 && llr_ready === 1'b1)
+      llr_beats.push_back('{edge_count + 1, llr});
+  end
+
+  // Valid and data hold until the beat is taken
+  always @(negedge clk) begin
+    if (!llr_traffic) begin
+      llr_valid <= 1'b0;
+      llr_ready <= 1'b0;
+    end else begin
+      llr_ready <= $urandom_range(99, 0) < llr_ready_pct;
+      if (!(llr_valid && !llr_ready)) begin
+        logic [2*LANES-1:0][LLR_W-1:0] beat;
+        for (int i = 0; i < 2 * LANES; i++) begin
+          if (llr_favourite >= 0 && $urandom_range(9, 0) != 0)
+            beat[i] = LLR_W'($urandom_range(1, 0) ? llr_favourite : -llr_favourite);
+          else beat[i] = LLR_W'($urandom);
+        end
+        llr_valid <= $urandom_range(99, 0) < llr_valid_pct;
+        llr <= beat;
+      end
+    end
+  end
+
+  // Register value of a bin as it stood before edge read_edge + 1
+  function automatic longint unsigned llr_expected(input int bin, input longint read_edge);
+    longint unsigned live[LLR_BINS];
+    longint unsigned snapshot[LLR_BINS];
+    int count = 0;
+    bit accumulate = 1'b0;
+    int next_event = 0;
+    foreach (live[b]) begin
+      live[b] = 0;
+      snapshot[b] = 0;
+    end
+    foreach (llr_beats[n]) begin
+      if (llr_beats[n].at_edge + HIST_LATENCY > read_edge) break;
+      while (next_event < llr_events.size() && llr_events[next_event].at_edge <= llr_beats[n].at_edge) begin
+        if (llr_events[next_event].clear) begin
+          foreach (live[b]) begin
+            live[b] = 0;
+            snapshot[b] = 0;
+          end
+        end else begin
+          accumulate = llr_events[next_event].accumulate;
+        end
+        next_event++;
+      end
+      foreach (llr_beats[n].llr[i]) begin
+        int value = $signed(llr_beats[n].llr[i]);
+        int magnitude = value < 0 ? -value : value;
+        int target_bin = magnitude > LLR_LAST_BIN ? LLR_LAST_BIN : magnitude;
+        if (live[target_bin] < 64'hFFFF_FFFF) live[target_bin]++;
+      end
+      count = (count + 1) % LLR_SECTOR_BEATS;
+      if (count == 0 && !accumulate) begin
+        foreach (live[b]) begin
+          snapshot[b] = live[b] > 64'hFFFF ? 64'hFFFF : live[b];
+          live[b] = 0;
+        end
+      end
+    end
+    while (next_event < llr_events.size() && llr_events[next_event].at_edge <= read_edge) begin
+      if (llr_events[next_event].clear) begin
+        foreach (live[b]) begin
+          live[b] = 0;
+          snapshot[b] = 0;
+        end
+      end else begin
+        accumulate = llr_events[next_event].accumulate;
+      end
+      next_event++;
+    end
+    return accumulate ? live[bin] : snapshot[bin];
+  endfunction
+
+  task automatic llr_check_bin(input int bin, input string what);
+    logic [31:0] rdata;
+    bit slverr;
+    longint taken;
+    longint unsigned expected;
+    reg_access(A_LLR_HIST0 + 12'(4 * bin), 1'b0, '0, 4'hF, rdata, slverr, taken);
+    expected = llr_expected(bin, taken);
+    if (slverr || rdata !== 32'(expected)) begin
+      $error("%s: LLR_HIST%0d reads 0x%08h (slverr %0d), expected 0x%08h", what, bin, rdata,
+             slverr, 32'(expected));
+      errors++;
+    end
+  endtask
+
+  task automatic llr_check_all(input string what);
+    for (int bin = 0; bin < LLR_BINS; bin++) llr_check_bin(bin, what);
+  endtask
+
+  // Traffic stops and the pipeline drains, so a mode change or a clear
+  // never meets a counted beat
+  task automatic llr_pause();
+    llr_traffic = 1'b0;
+    repeat (HIST_LATENCY + 3) @(negedge clk);
+  endtask
+
+  task automatic llr_set_mode(input bit accumulate);
+    longint taken;
+    logic [31:0] rdata;
+    bit slverr;
+    reg_access(A_LLR_CFG, 1'b1, 32'(accumulate), 4'hF, rdata, slverr, taken);
+    llr_events.push_back('{taken + 1, 1'b0, accumulate});
+  endtask
+
+  task automatic llr_clear();
+    longint taken;
+    logic [31:0] rdata;
+    bit slverr;
+    reg_access(A_CTRL, 1'b1, CTRL_LLR_CLEAR, 4'hF, rdata, slverr, taken);
+    llr_events.push_back('{taken + 1, 1'b1, 1'b0});
+  endtask
+
+  task automatic llr_run(input int beats, input int reads, input string what);
+    int target_count = llr_beats.size() + beats;
+    llr_traffic = 1'b1;
+    while (llr_beats.size() < target_count) begin
+      if (reads > 0 && $urandom_range(99, 0) < 5) begin
+        llr_check_bin($urandom_range(
+                      LLR_LAST_BIN + 1 < LLR_BINS ? LLR_LAST_BIN + 1 : LLR_BINS - 1, 0), what);
+        reads--;
+      end else begin
+        @(negedge clk);
+      end
+    end
+    llr_pause();
+  endtask
+
+  task automatic test_llr();
+    logic [31:0] value;
+    llr_check_all("after reset");
+    reg_read(A_LLR_CFG, value);
+    if (value !== '0) begin
+      $error("LLR_HIST_CFG reads 0x%08h after reset", value);
+      errors++;
+    end
+
+    // Sector mode over two and a half sectors, read in traffic
+    llr_run(LLR_SECTOR_BEATS * 5 / 2, 40, "sector mode");
+    llr_check_all("after two sectors");
+
+    // A clear leaves the sector count alone
+    llr_clear();
+    llr_check_all("after a clear");
+    llr_run(LLR_SECTOR_BEATS, 20, "sector after a clear");
+    llr_check_all("first sector after a clear");
+
+    // Accumulated counts beyond 16 bits, then back to sector mode, where the
+    // first snapshot saturates
+    llr_set_mode(1'b1);
+    llr_favourite = 7;
+    llr_run(LLR_SECTOR_BEATS * 2, 20, "accumulated");
+    llr_check_all("accumulated");
+    llr_set_mode(1'b0);
+    llr_favourite = -1;
+    llr_run(LLR_SECTOR_BEATS, 10, "sector mode again");
+    llr_check_all("first snapshot after accumulating");
+
+    // A reset in traffic clears the counts and restarts the sector count
+    llr_traffic = 1'b1;
+    repeat (500) @(negedge clk);
+    apply_reset(2);
+    llr_beats.delete();
+    llr_events.delete();
+    llr_pause();
+    llr_check_all("after a reset in traffic");
+    llr_run(LLR_SECTOR_BEATS - 1, 5, "one beat short of a sector after the reset");
+    llr_check_all("one beat short of a sector after the reset");
+    llr_run(1, 0, "a sector after the reset");
+    llr_check_all("a sector after the reset");
   endtask
 
   // Capture and replay
@@ -535,6 +1102,9 @@ module kr_adapt_tb;
     int mid_reads = 0;
     int nonzero = 0;
 
+    // Errors only come with valid equalized words
+    eq_valid = 1'b1;
+
     // Register map
     reg_read(A_CTRL, value);
     if (value !== '0) begin
@@ -543,19 +1113,24 @@ module kr_adapt_tb;
     end
     check_status(0, 0, 0, 0, 0, "after reset");
     check_bins("after reset");
-    expect_slverr(12'h808, 1'b0);
-    expect_slverr(12'h808, 1'b1);
+    expect_slverr(12'h814, 1'b0);
+    expect_slverr(12'h814, 1'b1);
     expect_slverr(12'h8FC, 1'b0);
     expect_slverr(12'h940, 1'b0);
-    expect_slverr(12'hA00, 1'b1);
+    expect_slverr(12'hA48, 1'b1);
+    expect_slverr(12'hAFC, 1'b0);
+    expect_slverr(12'hC00, 1'b1);
     expect_slverr(12'hFFC, 1'b0);
     expect_slverr(12'h801, 1'b1);
     expect_slverr(12'h902, 1'b0);
     expect_slverr(12'h906, 1'b0);
+    expect_slverr(12'hA02, 1'b1);
+    expect_slverr(12'hB01, 1'b0);
     for (int n = 0; n < 20; n++) begin
       logic [11:0] addr = 12'h800 | 12'($urandom_range(12'h7FF));
-      bit mapped = addr == A_CTRL || addr == A_STATUS ||
-          (addr >= A_HIST0 && addr < A_HIST0 + 12'h40 && addr[1:0] == 2'b00);
+      bit mapped = addr[1:0] == 2'b00 && (addr <= 12'h810 ||
+          (addr >= A_HIST0 && addr < A_HIST0 + 12'h40) || (addr >= 12'hA00 && addr <= 12'hA44) ||
+          (addr >= 12'hB00 && addr <= 12'hBFC));
       if (!mapped) expect_slverr(addr, 1'($urandom));
     end
 
@@ -658,6 +1233,12 @@ module kr_adapt_tb;
     eq_valid = 1'b0;
     eq_sample = '0;
     adc_sample = '0;
+    adapt_sample = '0;
+    ta_flag = 1'b0;
+    profile = '0;
+    llr_valid = 1'b0;
+    llr_ready = 1'b0;
+    llr = '0;
     if (!$value$plusargs("test=%s", test)) test = "capture";
     repeat (3) @(negedge clk);
     rst_n <= 1'b1;
@@ -665,6 +1246,8 @@ module kr_adapt_tb;
     case (test)
       "capture": test_capture();
       "hist": test_hist();
+      "lms": test_lms();
+      "llr": test_llr();
       default: begin
         $error("unknown test %s", test);
         errors++;
