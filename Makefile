@@ -148,3 +148,14 @@ uc1:
 	@test -n "$(UC1_SNR)" || { echo 'uc1: give three SNR points, as in make uc1 UC1_SNR="16.5 17 17.5"'; exit 1; }
 	$(PYTHON) dv/tests/read/model_compare.py sweep --snr $(UC1_SNR) --sectors $(UC1_SECTORS) \
 	  --seed $(UC1_SEED) --build $(BUILD)/uc1
+
+# Use case 6 outside CI: the LMS from the default taps over a live read and
+# UC6_PASSES replays of its capture at each point of UC6_SNR (the 1% point of use
+# case 1 and a high SNR), then one point on a PW50/T 2.8 plant, each against
+# the Wiener solution of the same samples
+UC6_SNR ?= 18.5 30
+UC6_PASSES ?= 6
+
+.PHONY: uc6
+uc6:
+	$(PYTHON) dv/tests/adapt/adapt_case.py uc6 --snr $(UC6_SNR) --passes $(UC6_PASSES) --build $(BUILD)/uc6

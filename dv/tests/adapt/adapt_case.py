@@ -4,6 +4,8 @@
 import argparse
 import json
 import os
+import shlex
+import subprocess
 import sys
 import zlib
 from pathlib import Path
@@ -17,6 +19,7 @@ sys.path.insert(0, str(ROOT / "dv" / "tests" / "write"))
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 sys.path.insert(0, str(ROOT / "scripts"))
 
+import kr_adapt_model as adapt  # noqa: E402
 import kr_model as model  # noqa: E402
 import kr_plant_model as plant  # noqa: E402
 import kr_read_model as read_model  # noqa: E402
@@ -25,7 +28,7 @@ import model_compare  # noqa: E402
 import read_case  # noqa: E402
 import write_case  # noqa: E402
 
-write_case.OPS.update({"read_log": 0x23, "apb_log": 0x40, "note": 0x41})
+write_case.OPS.update({"read_log": 0x23, "apb_log": 0x40, "note": 0x41, "apb_sum": 0x42})
 
 OP_READ = 1
 OP_REDECODE = 3
@@ -45,7 +48,28 @@ STATUS_FLAGS = 0x1F
 LENGTH_LSB = 16
 LENGTH_MASK = 0x1FFF << LENGTH_LSB
 
+# LMS registers and LMS_CTRL fields
+LMS_CTRL = 0x808
+LMS_STATUS = 0x80C
+LMS_TAP0 = 0xA00
+LMS_TARGET = 0xA40
+LMS_TARGET4 = 0xA44
+LMS_TAP_EN = 1 << 0
+LMS_TARGET_EN = 1 << 2
+LMS_TARGET_FREEZE = 1 << 3
+STATUS_TARGET_APPLIED = 1 << 0
+LMS_CARRY = 1 << 5
+DECIMATION_LSB = 8
+TAP_MU_LSB = 16
+
+# LLR histogram: one bin per magnitude up to 2^(LLR_W-1) - 1, and in sector
+# mode the bins hold the last complete sector of the inline bank's LLRs
+LLR_HIST0 = 0xB00
+LLR_HIST_BINS = 64
+LLR_W = 6
+
 # Profile fields
+FIR_TAP0 = 0x00
 TARGET = 0x40
 TARGET4 = 0x44
 
@@ -74,9 +98,15 @@ class AdaptCase(model_compare.CompareCase):
         self.reads = []
         self.notes = []
 
-    def setup(self):
-        super().setup()
+    def setup(self, default_taps=False):
+        """Key and profile 0; default_taps leaves the profile's FIR taps at their reset values."""
         self.target = signal.DEFAULT_TARGET
+        if not default_taps:
+            super().setup()
+            return
+        self.apb_poll(write_case.HOST_STATUS, 0, 1)
+        self.set_key(self.random_key())
+        self.taps = ()
 
     def set_target(self, zone, target):
         codes = [int(value) & 0xFF for value in target]
@@ -100,7 +130,11 @@ class AdaptCase(model_compare.CompareCase):
         return cmd_id
 
     def expect(self, what, cmd_id, opcode, lba, status=None, user=None, fails=False, model_target=None):
-        """One logged completion. status None with fails set means any status but OK."""
+        """One logged completion. status None means any status, and fails set any but OK.
+
+        user is the data that an OK completion must carry; an OK without it
+        always fails the check.
+        """
         self.expected.append({"what": what, "id": cmd_id, "opcode": opcode, "lba": lba, "status": status,
                               "user": user, "fails": fails, "model_target": model_target})
         self.op("read_log", 0, CPL_TIMEOUT)
@@ -114,6 +148,7 @@ class AdaptCase(model_compare.CompareCase):
         self.read_sector()
         self.reads.append({"what": what, "lba": sector["lba"], "user": sector["user"], "snr_db": snr_db,
                            "target": list(self.target)})
+        expected.setdefault("user", sector["user"])
         self.expect(what, cmd_id, OP_READ, sector["lba"], **expected)
 
     def redecode(self, lba, what, **expected):
@@ -122,6 +157,10 @@ class AdaptCase(model_compare.CompareCase):
         self.wait_ch(100)
         self.pulse()
         self.expect(what, cmd_id, OP_REDECODE, lba, **expected)
+
+    def log_taps(self):
+        for index in range(self.fir_taps):
+            self.op("apb_log", LMS_TAP0 + 4 * index)
 
     def adapt_status(self, flags, length=None):
         mask = STATUS_FLAGS
@@ -138,7 +177,8 @@ class AdaptCase(model_compare.CompareCase):
                 os.remove(os.path.join(case_dir, stale))
         with open(os.path.join(case_dir, "adapt.json"), "w") as out:
             json.dump({"name": self.name, "key": self.key, "fir_tap": list(self.taps), "fir_taps": self.fir_taps,
-                       "expected": self.expected, "reads": self.reads}, out, indent=1)
+                       "expected": self.expected, "reads": self.reads, "lms": getattr(self, "lms", None)},
+                      out, indent=1)
 
 
 # A live read stores one word per edge of the read gate, up to FULL_RATE_CYCLES
@@ -159,6 +199,30 @@ def case_adapt_target_redecode(case):
     case.redecode(sector["lba"], "redecode under the corrected target", status=read_model.OK,
                   user=sector["user"])
     case.adapt_status(STATUS_HELD, CAPTURE_WORDS)
+    case.apb_expect(write_case.ERR_STATUS, 0, write_case.ERR_ALL)
+
+
+def case_adapt_target_lms(case):
+    """The adaptation unit's target register overrides the profile's reversed target for a REDECODE."""
+    sector = case.new_sector()
+    case.target = REVERSED_TARGET
+    case.set_target(0, case.target)
+    case.read(sector, "read under the reversed target", capture=True, fails=True,
+              model_target=list(signal.DEFAULT_TARGET))
+
+    # The right target goes into LMS_TARGET, frozen, and CARRY keeps the start
+    # from reloading it from the profile
+    codes = [int(value) & 0xFF for value in signal.DEFAULT_TARGET]
+    case.apb_write(LMS_TARGET, codes[0] | codes[1] << 8 | codes[2] << 16 | codes[3] << 24)
+    case.apb_write(LMS_TARGET4, codes[4])
+    case.apb_write(LMS_CTRL, LMS_TARGET_EN | LMS_TARGET_FREEZE | LMS_CARRY)
+    case.apb_expect(LMS_STATUS, STATUS_TARGET_APPLIED, STATUS_TARGET_APPLIED)
+    case.redecode(sector["lba"], "redecode with the applied target", status=read_model.OK, user=sector["user"])
+
+    # With the target adaptation off the profile's target is back
+    case.apb_write(LMS_CTRL, 0)
+    case.apb_expect(LMS_STATUS, 0, STATUS_TARGET_APPLIED)
+    case.redecode(sector["lba"], "redecode under the profile's target again", fails=True, user=sector["user"])
     case.apb_expect(write_case.ERR_STATUS, 0, write_case.ERR_ALL)
 
 
@@ -184,6 +248,12 @@ def case_adapt_capture_held(case):
     case.redecode(first["lba"], "redecode at the first LBA", status=status)
     case.adapt_status(STATUS_HELD, CAPTURE_WORDS)
     case.apb_expect(write_case.ERR_STATUS, 0, write_case.ERR_ALL)
+
+    # Five whole sectors have passed the framer, so the LLR histogram holds
+    # the last one: every LLR of the sector in the used bins, none above
+    used_bins = 1 << (LLR_W - 1)
+    case.op("apb_sum", LLR_HIST0, used_bins, signal.SECTOR_BITS)
+    case.op("apb_sum", LLR_HIST0 + 4 * used_bins, LLR_HIST_BINS - used_bins, 0)
 
 
 def case_adapt_redecode_empty(case):
@@ -231,18 +301,68 @@ def case_adapt_reset_replay(case):
     case.apb_expect(write_case.ERR_STATUS, 0, write_case.ERR_ALL)
 
 
+# Use case 6. The profile keeps its reset taps (the default taps). At each
+# SNR point a live read with the capture flag adapts the taps from the profile,
+# then replays of its capture carry the adaptation on, and the taps are logged
+# after every pass. The operating points are the plant's SNR at the 1% point
+# of use case 1 (preliminary, from the timing-recovery model) and a high SNR.
+UC6_SNR = (18.5, 30.0)
+UC6_PASSES = 6
+UC6_GAP_DB = 0.5
+
+# The CI version runs on a channel that the default taps do not fit (PW50/T
+# 2.8 against the nominal 2.5), so that the LMS has a gap to close, and
+# requires the default taps to start at least this far from the Wiener solution
+UC6_SHORT_SNR = (30.0,)
+UC6_SHORT_PASSES = 2
+UC6_SHORT_PW50 = 2.8
+UC6_SHORT_START_DB = 1.0
+
+# The samples must follow the written bits for the Wiener reference to mean
+# anything; a timing slip in the live read shows as a Wiener error above this
+UC6_WIENER_MAX_DB = -15.0
+
+# 64-word windows and the largest step that the model shows stable on the
+# plant at 30 dB with the written bits as decisions
+LMS_DECIMATION = 3
+LMS_TAP_MU = 0
+
+
+def case_adapt_lms(case, snr_points=UC6_SHORT_SNR, passes=UC6_SHORT_PASSES, start_db=UC6_SHORT_START_DB):
+    """LMS from the default taps over a live read and its replays; taps logged before and after each pass."""
+    control = LMS_TAP_EN | LMS_DECIMATION << DECIMATION_LSB | LMS_TAP_MU << TAP_MU_LSB
+    case.lms = {"control": control, "passes": passes, "snr": list(snr_points), "start_db": start_db}
+    case.log_taps()
+    for point, snr_db in enumerate(snr_points):
+        sector = case.new_sector()
+        # Without CARRY the live read starts again from the profile's taps
+        case.apb_write(LMS_CTRL, control)
+        case.read(sector, f"live read at {snr_db:g} dB", snr_db=snr_db, capture=True)
+        case.log_taps()
+        case.apb_write(LMS_CTRL, control | LMS_CARRY)
+        for number in range(passes):
+            case.redecode(sector["lba"], f"replay {number + 1} at {snr_db:g} dB", user=sector["user"])
+            case.log_taps()
+    case.apb_write(LMS_CTRL, 0)
+
+
 CASES = {
+    "adapt_lms_short": case_adapt_lms,
     "adapt_target_redecode": case_adapt_target_redecode,
+    "adapt_target_lms": case_adapt_target_lms,
     "adapt_capture_held": case_adapt_capture_held,
     "adapt_redecode_empty": case_adapt_redecode_empty,
     "adapt_reset_replay": case_adapt_reset_replay,
 }
 
 
-def generate(name, case_dir, fir_taps):
+def generate(name, case_dir, fir_taps, snr_points=None, passes=None):
     case = AdaptCase(name, zlib.crc32(name.encode()), fir_taps)
-    case.setup()
-    CASES[name](case)
+    case.setup(default_taps=name.startswith("adapt_lms"))
+    if name == "adapt_lms":
+        case_adapt_lms(case, snr_points or UC6_SNR, passes or UC6_PASSES, start_db=None)
+    else:
+        CASES[name](case)
     case.cpl_none()
     case.end()
     case.write(case_dir)
@@ -307,28 +427,162 @@ def check_models(case_dir, spec):
     return problems
 
 
+def logged_taps(path, fir_taps):
+    """Tap sets of adapt_log.txt in the order logged, FIR_TAPS register reads each."""
+    values = []
+    for line in path.read_text().splitlines():
+        words = line.split()
+        if words[0] == "reg":
+            if words[2] == "error":
+                raise ValueError(f"register 0x{words[1]} refused in the log")
+            values.append((int(words[1], 16), int(words[2], 16)))
+    sets = []
+    for first in range(0, len(values), fir_taps):
+        chunk = values[first:first + fir_taps]
+        assert [addr for addr, _ in chunk] == [LMS_TAP0 + 4 * k for k in range(fir_taps)], "tap log out of order"
+        sets.append([adapt.tap_code(value) for _, value in chunk])
+    return sets
+
+
+def uc6_figures(case_dir, spec):
+    """Equalizer error of the logged taps against the Wiener solution, per SNR point and pass.
+
+    The Wiener solution is computed with NumPy and SciPy from the FIR input,
+    which the integer front-end model derives from the captured ADC words as a
+    replay feeds them, and from the written bits as decisions. Both are
+    measured over the data after the first 1,024 bits.
+    """
+    problems, figures = [], []
+    lms = spec["lms"]
+    fir_taps = spec["fir_taps"]
+    path = case_dir / "adapt_log.txt"
+    sets = logged_taps(path, fir_taps) if path.exists() else []
+    per_point = 1 + lms["passes"]
+    wanted = 1 + per_point * len(lms["snr"])
+    if len(sets) != wanted:
+        return [f"{len(sets)} tap sets logged, {wanted} expected"], figures
+    default, sets = sets[0], sets[1:]
+    writer = model.WriteModel(model.load_tables())
+    gate_offset = plant.PlantConfig().gate_offset
+    first = gate_offset + signal.PREAMBLE_BITS + 1024
+    delays = range(gate_offset - fir_taps, gate_offset + 3 * fir_taps)
+    print(f"default taps {default}")
+    for point, snr_db in enumerate(lms["snr"]):
+        read = spec["reads"][point]
+        words = plant.read_samples(case_dir / f"rcap_{point}.hex")
+        samples = adapt.equalizer_input(words, start_word=0).reshape(-1)
+        bits = writer.sector(bytes.fromhex(read["user"]), read["lba"], spec["key"])
+        desired = adapt.ideal_samples(bits, read["target"])
+        last = min(len(samples), len(desired) + gate_offset) - 64
+        solution = adapt.wiener(samples, desired, fir_taps, delays, first, last)
+        gaps = []
+        for taps in [default] + sets[point * per_point:(point + 1) * per_point]:
+            delay, mse = adapt.best_delay_mse(samples, desired, adapt.codes_to_taps(taps), delays, first, last)
+            gaps.append(10.0 * np.log10(mse / solution.mse))
+        final = sets[(point + 1) * per_point - 1]
+        figures.append({"snr_db": snr_db, "wiener_db": solution.error_db, "start_db": gaps[0],
+                        "gaps_db": gaps[1:], "taps": final})
+        print(f"{snr_db:g} dB: Wiener error {solution.error_db:.2f} dB (delay {solution.delay}); dB above it: "
+              f"default taps {gaps[0]:.2f}, after the live read {gaps[1]:.2f}, after each replay "
+              f"{', '.join(f'{gap:.2f}' for gap in gaps[2:])}")
+        print(f"   last taps {final}, Wiener {[int(round(v * 256)) for v in solution.taps]}")
+        if solution.error_db > UC6_WIENER_MAX_DB:
+            problems.append(f"{snr_db:g} dB: Wiener error {solution.error_db:.2f} dB, the captured samples do "
+                            f"not follow the written bits (above {UC6_WIENER_MAX_DB} dB)")
+        if lms.get("start_db") is not None and gaps[0] < lms["start_db"]:
+            problems.append(f"{snr_db:g} dB: the default taps start {gaps[0]:.2f} dB from the Wiener solution, "
+                            f"less than the {lms['start_db']} dB that this case needs to show adaptation")
+        if not gaps[-1] <= UC6_GAP_DB:
+            problems.append(f"{snr_db:g} dB: LMS taps {gaps[-1]:.2f} dB above the Wiener solution after the "
+                            f"live read and {lms['passes']} replays, the limit is {UC6_GAP_DB} dB")
+    (case_dir / "uc6.json").write_text(json.dumps(figures, indent=1) + "\n")
+    return problems, figures
+
+
 def check(case_dir):
     case_dir = Path(case_dir)
     spec = json.loads((case_dir / "adapt.json").read_text())
     problems = check_completions(case_dir, spec) + check_models(case_dir, spec)
+    if spec.get("lms"):
+        problems += uc6_figures(case_dir, spec)[0]
     for problem in problems:
         print(f"FAIL: {problem}")
     print(f"{spec['name']}: {len(spec['expected'])} completions checked, {len(problems)} problems")
     return problems
 
 
+def uc6_simulate(case_dir, build_dir, seed, sim_args):
+    """One simulation of a generated case through the simulator templates of the make include."""
+    import run_tests
+
+    files = build_dir / "files.f"
+    files.write_text("".join(f"-f {ROOT / name}\n" for name in run_tests.TOP_FILES))
+    fields = {"files": str(files), "top": run_tests.TOP_MODULE, "cache": str(build_dir / "cache"),
+              "seed": str(seed), "dir": str(case_dir)}
+    command = run_tests.expand(os.environ["SIM_RUN"], fields, {"params": [], "args": sim_args})
+    log = case_dir / "sim.log"
+    with open(log, "w") as out:
+        out.write(f"$ {shlex.join(command)}\n")
+        out.flush()
+        code = subprocess.run(command, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
+                              stdin=subprocess.DEVNULL).returncode
+    passed = code == 0 and "TEST PASSED" in log.read_text()
+    if not passed:
+        print(f"uc6: simulation of {case_dir.name} failed (exit {code}), see {log}")
+    return passed
+
+
+def uc6(args):
+    """Use case 6 outside CI: the SNR points on the nominal plant, and one point on a wider pulse."""
+    build_dir = Path(args.build).resolve()
+    build_dir.mkdir(parents=True, exist_ok=True)
+    runs = [("nominal", None, args.snr), (f"pw50_{args.pw50:g}", args.pw50, [UC6_SHORT_SNR[0]])]
+    failed = False
+    summary = []
+    for number, (name, pw50, snr_points) in enumerate(runs):
+        case_dir = build_dir / name
+        case_dir.mkdir(parents=True, exist_ok=True)
+        generate("adapt_lms", case_dir, args.taps, snr_points, args.passes)
+        cycles = 100000 + 15000 * (1 + args.passes) * len(snr_points)
+        sim_args = ["+test=adapt_lms", f"+case_dir={case_dir}", f"+max_cycles={cycles}"]
+        if pw50 is not None:
+            sim_args.append(f"+plant_pw50={pw50}")
+        simulated = uc6_simulate(case_dir, build_dir, args.seed + number, sim_args)
+        problems = check(case_dir)
+        failed |= bool(problems) or not simulated
+        figures = json.loads((case_dir / "uc6.json").read_text()) if (case_dir / "uc6.json").exists() else []
+        for figure in figures:
+            summary.append(f"{name:<12} {figure['snr_db']:>6g} {figure['wiener_db']:>9.2f} {figure['start_db']:>8.2f} "
+                           f"{figure['gaps_db'][0]:>10.2f} {figure['gaps_db'][-1]:>12.2f}")
+    print(f"\n{'plant':<12} {'SNR dB':>6} {'Wiener dB':>9} {'default':>8} {'live read':>10} "
+          f"{'last replay':>12}   (dB above the Wiener solution)")
+    print("\n".join(summary))
+    return 1 if failed else 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     sub = parser.add_subparsers(dest="step", required=True)
     make = sub.add_parser("generate")
-    make.add_argument("name", choices=sorted(CASES))
+    make.add_argument("name", choices=sorted(CASES) + ["adapt_lms"])
     make.add_argument("case_dir")
     make.add_argument("--taps", type=int, default=signal.FIR_TAPS, help="FIR_TAPS of the build")
+    make.add_argument("--snr", type=float, nargs="+", help="SNR points of adapt_lms, in dB")
+    make.add_argument("--passes", type=int, help="replays of each capture in adapt_lms")
     test = sub.add_parser("check")
     test.add_argument("case_dir")
+    run = sub.add_parser("uc6")
+    run.add_argument("--snr", type=float, nargs="+", default=list(UC6_SNR))
+    run.add_argument("--passes", type=int, default=UC6_PASSES)
+    run.add_argument("--taps", type=int, default=signal.FIR_TAPS)
+    run.add_argument("--seed", type=int, default=1)
+    run.add_argument("--pw50", type=float, default=UC6_SHORT_PW50, help="PW50/T of the second run")
+    run.add_argument("--build", required=True)
     args = parser.parse_args()
+    if args.step == "uc6":
+        return uc6(args)
     if args.step == "generate":
-        generate(args.name, args.case_dir, args.taps)
+        generate(args.name, args.case_dir, args.taps, args.snr, args.passes)
         return 0
     return 1 if check(args.case_dir) else 0
 

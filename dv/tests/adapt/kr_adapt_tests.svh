@@ -4,12 +4,13 @@
 // interpreter, plus the operations below, whose codes start at 0x40.
 localparam logic [7:0] AOP_APB_LOG = 8'h40;
 localparam logic [7:0] AOP_NOTE = 8'h41;
+localparam logic [7:0] AOP_APB_SUM = 8'h42;
 
 int adapt_log_fd;
 
 function automatic bit adapt_test_exists(input string name);
   case (name)
-    "adapt_target_redecode", "adapt_capture_held", "adapt_redecode_empty", "adapt_reset_replay",
+    "adapt_target_redecode", "adapt_target_lms", "adapt_capture_held", "adapt_redecode_empty", "adapt_reset_replay",
         "adapt_lms", "adapt_lms_short":
     return 1'b1;
     default: return 1'b0;
@@ -39,10 +40,33 @@ task automatic adapt_apb_log(input int index, input logic [11:0] addr);
   $fflush(adapt_log_fd);
 endtask
 
+// Sum of b registers from address a, against c
+task automatic adapt_apb_sum(input int index, input logic [11:0] first, input int count,
+                             input longint unsigned expected);
+  logic [31:0] data;
+  logic slverr;
+  longint unsigned sum = 0;
+  for (int n = 0; n < count; n++) begin
+    apb_read(first + 12'(4 * n), data, slverr);
+    if (slverr !== 1'b0)
+      read_fail(index, $sformatf("APB read 0x%03h answered pslverr", first + 12'(4 * n)));
+    sum += data;
+  end
+  if (sum != expected)
+    read_fail(index, $sformatf(
+              "registers 0x%03h to 0x%03h sum to %0d, expected %0d",
+              first,
+              first + 12'(4 * (count - 1)),
+              sum,
+              expected
+              ));
+endtask
+
 task automatic run_adapt_test(input string name);
   write_op_t op;
   bit done;
-  if (!capture_on) $fatal(1, "adaptation test %s needs +case_dir=DIR with the generated files", name);
+  if (!capture_on)
+    $fatal(1, "adaptation test %s needs +case_dir=DIR with the generated files", name);
   $readmemh({case_dir, "/ops.hex"}, write_ops);
   $readmemh({case_dir, "/beats.hex"}, write_beats);
   $readmemh({case_dir, "/cpls.hex"}, write_cpls);
@@ -56,6 +80,7 @@ task automatic run_adapt_test(input string name);
     if ($isunknown(op)) $fatal(1, "ops.hex ends at line %0d without an end operation", index);
     case (op.code)
       AOP_APB_LOG: adapt_apb_log(index, op.a[11:0]);
+      AOP_APB_SUM: adapt_apb_sum(index, op.a[11:0], int'(op.b), longint'(op.c));
       // Marker line a in the log, so the check can split it into steps
       AOP_NOTE: begin
         adapt_log_open();
