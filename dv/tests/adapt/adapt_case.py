@@ -322,10 +322,11 @@ UC6_SHORT_START_DB = 1.0
 # anything; a timing slip in the live read shows as a Wiener error above this
 UC6_WIENER_MAX_DB = -15.0
 
-# 64-word windows and the largest step that the model shows stable on the
-# plant at 30 dB with the written bits as decisions
+# 64-word windows, and a step that the model brings from the default taps to
+# within 0.1 dB of the Wiener solution in one sector on the PW50/T 2.8 plant
+# at 30 dB with the slicer's decisions. With TAP_MU 0 the taps collapse there.
 LMS_DECIMATION = 3
-LMS_TAP_MU = 0
+LMS_TAP_MU = 3
 
 
 def case_adapt_lms(case, snr_points=UC6_SHORT_SNR, passes=UC6_SHORT_PASSES, start_db=UC6_SHORT_START_DB):
