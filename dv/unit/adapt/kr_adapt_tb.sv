@@ -568,10 +568,22 @@ module kr_adapt_tb #(
 
     // Taps and target carried on with the sign of the error, 8-word windows,
     // gaps in the decisions and an asperity flag
+    // The target starts off its best value, (16, 24, 8, -24, -8), so that it moves
+    reg_write(A_LMS_TARGET, 32'hE808_1810);
+    reg_write(A_LMS_TARGET4, 32'h0000_00F8);
     reg_write(
         A_LMS_CTRL,
-        LMS_TAP_EN | LMS_TARGET_EN | LMS_SIGN_ERROR | LMS_CARRY | (0 << 8) | (6 << 16) | (5 << 24));
-    lms_sector(600, 15, 200, 6, unit_taps, default_target, 0);
+        LMS_TAP_EN | LMS_TARGET_EN | LMS_SIGN_ERROR | LMS_CARRY | (0 << 8) | (6 << 16) | (0 << 24));
+    fork
+      lms_sector(600, 15, 200, 6, unit_taps, default_target, 0);
+      // Target and a tap read in the middle of the sector, against the model at their edge
+      repeat (8) begin
+        logic [31:0] value;
+        repeat (60) @(negedge clk);
+        reg_read(A_LMS_TARGET, value);
+        reg_read(A_LMS_TAP0 + 12'(4 * (TAPS / 2)), value);
+      end
+    join
     repeat (40) @(negedge clk);
     lms_read_all();
     reg_write(A_LMS_TAP0 + 12'(4 * 3), 32'h3F0);
@@ -591,6 +603,8 @@ module kr_adapt_tb #(
         wait_for_tap_load(400);
         reg_write(A_LMS_CTRL,
                   LMS_TAP_EN | LMS_TAP_FREEZE | LMS_TARGET_EN | (2 << 8) | (1 << 16) | (4 << 24));
+        repeat (200) @(negedge clk);
+        lms_read_all();
       end
     join
 
