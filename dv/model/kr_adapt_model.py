@@ -468,3 +468,49 @@ def closed_loop(samples, symbols, control, fir_taps, start_taps, target, first_w
         taps = list(lms.taps())
         results.append(tuple(taps))
     return results
+
+
+def slicer_decisions(y, target, history):
+    """Decision-feedback slicer of the timing-recovery specification on equalized samples.
+
+    history holds the last four decisions (+1 or -1), newest first, and is updated.
+    """
+    sign0 = 1 if target[0] >= 0 else -1
+    decisions = np.empty(len(y), dtype=np.int64)
+    for n, sample in enumerate(y):
+        feedback = sum(int(target[j]) * history[j - 1] for j in range(1, TARGET_TAPS))
+        decisions[n] = sign0 * (1 if sample - feedback >= 0 else -1)
+        history[1:] = history[:-1]
+        history[0] = decisions[n]
+    return decisions
+
+
+def slicer_loop(samples, control, fir_taps, start_taps, target, first_word, passes=1):
+    """LMS with the slicer's decisions on its own equalized samples, the FIR closed around it.
+
+    As closed_loop, but each window's decisions come from the slicer, so the
+    LMS sees the decision errors that the block's LMS sees.
+    """
+    samples = np.asarray(samples, dtype=np.int64).reshape(-1)
+    words = len(samples) // LANES
+    lms = Lms(fir_taps)
+    taps = list(start_taps)
+    results = []
+    for _ in range(passes):
+        stream = Stream(np.zeros(words, dtype=np.int64), np.zeros((words, LANES), dtype=np.int64),
+                        samples.reshape(words, LANES), np.arange(words) >= first_word)
+        carry = LmsControl(**{**control.__dict__, "carry": True})
+        lms.start(first_word - RUN_DELAY - lms.latency, carry if results else control, taps, target)
+        history = [-1] * 4
+        edge = first_word
+        while edge < words:
+            last = min(words, edge + control.window)
+            y = fir_output(samples, lms.taps()[:fir_taps], edge * LANES, last * LANES)
+            stream.y[edge:last] = y.reshape(-1, LANES)
+            bits = slicer_decisions(y, target, history) > 0
+            stream.decision[edge:last] = (bits.reshape(-1, LANES) << np.arange(LANES)).sum(axis=1)
+            lms.run(stream, control, edge, last)
+            edge = last
+        taps = list(lms.taps())
+        results.append(tuple(taps))
+    return results

@@ -128,3 +128,41 @@ def test_lms_from_a_unit_tap_reaches_the_wiener_solution():
     solution = adapt.wiener(samples, desired, 12, [0], 2000, len(samples) - 8)
     mse = adapt.equalizer_mse(samples, desired, adapt.codes_to_taps(results[-1][:12]), 0, 2000, len(samples) - 8)
     assert 10 * np.log10(mse / solution.mse) <= 0.5
+
+
+def plant_capture(pw50, snr_db, bits=12000, seed=11):
+    """FIR input and ideal samples of a random record played at the bit centres by the plant model."""
+    import kr_plant_model as plant
+    import kr_signal_model as signal
+
+    config = plant.PlantConfig(pw50=pw50, awgn_on=1, snr_db=snr_db, seed=seed)
+    data = np.random.default_rng(seed).integers(0, 2, bits, dtype=np.uint8)
+    record = np.concatenate([signal.preamble_bits(), data])
+    source = plant.Plant(config)
+    source.load(record)
+    words = source.play((len(record) + config.gate_offset) // 8).words
+    samples = adapt.equalizer_input(words, start_word=0).reshape(-1)
+    desired = np.zeros(len(samples))
+    ideal = adapt.ideal_samples(record)
+    desired[config.gate_offset:] = ideal[:len(samples) - config.gate_offset]
+    return samples, desired, config.gate_offset
+
+
+def test_lms_with_the_slicer_from_the_nominal_taps():
+    # Use case 6 on a channel wider than the nominal one, with the decisions of
+    # the timing unit's slicer: the step of the use case 6 tests closes the gap
+    samples, desired, offset = plant_capture(2.8, 30.0)
+    first, last = offset + 192 + 1024, len(samples) - 64
+    delays = range(0, 24)
+    solution = adapt.wiener(samples, desired, 12, delays, first, last)
+    start = adapt.nominal_taps(12)
+    control = adapt.LmsControl(tap_en=True, decimation=3, tap_mu=3)
+    results = adapt.slicer_loop(samples, control, 12, start, (16, 32, 0, -32, -16), first_word=40, passes=2)
+
+    def gap(taps):
+        _, mse = adapt.best_delay_mse(samples, desired, adapt.codes_to_taps(taps[:12]), delays, first, last)
+        return 10 * np.log10(mse / solution.mse)
+
+    assert solution.error_db < -15.0
+    assert gap(start) > 1.0
+    assert gap(results[-1]) <= 0.5
