@@ -309,3 +309,151 @@ Adaptation         100.0% (40/40)     100.0% (56/56)
 Top level          no points          no points          instances and wiring only
 Total              86.6% (746/861)    95.5% (1066/1116)  measured units only
 =================  =================  =================  ==============================================
+
+Adaptation and use case 6
+-------------------------
+
+The adaptation unit is checked against ``dv/model/kr_adapt_model.py``, which
+we wrote from the adaptation specification. The model follows the LMS
+section update for update in integer arithmetic, so the unit testbench
+compares taps and target exactly. It also carries the baseline and AGC
+formulas of the front-end specification, which give the FIR input ``a`` of a
+sector from its ADC words, and a Wiener solver (least squares with SciPy over
+a range of delays). The Python tests in ``dv/tests/adapt`` check the model
+against the AGC example of the front-end specification, against window sums
+computed sample by sample, against ``numpy.linalg.lstsq``, and show that the
+specified update, given correct decisions, brings 12 taps from a single unit
+tap to within 0.5 dB of the Wiener solution on a Lorentzian channel. A last
+test closes the model's LMS around the decision-feedback slicer of the
+timing-recovery specification on the plant model at PW50/T 2.8 and 30 dB:
+from the nominal reset taps (1.94 dB above the Wiener solution) it reaches
+0.38 dB after one sector and 0.19 dB after two with ``DECIMATION`` 3 and
+``TAP_MU`` 3. With ``TAP_MU`` 0 the same run drifts back up after the first
+sector, and on one top-level capture the taps went to zero, so the top-level
+tests use ``TAP_MU`` 3.
+
+Unit tests
+~~~~~~~~~~
+
+The unit testbench ``dv/unit/adapt`` drives the ports of ``kr_adapt``
+directly. For the LMS it closes a small front end around the tap port: a
+Lorentzian channel at PW50/T 2.5 with white noise gives the FIR input, the
+testbench filters it with the taps in force (profile taps from the start, then
+every tap load, applied from the word taken three edges before the load) and
+sends the written bits, delayed by the best equalizer delay, as the decisions.
+Every edge's port values go to ``lms_trace.txt``, and ``check_lms.py`` builds
+the unit's stream from them as the specification aligns it, replays starts,
+resets and register writes through the model in edge order, and requires
+every tap load at its edge with the model's taps, the target port at every
+start and every LMS register read to match.
+
+=====================  ==============================================================================
+Test                   What it checks
+=====================  ==============================================================================
+``adapt_capture``      Capture and replay timing and contents, arm, clear, reset (unchanged)
+``adapt_hist``         Error histogram counts, register map, ``slverr`` outside the map (the new
+                       LMS and LLR histogram registers are mapped)
+``adapt_lms``          Reset values, then five sectors: taps from a unit tap with the full error
+                       and 64-word windows (2,048 words); taps and target carried on with the
+                       sign of the error, 8-word windows, 15% decision gaps, a 6-word asperity
+                       flag, the target written off its best value first and read in mid-sector;
+                       a new profile with a tap write, a ``TAP_FREEZE`` and a full register read
+                       in mid-sector; a start that follows at once with updates still in the
+                       pipeline; a reset in mid-sector. About 148 tap loads and 133 register
+                       reads are compared. The taps read back after the first sector must also
+                       be within 1 dB of the Wiener solution of that sector's stream (0.40 dB).
+``adapt_lms_taps8``,   The same at ``FIR_TAPS`` 8 and 16 (``LLR_W`` 5 and 7)
+``adapt_lms_taps16``
+``adapt_llr``          LLR histogram against the testbench's own count at the edge of every read:
+                       sector mode over 2.5 sectors with 40 reads in traffic, a clear (sector count
+                       kept), more than 65,535 LLRs of one magnitude accumulated and the first
+                       snapshot after the switch back saturated at 0xFFFF, a reset in traffic and
+                       the sector count restarting from it. Random valid and ready.
+``adapt_llr_w5``,      The same at ``LLR_W`` 5 and 7
+``adapt_llr_w7``
+=====================  ==============================================================================
+
+The 32-bit saturation of the live LLR counters is not reached in simulation
+and is not tested.
+
+Top-level tests
+~~~~~~~~~~~~~~~
+
+These tests run the read interpreter of the read tests with a few operations
+of their own (``dv/tests/adapt``). Sectors are written by the codec model
+straight into captures that the plant plays, and the profile has the Wiener
+taps of the read tests, except in ``adapt_lms_short``. Every completion is
+logged and checked after the run. A completion with status OK must carry the
+written data in every test.
+
+=========================  ==============================================================  ==========================
+Test                       What it checks                                                  Covers
+=========================  ==============================================================  ==========================
+``adapt_target_redecode``  A READ with capture under the target with its polarity          Use case 6, re-decode
+                           reversed fails (SYNC_LOST, since the detector inverts every
+                           bit while timing recovery is unaffected). The read model on
+                           the same ADC words fails with that target and decodes with
+                           the right one. Software writes the right target and a
+                           REDECODE delivers the written data.
+``adapt_capture_held``     A second captured READ replaces a held capture and a READ       Corner case: capture
+                           without the flag keeps it. The REDECODE at the second LBA       request while a capture
+                           delivers the second sector, and at the first LBA fails as the   is held
+                           sector format predicts for the first seed (CRC_FAIL). After
+                           five sectors the LLR histogram bins sum to 37,712 and the
+                           bins above ``2^(LLR_W-1) - 1`` read 0.
+``adapt_target_lms``       The same failed read, then the right target written to          Use case 6, re-decode
+                           LMS_TARGET with ``TARGET_EN``, ``TARGET_FREEZE`` and
+                           ``CARRY``: LMS_STATUS shows it applied and the REDECODE
+                           delivers the data. With ``TARGET_EN`` clear the next
+                           REDECODE runs on the profile's target and fails again.
+``adapt_redecode_empty``   A REDECODE with nothing captured completes SYNC_LOST and sets   Corner case: REDECODE
+                           REPLAY_EMPTY; a capture afterwards replays and decodes          with nothing captured
+``adapt_reset_replay``     A channel reset during a replay: no completion for the          Corner case: channel
+                           REDECODE, ADAPT_STATUS at 0, then a REDECODE replays zeros      reset during a replay
+                           (SYNC_LOST) and a new capture decodes on replay
+``adapt_lms_short``        Use case 6, short: LMS from the default taps over a live read   Use case 6
+                           and two replays on a PW50/T 2.8 channel at 30 dB, where the
+                           default taps start more than 1 dB from the Wiener solution
+=========================  ==============================================================  ==========================
+
+Use case 6 measurement
+~~~~~~~~~~~~~~~~~~~~~~
+
+The taps are read after the live read and after every replay. The check
+derives the FIR input of the sector from the captured ADC words with the
+model's front end (as a replay feeds them, with the loops started at word 0),
+takes the written bits as the decisions and the profile's target as the
+goal, and solves the Wiener equalizer with SciPy over the data after the
+first 1,024 bits. The figure is the equalizer error of the read-back taps at
+their best delay, in dB above the Wiener error. It must be 0.5 dB or less after
+the last replay. A Wiener error above -15 dB of the target power means that
+the captured samples no longer follow the written bits (a timing slip), and
+fails the run instead of passing it trivially. The written bits stand in for
+the block's decisions, which are not visible at the ports; where the slicer is
+right the two are equal.
+
+``make uc6`` runs the requirement's points on the nominal plant (PW50/T 2.5),
+18.5 dB for the 1% point of use case 1 (a preliminary figure of the
+floating-point read model) and 30 dB, with six replays each, and one run at
+PW50/T 2.8 and 30 dB. It is outside CI. Every run uses ``DECIMATION`` 3 and
+``TAP_MU`` 3. The last measurement gave the figures below (dB above the Wiener
+solution of each capture).
+
+=============  ======  ===========  =============  =========  ===========
+Plant          SNR     Wiener       Default taps   Live read  Last replay
+=============  ======  ===========  =============  =========  ===========
+PW50/T 2.5     18.5    -4.70 dB     2.37           4.63       4.68
+PW50/T 2.5     30      -12.85 dB    1.14           12.75      12.81
+PW50/T 2.8     30      -9.80 dB     5.58           9.71       9.78
+=============  ======  ===========  =============  =========  ===========
+
+Use case 6 is missed at every point. The taps go to nearly zero during the
+live read, and the Wiener errors above -15 dB show that the timing loop then
+slipped, so the captures are not usable either. Timing recovery drives its
+decisions two cycles and its errors one cycle ahead of ``tr_adapt_valid``,
+against its own specification, so the LMS pairs each equalized word with the
+decisions of a later word and only shrinks the taps. An earlier run with
+``TAP_MU`` 0 and the LMS only in the replays ended the same way. The model
+runs above show the update converging with aligned decisions, and the unit
+tests show the RTL equal to the model, so the fix belongs to timing recovery.
+``adapt_lms_short`` stays in the known-issues list until then.
