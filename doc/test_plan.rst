@@ -452,8 +452,9 @@ live read, and the Wiener errors above -15 dB show that the timing loop then
 slipped, so the captures are not usable either. Timing recovery drives its
 decisions two cycles and its errors one cycle ahead of ``tr_adapt_valid``,
 against its own specification, so the LMS pairs each equalized word with the
-decisions of a later word and only shrinks the taps. An earlier run with
-``TAP_MU`` 0 and the LMS only in the replays ended the same way. The model
+decisions of a later word and only shrinks the taps. An earlier run, with
+``TAP_MU`` 0, the LMS only in the replays and a single unit tap as the reset
+value of the taps, ended the same way. The model
 runs above show the update converging with aligned decisions, and the unit
 tests show the RTL equal to the model, so the fix belongs to timing recovery.
 ``adapt_lms_short`` stays in the known-issues list until then.
