@@ -135,10 +135,22 @@ module kr_adapt_llr_hist
   logic [BINS-1:0][SNAPSHOT_W-1:0] snapshot_q;
   logic                            snapshot_take;
 
+  // The snapshot saturates at 16 bits, so it only needs the low half of the
+  // sum and whether the high half is in use
+  logic [BINS-1:0][  SNAPSHOT_W:0] low_sum;
+  logic [BINS-1:0][SNAPSHOT_W-1:0] snapshot;
+
   always_comb begin
     for (int bin = 0; bin < BINS; bin++) begin
-      sum[bin]   = {1'b0, count_q[bin]} + (COUNT_W + 1)'(valid_s3_q ? hits_s3_q[bin] : '0);
+      sum[bin] = {1'b0, count_q[bin]} + (COUNT_W + 1)'(valid_s3_q ? hits_s3_q[bin] : '0);
       count[bin] = sum[bin][COUNT_W] ? '1 : sum[bin][COUNT_W-1:0];
+      low_sum[bin] = {1'b0, count_q[bin][SNAPSHOT_W-1:0]} +
+          (SNAPSHOT_W + 1)'(valid_s3_q ? hits_s3_q[bin] : '0);
+      if (count_q[bin][COUNT_W-1:SNAPSHOT_W] != '0 || low_sum[bin][SNAPSHOT_W]) begin
+        snapshot[bin] = '1;
+      end else begin
+        snapshot[bin] = low_sum[bin][SNAPSHOT_W-1:0];
+      end
     end
   end
 
@@ -153,9 +165,7 @@ module kr_adapt_llr_hist
       snapshot_q <= '0;
     end else if (snapshot_take) begin
       count_q <= '0;
-      for (int bin = 0; bin < BINS; bin++) begin
-        snapshot_q[bin] <= count[bin][COUNT_W-1:SNAPSHOT_W] != '0 ? '1 : count[bin][SNAPSHOT_W-1:0];
-      end
+      snapshot_q <= snapshot;
     end else if (valid_s3_q) begin
       count_q <= count;
     end

@@ -63,11 +63,20 @@ module kr_adapt_lms
   localparam int unsigned TARGET_FRACTION = 10;
   localparam int unsigned TAP_W = FIR_COEF_W + TAP_FRACTION;
   localparam int unsigned WORK_TARGET_W = TARGET_W + TARGET_FRACTION;
-  localparam int unsigned MOVE_W = SUM_W + 2;
-  localparam logic signed [MOVE_W-1:0] TAP_MAX = MOVE_W'((1 << (TAP_W - 1)) - 1);
-  localparam logic signed [MOVE_W-1:0] TAP_MIN = -TAP_MAX - 1;
-  localparam logic signed [MOVE_W-1:0] TARGET_MAX = MOVE_W'((1 << (WORK_TARGET_W - 1)) - 1);
-  localparam logic signed [MOVE_W-1:0] TARGET_MIN = -TARGET_MAX - 1;
+  localparam int unsigned INDEX_W = $clog2(SUM_W);
+  localparam int unsigned TAP_STEP_W = TAP_W + 1;
+  localparam int unsigned TARGET_STEP_W = WORK_TARGET_W + 1;
+  localparam int unsigned TAP_MOVE_W = TAP_W + 2;
+  localparam int unsigned TARGET_MOVE_W = WORK_TARGET_W + 2;
+  localparam logic [TAP_STEP_W-1:0] TAP_STEP_MAX = {1'b0, {(TAP_STEP_W - 1) {1'b1}}};
+  localparam logic [TAP_STEP_W-1:0] TAP_STEP_MIN = {1'b1, {(TAP_STEP_W - 1) {1'b0}}};
+  localparam logic [TARGET_STEP_W-1:0] TARGET_STEP_MAX = {1'b0, {(TARGET_STEP_W - 1) {1'b1}}};
+  localparam logic [TARGET_STEP_W-1:0] TARGET_STEP_MIN = {1'b1, {(TARGET_STEP_W - 1) {1'b0}}};
+  localparam logic signed [TAP_MOVE_W-1:0] TAP_MAX = TAP_MOVE_W'((1 << (TAP_W - 1)) - 1);
+  localparam logic signed [TAP_MOVE_W-1:0] TAP_MIN = -TAP_MAX - 1;
+  localparam logic signed [TARGET_MOVE_W-1:0] TARGET_MAX =
+      TARGET_MOVE_W'((1 << (WORK_TARGET_W - 1)) - 1);
+  localparam logic signed [TARGET_MOVE_W-1:0] TARGET_MIN = -TARGET_MAX - 1;
   localparam logic [TARGET_TAPS-1:0][TARGET_W-1:0] TARGET_RESET = {
     8'hF0, 8'hE0, 8'h00, 8'h20, 8'h10
   };
@@ -129,20 +138,42 @@ module kr_adapt_lms
     end
   end
 
-  // Rounded steps
-  function automatic logic [SUM_W-1:0] round_shift(input logic [SUM_W-1:0] value,
-                                                   input logic [MU_W-1:0] shift);
-    logic signed [SUM_W:0] biased;
-    biased = (SUM_W + 1)'(signed'(value));
-    if (shift != '0) begin
-      biased = biased + ((SUM_W + 1)'(1) << (shift - 1'b1));
-    end
-    return SUM_W'(biased >>> shift);
+  // Rounded steps. The half for rounding is not added here: we keep the
+  // shifted sum and the bit below it, and the update adds that bit as a carry
+  // in. A step is clamped to one bit more than the value it moves, which
+  // leaves every saturated result unchanged and shortens the update adder.
+  function automatic logic [SUM_W-1:0] shift_down(input logic [SUM_W-1:0] value,
+                                                  input logic [MU_W-1:0] shift);
+    return SUM_W'(signed'(value) >>> shift);
   endfunction
 
-  logic                               update_q;
-  logic [FIR_TAPS_MAX-1:0][SUM_W-1:0] step_tap_q;
-  logic [ TARGET_TAPS-1:1][SUM_W-1:0] step_target_q;
+  function automatic logic round_bit(input logic [SUM_W-1:0] value, input logic [MU_W-1:0] shift);
+    return (shift != '0) && value[INDEX_W'(shift)-INDEX_W'(1)];
+  endfunction
+
+  function automatic logic [TAP_STEP_W-1:0] tap_clamp(input logic [SUM_W-1:0] value);
+    if (signed'(value) > signed'(SUM_W'(TAP_STEP_MAX))) begin
+      return TAP_STEP_MAX;
+    end else if (signed'(value) < signed'(SUM_W'(signed'(TAP_STEP_MIN)))) begin
+      return TAP_STEP_MIN;
+    end
+    return value[TAP_STEP_W-1:0];
+  endfunction
+
+  function automatic logic [TARGET_STEP_W-1:0] target_clamp(input logic [SUM_W-1:0] value);
+    if (signed'(value) > signed'(SUM_W'(TARGET_STEP_MAX))) begin
+      return TARGET_STEP_MAX;
+    end else if (signed'(value) < signed'(SUM_W'(signed'(TARGET_STEP_MIN)))) begin
+      return TARGET_STEP_MIN;
+    end
+    return value[TARGET_STEP_W-1:0];
+  endfunction
+
+  logic                                       update_q;
+  logic [FIR_TAPS_MAX-1:0][   TAP_STEP_W-1:0] step_tap_q;
+  logic [FIR_TAPS_MAX-1:0]                    round_tap_q;
+  logic [ TARGET_TAPS-1:1][TARGET_STEP_W-1:0] step_target_q;
+  logic [ TARGET_TAPS-1:1]                    round_target_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -155,10 +186,12 @@ module kr_adapt_lms
   always_ff @(posedge clk) begin
     if (sum_last_q) begin
       for (int k = 0; k < FIR_TAPS_MAX; k++) begin
-        step_tap_q[k] <= round_shift(sum_tap_q[k], tap_mu);
+        step_tap_q[k]  <= tap_clamp(shift_down(sum_tap_q[k], tap_mu));
+        round_tap_q[k] <= round_bit(sum_tap_q[k], tap_mu);
       end
       for (int j = 1; j < TARGET_TAPS; j++) begin
-        step_target_q[j] <= round_shift(SUM_W'(signed'(sum_target_q[j])), target_mu);
+        step_target_q[j]  <= target_clamp(shift_down(SUM_W'(signed'(sum_target_q[j])), target_mu));
+        round_target_q[j] <= round_bit(SUM_W'(signed'(sum_target_q[j])), target_mu);
       end
     end
   end
@@ -178,10 +211,11 @@ module kr_adapt_lms
   assign tap_update = update_q && !seq_rx_start && tap_enable && !tap_freeze;
   assign target_update = update_q && !seq_rx_start && target_enable && !target_freeze;
 
-  function automatic logic [TAP_W-1:0] tap_step(input logic [TAP_W-1:0] value,
-                                                input logic [SUM_W-1:0] step);
-    logic signed [MOVE_W-1:0] moved;
-    moved = MOVE_W'(signed'(value)) - MOVE_W'(signed'(step));
+  // H - step - round, as H + ~step + !round
+  function automatic logic [TAP_W-1:0] tap_step(
+      input logic [TAP_W-1:0] value, input logic [TAP_STEP_W-1:0] step, input logic round);
+    logic signed [TAP_MOVE_W-1:0] moved;
+    moved = TAP_MOVE_W'(signed'(value)) + ~TAP_MOVE_W'(signed'(step)) + TAP_MOVE_W'(!round);
     if (moved > TAP_MAX) begin
       moved = TAP_MAX;
     end else if (moved < TAP_MIN) begin
@@ -191,9 +225,10 @@ module kr_adapt_lms
   endfunction
 
   function automatic logic [WORK_TARGET_W-1:0] target_step(input logic [WORK_TARGET_W-1:0] value,
-                                                           input logic [SUM_W-1:0] step);
-    logic signed [MOVE_W-1:0] moved;
-    moved = MOVE_W'(signed'(value)) + MOVE_W'(signed'(step));
+                                                           input logic [TARGET_STEP_W-1:0] step,
+                                                           input logic round);
+    logic signed [TARGET_MOVE_W-1:0] moved;
+    moved = TARGET_MOVE_W'(signed'(value)) + TARGET_MOVE_W'(signed'(step)) + TARGET_MOVE_W'(round);
     if (moved > TARGET_MAX) begin
       moved = TARGET_MAX;
     end else if (moved < TARGET_MIN) begin
@@ -209,7 +244,7 @@ module kr_adapt_lms
       end else if (tap_write[k]) begin
         tap_next[k] = {tap_write_value, TAP_FRACTION'(0)};
       end else if (tap_update && k < FIR_TAPS) begin
-        tap_next[k] = tap_step(tap_q[k], step_tap_q[k]);
+        tap_next[k] = tap_step(tap_q[k], step_tap_q[k], round_tap_q[k]);
       end else begin
         tap_next[k] = tap_q[k];
       end
@@ -220,7 +255,7 @@ module kr_adapt_lms
       end else if (target_write[j]) begin
         target_work_next[j] = {target_write_value[j], TARGET_FRACTION'(0)};
       end else if (target_update && j > 0) begin
-        target_work_next[j] = target_step(target_q[j], step_target_q[j]);
+        target_work_next[j] = target_step(target_q[j], step_target_q[j], round_target_q[j]);
       end else begin
         target_work_next[j] = target_q[j];
       end

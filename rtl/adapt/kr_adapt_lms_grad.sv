@@ -48,8 +48,6 @@ module kr_adapt_lms_grad
   localparam int unsigned PARTIAL_W = TARGET_W + 2;
   localparam int unsigned DIFF_W = EQ_W + 4;
   localparam int unsigned PRODUCT_W = EQ_W + A_W;
-  localparam int unsigned PAIR_W = PRODUCT_W + 1;
-  localparam int unsigned PAIRS = LANES / 2;
   localparam int unsigned A_WINDOW = 3 * LANES;
   localparam logic signed [DIFF_W-1:0] ERROR_MAX = DIFF_W'(127);
   localparam logic signed [DIFF_W-1:0] ERROR_MIN = -DIFF_W'(128);
@@ -182,65 +180,53 @@ module kr_adapt_lms_grad
     sample_s1_q <= eq_sample_q[L];
   end
 
-  // Slicer error
+  // Slicer error and the step factor, the error itself or its sign
   logic [LANES-1:0][DIFF_W-1:0] difference;
-  logic [LANES-1:0][  EQ_W-1:0] error_q;
+  logic [LANES-1:0][  EQ_W-1:0] error;
+  logic [LANES-1:0][  EQ_W-1:0] factor_q;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       difference[lane] = DIFF_W'(signed'(sample_s1_q[lane])) -
           DIFF_W'(signed'(partial_near_q[lane])) - DIFF_W'(signed'(partial_far_q[lane]));
+      if (signed'(difference[lane]) > ERROR_MAX) begin
+        error[lane] = ERROR_MAX[EQ_W-1:0];
+      end else if (signed'(difference[lane]) < ERROR_MIN) begin
+        error[lane] = ERROR_MIN[EQ_W-1:0];
+      end else begin
+        error[lane] = difference[lane][EQ_W-1:0];
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      if (signed'(difference[lane]) > ERROR_MAX) begin
-        error_q[lane] <= ERROR_MAX[EQ_W-1:0];
-      end else if (signed'(difference[lane]) < ERROR_MIN) begin
-        error_q[lane] <= ERROR_MIN[EQ_W-1:0];
-      end else begin
-        error_q[lane] <= difference[lane][EQ_W-1:0];
-      end
-    end
-  end
-
-  // Step factor, full or sign of the error
-  logic [LANES-1:0][EQ_W-1:0] factor;
-
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
       if (!sign_error) begin
-        factor[lane] = error_q[lane];
-      end else if (error_q[lane][EQ_W-1]) begin
-        factor[lane] = '1;
-      end else if (error_q[lane] != '0) begin
-        factor[lane] = EQ_W'(1);
+        factor_q[lane] <= error[lane];
+      end else if (difference[lane][DIFF_W-1]) begin
+        factor_q[lane] <= '1;
+      end else if (difference[lane] != '0) begin
+        factor_q[lane] <= EQ_W'(1);
       end else begin
-        factor[lane] = '0;
+        factor_q[lane] <= '0;
       end
     end
   end
 
-  // Tap products, added in pairs
+  // Tap products
   logic [A_WINDOW-1:0][A_W-1:0] a_window;
-  logic [FIR_TAPS_MAX-1:0][PAIRS-1:0][PAIR_W-1:0] pair_q;
+  logic [FIR_TAPS_MAX-1:0][LANES-1:0][PRODUCT_W-1:0] product_q;
 
   assign a_window = {a_q[A_AT_PRODUCT], a_q[A_AT_PRODUCT+1], a_q[A_AT_PRODUCT+2]};
 
-  function automatic logic signed [PRODUCT_W-1:0] product(input logic [EQ_W-1:0] step,
-                                                          input logic [A_W-1:0] sample);
-    return PRODUCT_W'(signed'(step)) * PRODUCT_W'(signed'(sample));
-  endfunction
-
   always_ff @(posedge clk) begin
     for (int tap = 0; tap < FIR_TAPS_MAX; tap++) begin
-      for (int pair = 0; pair < PAIRS; pair++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
         if (tap < FIR_TAPS) begin
-          pair_q[tap][pair] <= PAIR_W'(product(factor[2*pair], a_window[2*LANES+2*pair-tap])) +
-              PAIR_W'(product(factor[2*pair+1], a_window[2*LANES+2*pair+1-tap]));
+          product_q[tap][lane] <= PRODUCT_W'(signed'(factor_q[lane])) *
+              PRODUCT_W'(signed'(a_window[2*LANES+lane-tap]));
         end else begin
-          pair_q[tap][pair] <= '0;
+          product_q[tap][lane] <= '0;
         end
       end
     end
@@ -259,9 +245,9 @@ module kr_adapt_lms_grad
       target_term[tap] = '0;
       for (int lane = 0; lane < LANES; lane++) begin
         if (bits_product[lane+HISTORY-tap]) begin
-          target_term[tap] = target_term[tap] + TARGET_GRAD_W'(signed'(factor[lane]));
+          target_term[tap] = target_term[tap] + TARGET_GRAD_W'(signed'(factor_q[lane]));
         end else begin
-          target_term[tap] = target_term[tap] - TARGET_GRAD_W'(signed'(factor[lane]));
+          target_term[tap] = target_term[tap] - TARGET_GRAD_W'(signed'(factor_q[lane]));
         end
       end
     end
@@ -273,13 +259,20 @@ module kr_adapt_lms_grad
   end
 
   // Word gradient per tap
+  logic [FIR_TAPS_MAX-1:0][GRAD_W-1:0] word_sum;
   logic [FIR_TAPS_MAX-1:0][GRAD_W-1:0] grad_tap_q;
 
-  always_ff @(posedge clk) begin
+  always_comb begin
     for (int tap = 0; tap < FIR_TAPS_MAX; tap++) begin
-      grad_tap_q[tap] <= GRAD_W'(signed'(pair_q[tap][0])) + GRAD_W'(signed'(pair_q[tap][1])) +
-          GRAD_W'(signed'(pair_q[tap][2])) + GRAD_W'(signed'(pair_q[tap][3]));
+      word_sum[tap] = '0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        word_sum[tap] = word_sum[tap] + GRAD_W'(signed'(product_q[tap][lane]));
+      end
     end
+  end
+
+  always_ff @(posedge clk) begin
+    grad_tap_q <= word_sum;
   end
 
   assign grad_valid = used_q[4];
