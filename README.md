@@ -115,12 +115,15 @@ tools are named in `tools/`.
 | Use case 3, RMS timing error over preamble bits 128 to 191, 16 phases at ±0.2% | below 3% of T | worst 8.2% of T, 6 of 32 runs miss | `make test` (`unit/tr`) |
 | Use case 3, RMS timing error through a sector with 2% jitter | below 5% of T | 0.92% to 2.45% of T in the unit testbench; lock lost at the top level at 30 dB | `make test` (`unit/tr`, `top/read_jitter`) |
 | Use case 1, block failures against the floating-point model on the same samples, 40 reads at 20, 22 and 24 dB | at most 2 more per point | 39/39, 27/27, 11/11 (equal); timing lock lost on every failing read, so the target points were not reached | `make uc1 UC1_SNR="20 22 24" UC1_SECTORS=40` |
+| Use case 6, a read failed under a mis-set target recovers on REDECODE of its capture | data as written | recovered, target fixed in the profile or through LMS_TARGET | `make test` (`top/adapt_target_*`) |
+| Use case 6, LMS from the default taps, equalizer error above the Wiener solution after a read and six replays, 18.5 and 30 dB | 0.5 dB | 4.7 and 12.8 dB: the taps collapse because the timing unit's decisions lead `tr_adapt_valid`, and the loop then slips | `make uc6` |
 | Mutants killed | all, at most 2 waived | 27 of 27 | `make mutants` |
 | Line and branch coverage, unit testbenches, measured units | 90% | 86.6% lines, 95.5% branches | `make coverage COVERAGE_KIND=unit` |
 | Setup slack on `clk_ch` (2,046 ps), whole design, slow corner | 0 or more | -507 ps before the front-end, sequencer and scheduler fixes; not rerun after them | `make synth` |
 
 `make synth`, `make coverage` and `make uc1` are outside CI. The reduced and unit-level
 layout runs (`make pnr`) do not exist yet.
+`make uc6` is outside CI too.
 
 ## Known issues
 
