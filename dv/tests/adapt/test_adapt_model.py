@@ -166,3 +166,24 @@ def test_lms_with_the_slicer_from_the_nominal_taps():
     assert solution.error_db < -15.0
     assert gap(start) > 1.0
     assert gap(results[-1]) <= 0.5
+
+
+def test_integer_front_end_against_the_floating_point_one():
+    # Two forms of the front-end specification on the same ADC words: the
+    # integer AGC follows the floating-point one within the preset table's 1.8%
+    import kr_plant_model as plant
+    import kr_signal_model as signal
+
+    config = plant.PlantConfig(awgn_on=1, snr_db=30.0, seed=5)
+    record = np.concatenate([signal.preamble_bits(), np.random.default_rng(5).integers(0, 2, 8000, dtype=np.uint8)])
+    source = plant.Plant(config)
+    source.load(record)
+    words = source.play((len(record) + config.gate_offset) // 8).words
+    front = signal.FrontEnd(signal.Profile(), 1)
+    for word in words:
+        front.step(np.asarray(word, dtype=np.float64)[None, :])
+    floating = front.scaled_samples()[0][800:]
+    integer = adapt.equalizer_input(words, start_word=0).reshape(-1)[800:].astype(np.float64)
+    ratio = np.sqrt(np.mean(integer ** 2) / np.mean(floating ** 2))
+    assert abs(ratio - 1.0) < 0.018
+    assert np.corrcoef(integer, floating)[0, 1] > 0.9999
