@@ -614,9 +614,10 @@ module kr_adapt_tb #(
     repeat (40) @(negedge clk);
     lms_read_all();
 
-    // A reset in the middle of a sector puts every LMS register back
+    // A reset in the middle of a sector puts every LMS register back, and a
+    // read right after it ends sees that
     lms_sector(300, 0, 0, 0, unit_taps, default_target, 150);
-    repeat (20) @(negedge clk);
+    lms_expect(A_LMS_CTRL, 32'h0, "just after a reset in a sector");
     for (int k = 0; k < FIR_TAPS_MAX; k++)
       lms_expect(A_LMS_TAP0 + 12'(4 * k), 32'(nominal_taps[k]), "after a reset in a sector");
     lms_expect(A_LMS_TARGET, 32'hE0002010, "after a reset in a sector");
