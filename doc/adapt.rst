@@ -209,8 +209,11 @@ previous edges, whether those were valid or not.
 A word is used if ``tr_adapt_valid``, ``fe_eq_valid`` and not ``fe_ta_flag``
 hold for it and it belongs to the current run. A run begins with every start
 ``S`` (an edge that samples ``seq_rx_start`` high): its words are those at
-edges ``c >= S + 12 + L``, so exactly the front-end words taken at or after
-``S``. Words at edges ``S < c < S + 12 + L`` are dropped. Timing recovery
+edges ``c >= S + 12 + L``. The front end drives a word taken at edge ``e`` at
+edge ``e + 12``, and the unit samples it at ``e + 13``, so a run starts with
+the word taken at ``S - 1``. In a live read that word is already under the
+gate, and in a replay it is not valid. Words at edges ``S < c < S + 12 + L``
+are dropped. Timing recovery
 already drops flagged words, and the flag test makes the hold during an
 asperity independent of that.
 
@@ -507,34 +510,11 @@ unit's error with ``tr_adapt_error``, because timing recovery drives its
 decisions two cycles and its errors one cycle ahead of ``tr_adapt_valid``
 today, against its own specification.
 
-Bring-up tests
---------------
+Tests
+-----
 
-The unit testbench (``dv/unit/adapt``) drives the ports directly, with the
-read start two edges after the gate as the sequencer sends it. Its expected
-values come from its own record of the driven ADC words and gates and from its
-own count of the errors. Both tests run under ``make test``.
-
-=================  =============================================================
-Test               What it checks
-=================  =============================================================
-``adapt_capture``  A REDECODE before any capture (4,736 zero words,
-                   REPLAY_EMPTY), then captures of random words with gates of
-                   4,000, 4,800 (cut at 4,736), 1 and 64 cycles, each replayed
-                   and compared word for word with the busy and valid timing
-                   above, a second replay of the same capture, a READ without
-                   the flag that keeps the capture, an armed READ and the arm
-                   used up, the status while capturing, clear with and without
-                   arm, a clear during a replay, a replay start that ends a
-                   capture, and a reset in the middle of a capture and of a
-                   replay
-``adapt_hist``     Register reads after reset, ``slverr`` on unmapped and
-                   unaligned addresses (fixed and 20 random ones), writes to
-                   read-only registers (ignored, zero read data), a control
-                   write without ``apb_pstrb[0]``, 3,000 cycles of random errors
-                   (uniform, near zero, and edge values such as -128, 127, 59,
-                   60, -60 and 64) with 70% valid and 40 counter reads in
-                   traffic, each against the count at its
-                   edge, eight clears in traffic, saturation of bin 5 from a
-                   counter preset by the testbench, and a reset in traffic
-=================  =============================================================
+The unit testbench (``dv/unit/adapt``) drives the ports directly and compares
+the taps, the target, the register reads and both histograms with its own
+records and with the adaptation model, and the top-level tests in
+``dv/tests/adapt`` cover the capture, the replay and use case 6. The test plan
+lists them in its section Adaptation and use case 6.
