@@ -353,14 +353,16 @@ Test                   What it checks
 ``adapt_capture``      Capture and replay timing and contents, arm, clear, reset (unchanged)
 ``adapt_hist``         Error histogram counts, register map, ``slverr`` outside the map (the new
                        LMS and LLR histogram registers are mapped)
-``adapt_lms``          Reset values, then five sectors: taps from a unit tap with the full error
+``adapt_lms``          Reset values, then six sectors: taps from a unit tap with the full error
                        and 64-word windows (2,048 words); taps and target carried on with the
                        sign of the error, 8-word windows, 15% decision gaps, a 6-word asperity
                        flag, the target written off its best value first and read in mid-sector;
                        a new profile with a tap write, a ``TAP_FREEZE`` and a full register read
                        in mid-sector; a start that follows at once with updates still in the
-                       pipeline; a reset in mid-sector. About 148 tap loads and 133 register
-                       reads are compared. The taps read back after the first sector must also
+                       pipeline; taps and target written near their limits with the largest
+                       steps, so that about 120 updates saturate; a reset in mid-sector and a
+                       read right after it. About 190 tap loads and 150 register reads are
+                       compared. The taps read back after the first sector must also
                        be within 1 dB of the Wiener solution of that sector's stream (0.40 dB).
 ``adapt_lms_taps8``,   The same at ``FIR_TAPS`` 8 and 16 (``LLR_W`` 5 and 7)
 ``adapt_lms_taps16``

@@ -304,6 +304,7 @@ class Lms:
         self.used = 0
         self.start_target = self.target()
         self.after_window = []
+        self.saturations = 0
         self.clear_sums()
 
     def taps(self):
@@ -383,11 +384,14 @@ class Lms:
         target_moved = control.target_en and not control.target_freeze
         if tap_moved:
             for k in range(self.fir_taps):
-                self.H[k] = min(max(self.H[k] - rounded_shift(int(self.sums_a[k]), control.tap_mu), H_MIN), H_MAX)
+                value = self.H[k] - rounded_shift(int(self.sums_a[k]), control.tap_mu)
+                self.saturations += not H_MIN <= value <= H_MAX
+                self.H[k] = min(max(value, H_MIN), H_MAX)
         if target_moved:
             for j in range(1, TARGET_TAPS):
-                self.T[j] = min(max(self.T[j] + rounded_shift(int(self.sums_b[j]), control.target_mu), T_MIN),
-                                T_MAX)
+                value = self.T[j] + rounded_shift(int(self.sums_b[j]), control.target_mu)
+                self.saturations += not T_MIN <= value <= T_MAX
+                self.T[j] = min(max(value, T_MIN), T_MAX)
         self.after_window.append(self.target())
         self.clear_sums()
         return Update(edge, self.taps(), self.target(), tap_moved, target_moved)

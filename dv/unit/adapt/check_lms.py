@@ -101,6 +101,7 @@ class Checker:
         self.run_starts = []
         self.writes = sorted((a["edge"] + 1, index, a) for index, a in enumerate(trace.accesses) if a["write"])
         self.write_next = 0
+        self.saturations = 0
 
     # Control register as the logic sees it at an edge
     def control_at(self, edge):
@@ -176,6 +177,7 @@ class Checker:
                 self.lms.run(self.stream, run_control, run_first, edge - adapt.UPDATE_EDGE, self.on_window)
             self.apply_writes(edge)
             if kind == "reset":
+                self.saturations += self.lms.saturations
                 self.lms = adapt.Lms(self.fir_taps, DECISION_LATENCY)
                 self.control_writes.append((edge, 0))
                 self.write_next = len([w for w in self.writes if w[0] <= edge])
@@ -191,6 +193,8 @@ class Checker:
                 if control.tap_en:
                     self.expect_pulse(edge, "start")
                 run_control, run_first = control, edge
+        self.saturations += self.lms.saturations
+        print(f"{self.saturations} updates saturated a working tap or target value")
         self.check_pulses()
         self.check_reads()
         return self.problems

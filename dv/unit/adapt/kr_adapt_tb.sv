@@ -614,6 +614,17 @@ module kr_adapt_tb #(
     repeat (40) @(negedge clk);
     lms_read_all();
 
+    // Taps and target written near their limits with the largest steps, so
+    // that updates saturate
+    for (int k = 0; k < TAPS; k++)
+      reg_write(A_LMS_TAP0 + 12'(4 * k), k % 2 == 0 ? 32'h1FF : 32'h200);
+    reg_write(A_LMS_TARGET, 32'h7F80_7F10);
+    reg_write(A_LMS_TARGET4, 32'h0000_0080);
+    reg_write(A_LMS_CTRL, LMS_TAP_EN | LMS_TARGET_EN | LMS_CARRY);
+    lms_sector(200, 0, 0, 0, unit_taps, default_target, 0);
+    repeat (40) @(negedge clk);
+    lms_read_all();
+
     // A reset in the middle of a sector puts every LMS register back, and a
     // read right after it ends sees that
     lms_sector(300, 0, 0, 0, unit_taps, default_target, 150);
