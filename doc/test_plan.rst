@@ -406,8 +406,10 @@ Test                       What it checks                                       
 ``adapt_target_lms``       The same failed read, then the right target written to          Use case 6, re-decode
                            LMS_TARGET with ``TARGET_EN``, ``TARGET_FREEZE`` and
                            ``CARRY``: LMS_STATUS shows it applied and the REDECODE
-                           delivers the data. With ``TARGET_EN`` clear the next
-                           REDECODE runs on the profile's target and fails again.
+                           delivers the data. Software copies LMS_TARGET into another
+                           zone's profile, whose target was also reversed. With
+                           ``TARGET_EN`` clear a REDECODE in zone 0 runs on its own
+                           target and fails again, and one in the other zone decodes.
 ``adapt_redecode_empty``   A REDECODE with nothing captured completes SYNC_LOST and sets   Corner case: REDECODE
                            REPLAY_EMPTY; a capture afterwards replays and decodes          with nothing captured
 ``adapt_reset_replay``     A channel reset during a replay: no completion for the          Corner case: channel

@@ -28,7 +28,7 @@ import model_compare  # noqa: E402
 import read_case  # noqa: E402
 import write_case  # noqa: E402
 
-write_case.OPS.update({"read_log": 0x23, "apb_log": 0x40, "note": 0x41, "apb_sum": 0x42})
+write_case.OPS.update({"read_log": 0x23, "apb_log": 0x40, "note": 0x41, "apb_sum": 0x42, "apb_copy": 0x43})
 
 OP_READ = 1
 OP_REDECODE = 3
@@ -151,8 +151,8 @@ class AdaptCase(model_compare.CompareCase):
         expected.setdefault("user", sector["user"])
         self.expect(what, cmd_id, OP_READ, sector["lba"], **expected)
 
-    def redecode(self, lba, what, **expected):
-        cmd_id = self.push(OP_REDECODE, lba)
+    def redecode(self, lba, what, zone=0, **expected):
+        cmd_id = self.push(OP_REDECODE, lba, zone=zone)
         self.cmd_idle()
         self.wait_ch(100)
         self.pulse()
@@ -219,10 +219,21 @@ def case_adapt_target_lms(case):
     case.apb_expect(LMS_STATUS, STATUS_TARGET_APPLIED, STATUS_TARGET_APPLIED)
     case.redecode(sector["lba"], "redecode with the applied target", status=read_model.OK, user=sector["user"])
 
-    # With the target adaptation off the profile's target is back
+    # Software copies the unit's target into profile 1, whose other fields are
+    # at their reset values and whose target was reversed too
+    zone = 1
+    base = write_case.PROFILE_BASE + write_case.PROFILE_STRIDE * zone
+    case.set_target(zone, REVERSED_TARGET)
+    case.op("apb_copy", LMS_TARGET, base + TARGET)
+    case.op("apb_copy", LMS_TARGET4, base + TARGET4)
+
+    # With the target adaptation off, zone 0's own target is back and fails,
+    # and zone 1 decodes with the copy
     case.apb_write(LMS_CTRL, 0)
     case.apb_expect(LMS_STATUS, 0, STATUS_TARGET_APPLIED)
     case.redecode(sector["lba"], "redecode under the profile's target again", fails=True, user=sector["user"])
+    case.redecode(sector["lba"], "redecode in the zone with the copied target", status=read_model.OK,
+                  user=sector["user"], zone=zone)
     case.apb_expect(write_case.ERR_STATUS, 0, write_case.ERR_ALL)
 
 

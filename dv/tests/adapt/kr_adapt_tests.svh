@@ -5,6 +5,7 @@
 localparam logic [7:0] AOP_APB_LOG = 8'h40;
 localparam logic [7:0] AOP_NOTE = 8'h41;
 localparam logic [7:0] AOP_APB_SUM = 8'h42;
+localparam logic [7:0] AOP_APB_COPY = 8'h43;
 
 int adapt_log_fd;
 
@@ -62,6 +63,18 @@ task automatic adapt_apb_sum(input int index, input logic [11:0] first, input in
               ));
 endtask
 
+// Register a read and written unchanged to register b, as software copies
+// the adapted values into a profile
+task automatic adapt_apb_copy(input int index, input logic [11:0] from, input logic [11:0] to);
+  logic [31:0] data;
+  logic slverr;
+  apb_read(from, data, slverr);
+  if (slverr !== 1'b0) read_fail(index, $sformatf("APB read 0x%03h answered pslverr", from));
+  apb_write(to, data, 4'hF, slverr);
+  if (slverr !== 1'b0) read_fail(index, $sformatf("APB write 0x%03h answered pslverr", to));
+  $display("kr_tb: 0x%08h copied from 0x%03h to 0x%03h", data, from, to);
+endtask
+
 task automatic run_adapt_test(input string name);
   write_op_t op;
   bit done;
@@ -81,6 +94,7 @@ task automatic run_adapt_test(input string name);
     case (op.code)
       AOP_APB_LOG: adapt_apb_log(index, op.a[11:0]);
       AOP_APB_SUM: adapt_apb_sum(index, op.a[11:0], int'(op.b), longint'(op.c));
+      AOP_APB_COPY: adapt_apb_copy(index, op.a[11:0], op.b[11:0]);
       // Marker line a in the log, so the check can split it into steps
       AOP_NOTE: begin
         adapt_log_open();
