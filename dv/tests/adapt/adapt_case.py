@@ -28,7 +28,7 @@ import model_compare  # noqa: E402
 import read_case  # noqa: E402
 import write_case  # noqa: E402
 
-write_case.OPS.update({"read_log": 0x23, "apb_log": 0x40, "note": 0x41, "apb_sum": 0x42, "apb_copy": 0x43})
+write_case.OPS.update({"read_log": 0x23, "apb_log": 0x40, "apb_sum": 0x42, "apb_copy": 0x43})
 
 OP_READ = 1
 OP_REDECODE = 3
@@ -96,7 +96,6 @@ class AdaptCase(model_compare.CompareCase):
         super().__init__(name, seed, fir_taps)
         self.expected = []
         self.reads = []
-        self.notes = []
 
     def setup(self, default_taps=False):
         """Key and profile 0; default_taps leaves the profile's FIR taps at their reset values."""

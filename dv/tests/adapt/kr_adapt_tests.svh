@@ -3,7 +3,6 @@
 // An adaptation test runs the operation list of adapt_case.py with the read
 // interpreter, plus the operations below, whose codes start at 0x40.
 localparam logic [7:0] AOP_APB_LOG = 8'h40;
-localparam logic [7:0] AOP_NOTE = 8'h41;
 localparam logic [7:0] AOP_APB_SUM = 8'h42;
 localparam logic [7:0] AOP_APB_COPY = 8'h43;
 
@@ -95,11 +94,6 @@ task automatic run_adapt_test(input string name);
       AOP_APB_LOG: adapt_apb_log(index, op.a[11:0]);
       AOP_APB_SUM: adapt_apb_sum(index, op.a[11:0], int'(op.b), longint'(op.c));
       AOP_APB_COPY: adapt_apb_copy(index, op.a[11:0], op.b[11:0]);
-      // Marker line a in the log, so the check can split it into steps
-      AOP_NOTE: begin
-        adapt_log_open();
-        $fwrite(adapt_log_fd, "note %0d at %0d\n", op.a, ch_cycle);
-      end
       default: read_run_op(index, op, done);
     endcase
   end
