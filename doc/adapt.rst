@@ -350,8 +350,8 @@ Pipeline
 ~~~~~~~~
 
 With the word of the stream at edge ``c`` the steps are registered as below.
-No stage holds more than an 8 by 9 multiplier, an add of eight products, or
-one wide add with its saturation. The rounding half of ``r`` enters the update
+No stage holds more than a 4 by 9 multiplier, an add of sixteen partial
+products, or one wide add with its saturation. The rounding half of ``r`` enters the update
 as the carry into the adder, and the step is clamped to one bit more than the
 value it moves, which changes no result.
 
@@ -362,7 +362,8 @@ c        Stream word, FIR input history, decision history
 c + 1    Partial ideal sums ``u0 x[n] + u1 x[n-1] + u2 x[n-2]`` and
          ``u3 x[n-3] + u4 x[n-4]``, error target switch
 c + 2    Error ``e`` and ``q``
-c + 3    Products ``q a`` and ``Q_j``
+c + 3    Products of ``a`` with the low and the high four bits of ``q``,
+         and ``Q_j``
 c + 4    ``P_k``
 c + 5    Window sums ``A_k``, ``B_j``
 c + 6    Rounded steps ``r(A_k, TAP_MU)``, ``r(B_j, TARGET_MU)``

@@ -63,11 +63,15 @@ module kr_adapt_lms
   localparam int unsigned TARGET_FRACTION = 10;
   localparam int unsigned TAP_W = FIR_COEF_W + TAP_FRACTION;
   localparam int unsigned WORK_TARGET_W = TARGET_W + TARGET_FRACTION;
+  localparam int unsigned SUM_LOW_W = SUM_W / 2;
+  localparam int unsigned SUM_HIGH_W = SUM_W - SUM_LOW_W;
   localparam int unsigned INDEX_W = $clog2(SUM_W);
   localparam int unsigned TAP_STEP_W = TAP_W + 1;
   localparam int unsigned TARGET_STEP_W = WORK_TARGET_W + 1;
   localparam int unsigned TAP_MOVE_W = TAP_W + 2;
   localparam int unsigned TARGET_MOVE_W = WORK_TARGET_W + 2;
+  localparam int unsigned TAP_SPLIT = TAP_MOVE_W / 2;
+  localparam int unsigned TAP_UPPER = TAP_MOVE_W - TAP_SPLIT;
   localparam logic [TAP_STEP_W-1:0] TAP_STEP_MAX = {1'b0, {(TAP_STEP_W - 1) {1'b1}}};
   localparam logic [TAP_STEP_W-1:0] TAP_STEP_MIN = {1'b1, {(TAP_STEP_W - 1) {1'b0}}};
   localparam logic [TARGET_STEP_W-1:0] TARGET_STEP_MAX = {1'b0, {(TARGET_STEP_W - 1) {1'b1}}};
@@ -113,10 +117,17 @@ module kr_adapt_lms
       .grad_target      (grad_target)
   );
 
-  // Window sums
+  // Window sums. The tap sums are kept as two halves with the carry between
+  // them registered, which halves the carry chain of the accumulator. The
+  // pending carry is added back when the step is formed.
+  logic [FIR_TAPS_MAX-1:0][     SUM_LOW_W:0] low_sum;
   logic                                      sum_last_q;
-  logic [FIR_TAPS_MAX-1:0][       SUM_W-1:0] sum_tap_q;
+  logic [FIR_TAPS_MAX-1:0][   SUM_LOW_W-1:0] sum_low_q;
+  logic [FIR_TAPS_MAX-1:0][  SUM_HIGH_W-1:0] sum_high_q;
+  logic [FIR_TAPS_MAX-1:0]                   sum_carry_q;
+  logic [FIR_TAPS_MAX-1:0][       SUM_W-1:0] sum_tap;
   logic [ TARGET_TAPS-1:1][TARGET_SUM_W-1:0] sum_target_q;
+  logic [FIR_TAPS_MAX-1:0][       SUM_W-1:0] grad_tap_wide;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -126,10 +137,22 @@ module kr_adapt_lms
     end
   end
 
+  always_comb begin
+    for (int k = 0; k < FIR_TAPS_MAX; k++) begin
+      grad_tap_wide[k] = SUM_W'(signed'(grad_tap[k]));
+      low_sum[k] = (grad_first ? '0 : {1'b0, sum_low_q[k]}) +
+          {1'b0, grad_tap_wide[k][SUM_LOW_W-1:0]};
+      sum_tap[k] = {sum_high_q[k] + SUM_HIGH_W'(sum_carry_q[k]), sum_low_q[k]};
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (grad_valid) begin
       for (int k = 0; k < FIR_TAPS_MAX; k++) begin
-        sum_tap_q[k] <= (grad_first ? '0 : sum_tap_q[k]) + SUM_W'(signed'(grad_tap[k]));
+        sum_low_q[k] <= low_sum[k][SUM_LOW_W-1:0];
+        sum_carry_q[k] <= low_sum[k][SUM_LOW_W];
+        sum_high_q[k] <= (grad_first ? '0 : sum_high_q[k] + SUM_HIGH_W'(sum_carry_q[k])) +
+            grad_tap_wide[k][SUM_W-1:SUM_LOW_W];
       end
       for (int j = 1; j < TARGET_TAPS; j++) begin
         sum_target_q[j] <= (grad_first ? '0 : sum_target_q[j]) +
@@ -186,8 +209,8 @@ module kr_adapt_lms
   always_ff @(posedge clk) begin
     if (sum_last_q) begin
       for (int k = 0; k < FIR_TAPS_MAX; k++) begin
-        step_tap_q[k]  <= tap_clamp(shift_down(sum_tap_q[k], tap_mu));
-        round_tap_q[k] <= round_bit(sum_tap_q[k], tap_mu);
+        step_tap_q[k]  <= tap_clamp(shift_down(sum_tap[k], tap_mu));
+        round_tap_q[k] <= round_bit(sum_tap[k], tap_mu);
       end
       for (int j = 1; j < TARGET_TAPS; j++) begin
         step_target_q[j]  <= target_clamp(shift_down(SUM_W'(signed'(sum_target_q[j])), target_mu));
@@ -211,11 +234,23 @@ module kr_adapt_lms
   assign tap_update = update_q && !seq_rx_start && tap_enable && !tap_freeze;
   assign target_update = update_q && !seq_rx_start && target_enable && !target_freeze;
 
-  // H - step - round, as H + ~step + !round
+  // H - step - round, as H + ~step + !round. The adder is split in halves and
+  // the upper half is formed for both carries, because one carry chain of 26
+  // bits with the saturation behind it does not fit the channel clock at 16 taps.
   function automatic logic [TAP_W-1:0] tap_step(
       input logic [TAP_W-1:0] value, input logic [TAP_STEP_W-1:0] step, input logic round);
+    logic        [TAP_MOVE_W-1:0] left;
+    logic        [TAP_MOVE_W-1:0] right;
+    logic        [   TAP_SPLIT:0] low;
+    logic        [ TAP_UPPER-1:0] upper_carry;
+    logic        [ TAP_UPPER-1:0] upper_plain;
     logic signed [TAP_MOVE_W-1:0] moved;
-    moved = TAP_MOVE_W'(signed'(value)) + ~TAP_MOVE_W'(signed'(step)) + TAP_MOVE_W'(!round);
+    left = TAP_MOVE_W'(signed'(value));
+    right = ~TAP_MOVE_W'(signed'(step));
+    low = {1'b0, left[TAP_SPLIT-1:0]} + {1'b0, right[TAP_SPLIT-1:0]} + (TAP_SPLIT + 1)'(!round);
+    upper_plain = left[TAP_MOVE_W-1:TAP_SPLIT] + right[TAP_MOVE_W-1:TAP_SPLIT];
+    upper_carry = left[TAP_MOVE_W-1:TAP_SPLIT] + right[TAP_MOVE_W-1:TAP_SPLIT] + TAP_UPPER'(1);
+    moved = {low[TAP_SPLIT] ? upper_carry : upper_plain, low[TAP_SPLIT-1:0]};
     if (moved > TAP_MAX) begin
       moved = TAP_MAX;
     end else if (moved < TAP_MIN) begin

@@ -47,8 +47,9 @@ module kr_adapt_lms_grad
   localparam int unsigned HISTORY = TARGET_TAPS - 1;
   localparam int unsigned PARTIAL_W = TARGET_W + 2;
   localparam int unsigned DIFF_W = EQ_W + 4;
-  localparam int unsigned PRODUCT_W = EQ_W + A_W;
   localparam int unsigned A_WINDOW = 3 * LANES;
+  localparam int unsigned HALF_W = EQ_W / 2;
+  localparam int unsigned HALF_PRODUCT_W = A_W + HALF_W + 1;
   localparam logic signed [DIFF_W-1:0] ERROR_MAX = DIFF_W'(127);
   localparam logic signed [DIFF_W-1:0] ERROR_MIN = -DIFF_W'(128);
 
@@ -213,9 +214,12 @@ module kr_adapt_lms_grad
     end
   end
 
-  // Tap products
+  // Tap products, in two halves of the factor. Each half is a 4 by 9 bit
+  // product, and the next stage adds the high half shifted by four, because a
+  // whole 8 by 9 product with its fanout misses the channel clock.
   logic [A_WINDOW-1:0][A_W-1:0] a_window;
-  logic [FIR_TAPS_MAX-1:0][LANES-1:0][PRODUCT_W-1:0] product_q;
+  logic [FIR_TAPS_MAX-1:0][LANES-1:0][HALF_PRODUCT_W-1:0] product_low_q;
+  logic [FIR_TAPS_MAX-1:0][LANES-1:0][HALF_PRODUCT_W-1:0] product_high_q;
 
   assign a_window = {a_q[A_AT_PRODUCT], a_q[A_AT_PRODUCT+1], a_q[A_AT_PRODUCT+2]};
 
@@ -223,10 +227,15 @@ module kr_adapt_lms_grad
     for (int tap = 0; tap < FIR_TAPS_MAX; tap++) begin
       for (int lane = 0; lane < LANES; lane++) begin
         if (tap < FIR_TAPS) begin
-          product_q[tap][lane] <= PRODUCT_W'(signed'(factor_q[lane])) *
-              PRODUCT_W'(signed'(a_window[2*LANES+lane-tap]));
+          product_low_q[tap][lane] <=
+              HALF_PRODUCT_W'(signed'(a_window[2*LANES+lane-tap])) *
+              HALF_PRODUCT_W'({1'b0, factor_q[lane][HALF_W-1:0]});
+          product_high_q[tap][lane] <=
+              HALF_PRODUCT_W'(signed'(a_window[2*LANES+lane-tap])) *
+              HALF_PRODUCT_W'(signed'(factor_q[lane][EQ_W-1:HALF_W]));
         end else begin
-          product_q[tap][lane] <= '0;
+          product_low_q[tap][lane]  <= '0;
+          product_high_q[tap][lane] <= '0;
         end
       end
     end
@@ -266,7 +275,8 @@ module kr_adapt_lms_grad
     for (int tap = 0; tap < FIR_TAPS_MAX; tap++) begin
       word_sum[tap] = '0;
       for (int lane = 0; lane < LANES; lane++) begin
-        word_sum[tap] = word_sum[tap] + GRAD_W'(signed'(product_q[tap][lane]));
+        word_sum[tap] = word_sum[tap] + GRAD_W'(signed'(product_low_q[tap][lane])) +
+            (GRAD_W'(signed'(product_high_q[tap][lane])) << HALF_W);
       end
     end
   end
