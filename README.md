@@ -20,8 +20,8 @@ over APB4 and two 128-bit AXI4-Stream ports on a 240 MHz host clock.
  adc_sample ---> kr_fe ------> kr_ilv (4 slots) <----> kr_ldpc      kr_sched (jobs, deadlines,
  pi_code <------ kr_tr           |    ^    |    ^                   result buffers, CRC, tag)
                                  v    |    v    |
-                       kr_det (inline) |  kr_det (global)           kr_adapt (capture, replay,
-                                 |     |                            histograms)
+                       kr_det (inline) |  kr_det (global)           kr_adapt (LMS, capture,
+                                 |     |                            replay, histograms)
                                  v     |
                                kr_sync -+
 ```
@@ -34,7 +34,7 @@ over APB4 and two 128-bit AXI4-Stream ports on a 240 MHz host clock.
 | Host interface `kr_hif`, sequencer `kr_seq`, write formatter `kr_wrf` | built, tested at the top level |
 | Front end `kr_fe`, framer `kr_sync`, detector bank `kr_det`, interleave buffer `kr_ilv`, decoder `kr_ldpc`, scheduler `kr_sched` | built, tested by their own testbenches and by top-level reads |
 | Timing recovery `kr_tr` | built; misses parts of use case 3 (see known issues) |
-| Adaptation `kr_adapt` | capture, replay and error histogram built; LMS and the LLR histogram not built |
+| Adaptation `kr_adapt` | LMS of the taps and target, capture, replay, error and LLR histograms built, tested by its own testbench against its bit-exact model |
 
 Host WRITE commands become NRZ bits and precompensation codes at the
 write-driver port, bit-exact with the reference model. A sector written
@@ -142,11 +142,11 @@ target. Failing tests are listed with their reasons in
 - After a 1,000-bit asperity in the acquisition windows, the zero-frequency
   fallback does not bring the loop back (`unit/tr_asperity`, design review
   finding R10).
-- Not built yet: LMS of the taps and the target, the LLR histogram, the
-  200-sector use case 1 comparison, 64 sectors at full rate (use case 4), the
-  asperity and re-decode cases of use cases 5 and 6, and the top-level cases of
-  a full-rate hard sector and a deadline overrun while the next sector
-  streams (findings R1, R4, R11; the scheduler's own testbench covers them).
+- Not built yet: the 200-sector use case 1 comparison, 64 sectors at full
+  rate (use case 4), the asperity and re-decode cases of use cases 5 and 6,
+  and the top-level cases of a full-rate hard sector and a deadline overrun
+  while the next sector streams (findings R1, R4, R11; the scheduler's own
+  testbench covers them).
 - Synthesis misses the channel clock: the decoder's schedule ROM and RAM
   address paths, the timing loop's CORDIC and error sum, the detector's
   branch-metric product, the front end's FIR tap fan-out and the interleave
