@@ -245,7 +245,10 @@ Windows
 
 The used words of a run are counted from 0, and window ``m`` holds the used
 words ``m N`` to ``m N + N - 1`` with ``N = 2^(DECIMATION + 3)`` (8 to 1,024
-words). At the end of the window, that is with its last used word, the sums
+words). The unit keeps the count modulo 1,024 and ends a window with the word
+whose count has its ``DECIMATION + 3`` low bits all set, so a change of
+``DECIMATION`` within a run takes effect at once and may end one window early
+or late. At the end of the window, that is with its last used word, the sums
 
 .. code-block:: text
 

@@ -1,6 +1,6 @@
 // LMS of the FIR taps and the target. The gradient half delivers one word of
-// gradient terms per cycle; here we sum them over each window, scale the sums
-// by the step shifts and move the working taps and target. The taps go to the
+// gradient terms per cycle, and here we sum them over each window, scale the
+// sums by the step shifts and move the working taps and target. The taps go to the
 // front end after every change, while the target reaches the read path only
 // between sectors.
 module kr_adapt_lms
