@@ -24,13 +24,14 @@ Detector bank (x2)         ``kr_det``    Max-log-MAP cores, inline and global in
 Interleave buffer          ``kr_ilv``    Four slots, transposers, erasure injection          built
 LDPC decoder               ``kr_ldpc``   Layered normalized min-sum, extrinsic export        built
 Scheduler and output       ``kr_sched``  Jobs, deadlines, result buffers, CRC and tag        built
-Adaptation and statistics  ``kr_adapt``  Capture and replay, error histogram (LMS not yet)   built in part
+Adaptation and statistics  ``kr_adapt``  LMS of taps and target, capture and replay,         built
+                                         error and LLR histograms
 =========================  ============  ==================================================  ==============
 
 Every unit has passed its own testbench. A sector written through the block
 and played back by the testbench's plant at 30 dB reads back correctly at the
 top level. Timing recovery still loses lock at the frequency-offset limit and
-with transition jitter, and the adaptation unit has no LMS yet.
+with transition jitter.
 
 Shared definitions live in two packages. ``kr_pkg`` holds widths, the sector
 layout, the host formats, the register map and the seed and scrambler
