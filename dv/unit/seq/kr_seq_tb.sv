@@ -212,7 +212,7 @@ module kr_seq_tb;
   bit halted_model;
 
   function automatic logic [31:0] profile_reset_word(input int word);
-    if (word < 16) return (word == FIR_TAPS / 2) ? 32'h100 : 32'h0;
+    if (word < 16) return 32'(FIR_NOMINAL_TAPS[FIR_TAPS-FIR_TAPS_MIN][word]);
     case (word)
       16: return 32'hE000_2010;
       17: return 32'h0000_00F0;
