@@ -77,10 +77,11 @@ def solve(samples, symbols, count, delay):
 def pass_through_delay(samples, symbols, count):
     """Equalizer delay that the unit tap at count/2 realizes, by best scaled fit."""
     centre = count // 2
+    column = samples[count - 1 - centre:len(samples) - centre]
     best = None
     for delay in range(count):
-        matrix = rows(samples, count)[SETTLE:, centre]
-        goal = desired(symbols, delay, len(matrix) + SETTLE, count)[SETTLE:]
+        matrix = column[SETTLE:]
+        goal = desired(symbols, delay, len(column), count)[SETTLE:]
         gain = float(matrix @ goal / (matrix @ matrix))
         error = float(np.mean((gain * matrix - goal) ** 2))
         if best is None or error < best[1]:
