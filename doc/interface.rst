@@ -342,10 +342,10 @@ Words 0x6C to 0x7C are unmapped.
 =======  ===========  ==================================================================  =============
 Offset   Name         Fields                                                              Reset
 =======  ===========  ==================================================================  =============
-0x00     FIR_TAP0     [9:0] tap 0, signed, 8 fraction bits (taps at or above              0
+0x00     FIR_TAP0     [9:0] tap 0, signed, 8 fraction bits (taps at or above              below
                       ``FIR_TAPS`` are ignored)
 ...      ...          one word per tap
-0x3C     FIR_TAP15    [9:0] tap 15                                                        0
+0x3C     FIR_TAP15    [9:0] tap 15                                                        below
 0x40     TARGET       [7:0] t0, [15:8] t1, [23:16] t2, [31:24] t3, signed                 0xE0002010
 0x44     TARGET4      [7:0] t4, signed                                                    0xF0
 0x48     AGC          [11:0] initial gain, 8 fraction bits, [15:12] loop shift,           0x0040_6100
@@ -362,8 +362,13 @@ Offset   Name         Fields                                                    
                       pulses (0 means 4)
 =======  ===========  ==================================================================  =============
 
-FIR tap reset values are 0 except the tap at index ``FIR_TAPS/2``, which
-resets to 0x100 (1.0), so that a fresh block equalizes nothing. The target
+The FIR taps reset to a nominal equalizer, the Wiener taps from the AGC
+output to the reset target on the nominal channel (PW50/T 2.5, white noise at
+24 dB), one set for each ``FIR_TAPS``. They are the package constant
+``FIR_NOMINAL_TAPS``, which ``scripts/gen_fir_taps.py`` computes, and their
+largest tap sits at index ``FIR_TAPS/2``, so the signal has the same delay as
+through a single unit tap there. For 12 taps they are (tap 0 first) -1, -1,
+-2, -1, -47, 31, 148, 32, -47, -1, -1, -2. The target
 resets to (16, 32, 0, -32, -16), the shape 1, 2, 0, -2, -1. A longitudinal
 read-back signal has no DC content, so a target with DC gain could not be
 reached by any equalizer.
@@ -387,17 +392,29 @@ Adaptation and statistics
 The range 0x800 to 0xFFF belongs to the adaptation and statistics unit. An
 address in it that is not listed below completes with ``apb_pslverr``.
 
-==========  =================  ====  =====  ========================================================
-Address     Name               Type  Reset  Fields
-==========  =================  ====  =====  ========================================================
-0x800       ADAPT_CTRL         WO    0      [0] CAPTURE_ARM, [1] CAPTURE_CLEAR, [4] HIST_CLEAR,
-                                            write 1 to act
-0x804       ADAPT_STATUS       RO    0      [0] capture held, [1] capturing, [2] armed,
-                                            [3] replaying, [4] REPLAY_EMPTY, [28:16] capture length
-                                            in words
-0x900 ..    ERR_HIST0 .. 15    RO    0      Error histogram bin 0 to 15, at ``0x900 + 4 * bin``
+==========  =================  ====  ==========  ========================================================
+Address     Name               Type  Reset       Fields
+==========  =================  ====  ==========  ========================================================
+0x800       ADAPT_CTRL         WO    0           [0] CAPTURE_ARM, [1] CAPTURE_CLEAR, [4] HIST_CLEAR,
+                                                 [5] LLR_HIST_CLEAR, write 1 to act
+0x804       ADAPT_STATUS       RO    0           [0] capture held, [1] capturing, [2] armed,
+                                                 [3] replaying, [4] REPLAY_EMPTY, [28:16] capture
+                                                 length in words
+0x808       LMS_CTRL           RW    0           [0] TAP_EN, [1] TAP_FREEZE, [2] TARGET_EN,
+                                                 [3] TARGET_FREEZE, [4] SIGN_ERROR, [5] CARRY,
+                                                 [10:8] DECIMATION, [19:16] TAP_MU, [27:24] TARGET_MU
+0x80C       LMS_STATUS         RO    0           [0] adapted target applied, [1] sector open,
+                                                 [31:16] windows ended in the current run
+0x810       LLR_HIST_CFG       RW    0           [0] ACCUMULATE
+0x900 ..    ERR_HIST0 .. 15    RO    0           Error histogram bin 0 to 15, at ``0x900 + 4 * bin``
 0x93C
-==========  =================  ====  =====  ========================================================
+0xA00 ..    LMS_TAP0 .. 15     RW    profile     Adapted FIR tap ``k`` at ``0xA00 + 4 * k``, layout of
+0xA3C                                            FIR_TAP0
+0xA40       LMS_TARGET         RW    0xE0002010  Adapted target t0 to t3, layout of TARGET
+0xA44       LMS_TARGET4        RW    0xF0        Adapted t4, layout of TARGET4
+0xB00 ..    LLR_HIST0 .. 63    RO    0           LLR histogram bin 0 to 63, at ``0xB00 + 4 * bin``
+0xBFC
+==========  =================  ====  ==========  ========================================================
 
 A READ with the capture flag, or the first READ after a write of
 CAPTURE_ARM, stores the raw ADC words of its sector from the first word that
@@ -410,9 +427,18 @@ SYNC_LOST, and sets REPLAY_EMPTY until the next replay.
 Histogram bin ``k`` counts the slicer errors (eight per cycle) whose magnitude
 is ``4k`` to ``4k + 3``, and bin 15 those of 60 and above. The counters are
 32 bits and saturate. HIST_CLEAR zeroes all 16 and drops the errors still
-in flight. The LMS adaptation of the taps and target is not built, so the
-front end always runs on the profile taps. The design of the unit is described
-in the adaptation and statistics document.
+in flight.
+
+With TAP_EN set the FIR taps follow the LMS from the start of every read or
+replay, and with TARGET_EN set the adapted target replaces the profile's in
+the detector banks and timing recovery from the next sector start on, never
+within a sector. The LMS registers have the layout and reset values of the
+profile words, so software copies adapted values into a zone profile word for
+word. LLR histogram bin ``m`` counts the inline bank's LLRs of magnitude ``m``
+(bins above ``2^(LLR_W - 1) - 1`` read 0). With ACCUMULATE clear the bins show
+the last complete sector, otherwise the counts since the last LLR_HIST_CLEAR,
+in saturating 32-bit counters. The arithmetic, the timing and the outcome of
+requests that meet are given in the adaptation and statistics document.
 
 Requests that meet
 ------------------
