@@ -61,6 +61,12 @@ module kr_sched_rbuf
   logic [RESULT_BUFFERS-1:0][LFSR_W-1:0] seed_q;
   logic [RESULT_BUFFERS-1:0][TAG_W-1:0] tag_q;
 
+  // A buffer number read from a register is taken as buffer 0 past the last
+  // buffer, so that no read can leave the arrays below
+  function automatic logic [RBUF_W-1:0] in_range(input logic [RBUF_W-1:0] rbuf);
+    return (32'(rbuf) < RESULT_BUFFERS) ? rbuf : '0;
+  endfunction
+
   // Lowest free buffer and free count
   logic [RBUF_W-1:0] lowest_free;
   logic [RBUF_W-1:0] lowest_filled;
@@ -186,6 +192,9 @@ module kr_sched_rbuf
   end
 
   logic [RESULT_BUFFERS-1:0][WORD_BITS-1:0] ram_rdata;
+  logic [RBUF_W-1:0] check_index;
+
+  assign check_index = in_range(check_rbuf_q);
 
   kr_sched_check #(
       .WORDS(WORDS)
@@ -193,18 +202,18 @@ module kr_sched_rbuf
       .clk      (clk),
       .rst_n    (rst_n),
       .start    (check_start_q),
-      .seed     (seed_q[check_rbuf_q]),
-      .tag      (tag_q[check_rbuf_q]),
+      .seed     (seed_q[check_index]),
+      .tag      (tag_q[check_index]),
       .busy     (check_busy),
       .ram_en   (check_ram_en),
       .ram_addr (check_ram_addr),
-      .ram_rdata(ram_rdata[check_rbuf_q]),
+      .ram_rdata(ram_rdata[check_index]),
       .done     (check_end),
       .status   (check_result)
   );
 
   assign check_done = check_end;
-  assign check_job = job_q[check_rbuf_q];
+  assign check_job = job_q[check_index];
   assign check_status = check_result;
 
   // Output reader
@@ -217,18 +226,21 @@ module kr_sched_rbuf
   logic out_busy;
   // verilator lint_on UNUSEDSIGNAL
   logic out_end;
+  logic [RBUF_W-1:0] out_index;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_start_q <= 1'b0;
       out_rbuf_q  <= '0;
     end else begin
-      out_start_q <= seq_sched_data_req && (state_q[seq_sched_data_rbuf] == BUF_HELD);
+      out_start_q <= seq_sched_data_req && (state_q[in_range(seq_sched_data_rbuf)] == BUF_HELD);
       if (seq_sched_data_req) begin
         out_rbuf_q <= seq_sched_data_rbuf;
       end
     end
   end
+
+  assign out_index = in_range(out_rbuf_q);
 
   kr_sched_read #(
       .PIECES(USER_BEATS),
@@ -237,11 +249,11 @@ module kr_sched_rbuf
       .clk        (clk),
       .rst_n      (rst_n),
       .start      (out_start_q),
-      .seed       (seed_q[out_rbuf_q]),
+      .seed       (seed_q[out_index]),
       .busy       (out_busy),
       .ram_en     (out_ram_en),
       .ram_addr   (out_ram_addr),
-      .ram_rdata  (ram_rdata[out_rbuf_q]),
+      .ram_rdata  (ram_rdata[out_index]),
       .piece_valid(sched_seq_data_valid),
       .piece_ready(seq_sched_data_ready),
       .piece_data (sched_seq_data),
