@@ -31,5 +31,13 @@ bind kr_sched kr_sched_checker #(
     .seq_sched_data_req   (seq_sched_data_req),
     .seq_sched_data_rbuf  (seq_sched_data_rbuf),
     .bind_now             (u_rbuf.bind_now),
-    .bind_rbuf            (u_rbuf.lowest_free)
+    .bind_rbuf            (u_rbuf.lowest_free),
+    .rbuf_filling         (u_rbuf.filling_q),
+    .rbuf_fill            (u_rbuf.fill_rbuf_q),
+    .rbuf_check_start     (u_rbuf.check_start_q),
+    .rbuf_check_busy      (u_rbuf.check_busy),
+    .rbuf_check           (u_rbuf.check_rbuf_q),
+    .rbuf_out_start       (u_rbuf.out_start_q),
+    .rbuf_out_busy        (u_rbuf.out_busy),
+    .rbuf_out             (u_rbuf.out_rbuf_q)
 );

@@ -37,7 +37,15 @@ module kr_sched_checker
     input logic                                     seq_sched_data_req,
     input logic    [        RBUF_W-1:0]             seq_sched_data_rbuf,
     input logic                                     bind_now,
-    input logic    [        RBUF_W-1:0]             bind_rbuf
+    input logic    [        RBUF_W-1:0]             bind_rbuf,
+    input logic                                     rbuf_filling,
+    input logic    [        RBUF_W-1:0]             rbuf_fill,
+    input logic                                     rbuf_check_start,
+    input logic                                     rbuf_check_busy,
+    input logic    [        RBUF_W-1:0]             rbuf_check,
+    input logic                                     rbuf_out_start,
+    input logic                                     rbuf_out_busy,
+    input logic    [        RBUF_W-1:0]             rbuf_out
 );
 
   // State codes of the job and buffer records
@@ -48,7 +56,10 @@ module kr_sched_checker
   localparam logic [3:0] JOB_CHECK = 4'd9;
   localparam logic [3:0] JOB_CPL = 4'd10;
   localparam logic [2:0] BUF_FREE = 3'd0;
+  localparam logic [2:0] BUF_FILL = 3'd1;
+  localparam logic [2:0] BUF_CHECK = 3'd3;
   localparam logic [2:0] BUF_HELD = 3'd5;
+  localparam logic [2:0] BUF_OUT = 3'd6;
 
   // Slot owners
   logic [SLOTS-1:0][JOBS-1:0] slot_owner;
@@ -163,6 +174,38 @@ module kr_sched_checker
     a_bound_not_free :
     assert property (@(posedge clk) disable iff (!rst_n)
         (bound_jobs != '0) |-> rbuf_state[b] != BUF_FREE);
+  end
+
+  // Result-buffer users: the hard-decision writer, the checker and the output
+  // reader. Each works on one buffer, in the state that belongs to it, and no
+  // two of them share a buffer.
+  logic check_active;
+  logic out_active;
+
+  assign check_active = rbuf_check_start || rbuf_check_busy;
+  assign out_active   = rbuf_out_start || rbuf_out_busy;
+
+  a_fill_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rbuf_filling |-> rbuf_state[rbuf_fill] == BUF_FILL);
+  a_check_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_active |-> rbuf_state[rbuf_check] == BUF_CHECK);
+  a_out_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_active |-> rbuf_state[rbuf_out] == BUF_OUT);
+
+  for (genvar b = 0; b < RESULT_BUFFERS; b++) begin : g_rbuf_user
+    logic [2:0] users;
+
+    assign users = {
+      out_active && (rbuf_out == RBUF_W'(b)),
+      check_active && (rbuf_check == RBUF_W'(b)),
+      rbuf_filling && (rbuf_fill == RBUF_W'(b))
+    };
+
+    a_one_user :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(users));
   end
 
   a_data_req_held :
