@@ -1,8 +1,6 @@
-// Branch metrics of one detector recursion.
-// A sample enters with its erasure flag, a-priori LLR and LLR scale, and its
-// 32 branch metrics leave four cycles later. The ideal samples of the target
-// are computed once per block from the segment's taps; the 16 upper branches
-// are the complements of the lower 16, so only 16 ideal values are kept.
+// Branch metrics of one detector recursion, four cycles after their sample. The
+// ideal samples are computed once per block from the segment's taps, and only 16
+// are kept because the upper 16 branches are their complements.
 module kr_det_bm
   import kr_pkg::*;
 #(
@@ -27,10 +25,12 @@ module kr_det_bm
   localparam int unsigned IDEAL_W = 11;
   localparam int unsigned DIFF_W = 12;
   localparam int unsigned ERR_W = 8;
-  localparam int unsigned SQUARE_W = 2 * ERR_W;
-  localparam int unsigned PRODUCT_W = SQUARE_W + 8;
+  localparam int unsigned SCALE_W = 8;
+  localparam int unsigned WEIGHTED_W = ERR_W + SCALE_W;
+  localparam int unsigned PART_W = WEIGHTED_W / 2;
   localparam int unsigned DIST_W = 8;
   localparam int unsigned DIST_SHIFT = 13;
+  localparam int unsigned UPPER_W = DIST_SHIFT - PART_W + DIST_W;
   localparam logic [DIST_W-1:0] DIST_MAX = '1;
   localparam logic [ERR_W-1:0] ERR_MAX = '1;
 
@@ -103,53 +103,69 @@ module kr_det_bm
     end
   end
 
-  // Squares
-  logic        [BRANCHES-1:0][SQUARE_W-1:0] square_s3;
-  logic                                     erased_s3;
-  logic signed [   LLR_W-1:0]               apriori_s3;
-  logic        [         7:0]               scale_s3;
+  // Error times scale. The scale reaches all 32 branches, so we take its
+  // product here and multiply by the error once more in the next stage, where
+  // no operand fans out to every multiplier.
+  logic        [BRANCHES-1:0][     ERR_W-1:0] err_s3;
+  logic        [BRANCHES-1:0][WEIGHTED_W-1:0] weighted_s3;
+  logic                                       erased_s3;
+  logic signed [   LLR_W-1:0]                 apriori_s3;
 
   always_ff @(posedge clk) begin
     if (valid_s2) begin
       for (int j = 0; j < BRANCHES; j++) begin
-        square_s3[j] <= SQUARE_W'(err_s2[j]) * SQUARE_W'(err_s2[j]);
+        err_s3[j]      <= err_s2[j];
+        weighted_s3[j] <= WEIGHTED_W'(err_s2[j]) * WEIGHTED_W'(scale_s2);
       end
       erased_s3  <= erased_s2;
       apriori_s3 <= apriori_s2;
-      scale_s3   <= scale_s2;
     end
   end
 
-  // Scaled distances
-  logic        [BRANCHES-1:0][PRODUCT_W-DIST_SHIFT-1:0] scaled_s3;
-  logic        [BRANCHES-1:0][              DIST_W-1:0] dist_s4;
-  logic signed [   LLR_W-1:0]                           apriori_s4;
-
-  always_comb begin
-    for (int j = 0; j < BRANCHES; j++) begin
-      scaled_s3[j] = (PRODUCT_W - DIST_SHIFT)'(
-          (PRODUCT_W'(square_s3[j]) * PRODUCT_W'(scale_s3)) >> DIST_SHIFT);
-    end
-  end
+  // Scaled distances. We multiply the error by the two bytes of the weighted
+  // error apart and add the two products in the metric stage, so neither stage
+  // holds a whole 8 by 16 product. The low byte of the lower product cannot
+  // carry into the kept bits, and the upper product keeps its bits below the
+  // clip and an overflow flag.
+  logic        [BRANCHES-1:0][UPPER_W-1:0] upper_s4;
+  logic        [BRANCHES-1:0]              upper_over_s4;
+  logic        [BRANCHES-1:0][ PART_W-1:0] lower_s4;
+  logic                                    erased_s4;
+  logic signed [   LLR_W-1:0]              apriori_s4;
 
   always_ff @(posedge clk) begin
     if (valid_s3) begin
       for (int j = 0; j < BRANCHES; j++) begin
-        if (erased_s3) begin
-          dist_s4[j] <= '0;
-        end else if (scaled_s3[j] > (PRODUCT_W - DIST_SHIFT)'(DIST_MAX)) begin
-          dist_s4[j] <= DIST_MAX;
-        end else begin
-          dist_s4[j] <= scaled_s3[j][DIST_W-1:0];
-        end
+        logic [WEIGHTED_W-1:0] upper;
+        upper = WEIGHTED_W'(err_s3[j]) * WEIGHTED_W'(weighted_s3[j][WEIGHTED_W-1:PART_W]);
+        upper_s4[j] <= upper[UPPER_W-1:0];
+        upper_over_s4[j] <= (upper[WEIGHTED_W-1:UPPER_W] != '0);
+        lower_s4[j] <= PART_W'(
+            (WEIGHTED_W'(err_s3[j]) * WEIGHTED_W'(weighted_s3[j][PART_W-1:0])) >> PART_W);
       end
+      erased_s4  <= erased_s3;
       apriori_s4 <= apriori_s3;
     end
   end
 
-  // Branch metrics, a-priori term minus distance
-  logic signed [BM_W-1:0] prior_zero_s4;
-  logic signed [BM_W-1:0] prior_one_s4;
+  // Branch metrics, a-priori term minus the clipped distance
+  logic        [BRANCHES-1:0][DIST_W-1:0] dist_s4;
+  logic signed [    BM_W-1:0]             prior_zero_s4;
+  logic signed [    BM_W-1:0]             prior_one_s4;
+
+  always_comb begin
+    for (int j = 0; j < BRANCHES; j++) begin
+      logic [UPPER_W:0] sum;
+      sum = (UPPER_W + 1)'(upper_s4[j]) + (UPPER_W + 1)'(lower_s4[j]);
+      if (erased_s4) begin
+        dist_s4[j] = '0;
+      end else if (upper_over_s4[j] || sum[UPPER_W]) begin
+        dist_s4[j] = DIST_MAX;
+      end else begin
+        dist_s4[j] = sum[UPPER_W-1:UPPER_W-DIST_W];
+      end
+    end
+  end
 
   assign prior_zero_s4 = BM_W'(apriori_s4);
   assign prior_one_s4  = -BM_W'(apriori_s4);
