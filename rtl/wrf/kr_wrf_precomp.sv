@@ -23,7 +23,6 @@ module kr_wrf_precomp
   logic [LANES-1:0] transition_q;
   logic [LANES-1:0][INDEX_W-1:0] index_q;
   logic nrz_valid_q;
-  logic output_rst_n;
 
   // Pattern window per lane, bits k-2 to k+1
   always_ff @(posedge clk or negedge rst_n) begin
@@ -58,11 +57,12 @@ module kr_wrf_precomp
     end
   end
 
-  // Output flops also clear on the raw port reset, so the driver stops at once
-  assign output_rst_n = rst_n & port_rst_n;
-
-  always_ff @(posedge clk or negedge output_rst_n) begin
-    if (!output_rst_n) begin
+  // The output flops clear on the port reset alone, which follows the raw
+  // channel reset at once, so the driver stops without waiting for the core
+  // reset. The core reset asserts only inside a port reset and holds every
+  // flop above at zero, so the outputs stay at zero until the core leaves reset.
+  always_ff @(posedge clk or negedge port_rst_n) begin
+    if (!port_rst_n) begin
       write_nrz     <= '0;
       write_precomp <= '0;
       out_valid     <= 1'b0;
