@@ -1,9 +1,9 @@
 // zlib CRC-32 over 128 more bits, bit 0 of the data first, split into its two
 // linear parts: the register advanced over 128 zero bits, and the data's own
-// term from a zero register. The next register is the XOR of both, so the data
-// term can be computed a cycle ahead. Both maps are built as matrices at
+// term from a zero register. The next register is the XOR of both, so a user
+// can compute the data term a cycle ahead. Both maps are built as matrices at
 // elaboration because the bit-serial form synthesizes to a 40-deep XOR chain.
-module kr_sched_crc (
+module kr_crc32 (
     input  logic [ 31:0] crc,
     input  logic [127:0] data,
     output logic [ 31:0] crc_shifted,

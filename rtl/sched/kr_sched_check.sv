@@ -60,7 +60,7 @@ module kr_sched_check
   logic [ CRC_W-1:0] data_term;
   logic [ TAG_W-1:0] tag_q;
 
-  kr_sched_crc u_crc (
+  kr_crc32 u_crc (
       .crc        (crc_q),
       .data       (piece_data_s1),
       .crc_shifted(crc_shifted),

@@ -1,5 +1,4 @@
 rtl/sched/kr_sched_descramble.sv
-rtl/sched/kr_sched_crc.sv
 rtl/sched/kr_sched_read.sv
 rtl/sched/kr_sched_check.sv
 rtl/sched/kr_sched_rbuf.sv
