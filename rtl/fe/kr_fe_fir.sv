@@ -24,6 +24,8 @@ module kr_fe_fir
 
   localparam int unsigned IN_W = ADC_W + 2;
   localparam int unsigned PRODUCT_W = IN_W + FIR_COEF_W;
+  localparam int unsigned TAP_SPLIT = FIR_COEF_W / 2;
+  localparam int unsigned PIECE_W = IN_W + TAP_SPLIT;
   localparam int unsigned PAIR_W = PRODUCT_W + 1;
   localparam int unsigned PART_W = PAIR_W + 2;
   localparam int unsigned SUM_W = PART_W + 1;
@@ -34,7 +36,8 @@ module kr_fe_fir
   logic signed [FIR_TAPS-1:0][FIR_COEF_W-1:0] tap_q;
   logic signed [LANES-1:0][IN_W-1:0] history1_q;
   logic signed [LANES-1:0][IN_W-1:0] history2_q;
-  logic signed [LANES-1:0][FIR_TAPS-1:0][PRODUCT_W-1:0] product_s4_q;
+  logic signed [LANES-1:0][FIR_TAPS-1:0][PIECE_W-1:0] upper_s4_q;
+  logic signed [LANES-1:0][FIR_TAPS-1:0][PIECE_W-1:0] lower_s4_q;
   logic signed [LANES-1:0][PAIRS-1:0][PAIR_W-1:0] pair_s5_q;
   logic signed [LANES-1:0][1:0][PART_W-1:0] part_s6_q;
   logic signed [LANES-1:0][EQ_W-1:0] sample_s7_q;
@@ -69,12 +72,17 @@ module kr_fe_fir
 
   assign window = {agc_fir_sample_s3, history1_q, history2_q};
 
-  // Products
+  // Products, by the upper (signed) and lower (unsigned) half of each tap. A
+  // tap reaches eight lanes, so a whole 10 by 9 product behind its fan-out
+  // does not fit one cycle. The first adder level joins the halves, and both
+  // fit PIECE_W bits because the lower half is at most 31.
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
       for (int tap = 0; tap < FIR_TAPS; tap++) begin
-        product_s4_q[lane][tap] <= PRODUCT_W'($signed(tap_q[tap])) *
-            PRODUCT_W'($signed(window[2*LANES+lane-tap]));
+        logic signed [PIECE_W-1:0] sample;
+        sample = PIECE_W'($signed(window[2*LANES+lane-tap]));
+        upper_s4_q[lane][tap] <= sample * PIECE_W'($signed(tap_q[tap][FIR_COEF_W-1:TAP_SPLIT]));
+        lower_s4_q[lane][tap] <= sample * PIECE_W'({1'b0, tap_q[tap][TAP_SPLIT-1:0]});
       end
     end
   end
@@ -84,7 +92,9 @@ module kr_fe_fir
     pair = '0;
     for (int lane = 0; lane < LANES; lane++) begin
       for (int tap = 0; tap < FIR_TAPS; tap++) begin
-        pair[lane][tap/2] = pair[lane][tap/2] + PAIR_W'($signed(product_s4_q[lane][tap]));
+        pair[lane][tap/2] = pair[lane][tap/2] +
+            (PAIR_W'($signed(upper_s4_q[lane][tap])) <<< TAP_SPLIT) +
+            PAIR_W'($signed(lower_s4_q[lane][tap]));
       end
     end
   end
