@@ -9,6 +9,11 @@ set host_period 4167
 create_clock -name clk_ch -period $channel_period [get_ports clk_ch]
 create_clock -name clk_host -period $host_period [get_ports clk_host]
 
+# Fan-out limit, so that synthesis builds the buffer trees of wide operands
+# itself (the detector's LLR scale, the FIR taps) and its timing report counts
+# them, instead of timing such nets unbuffered until layout.
+set_max_fanout 12 [current_design]
+
 # The domains meet only through synchronizers and asynchronous FIFOs
 set_clock_groups -asynchronous -group [get_clocks clk_ch] -group [get_clocks clk_host]
 
