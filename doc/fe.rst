@@ -279,10 +279,12 @@ Module                 Job
 ``kr_fe_checker``      Assertions, bound in simulation only
 =====================  ============================================================
 
-The FIR has ``8 * FIR_TAPS`` multipliers of 10 by 9 bits. Each product is
-registered, then a stage with one adder level, a two-level stage and a final
-stage with rounding and saturation follow, so no stage holds more than a
-multiplier or two adders. The loop steps are shifted a stage ahead, so each
+The FIR has ``8 * FIR_TAPS`` multipliers of 10 by 9 bits. Each tap reaches
+all eight lanes, so a product is taken in two halves (the upper five bits of
+the tap, signed, and the lower five, unsigned) and both halves are registered.
+The first adder level joins them, a two-level stage and a final stage with
+rounding and saturation follow, so no stage holds more than a 5 by 9
+multiplier or two adder levels. The loop steps are shifted a stage ahead, so each
 loop update holds one wide add and its saturation. The preset runs once per sector in three registered steps
 (normalize, table and multiply, shift and clamp). The adder tree has the same depth
 for every ``FIR_TAPS``.

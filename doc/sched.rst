@@ -365,6 +365,8 @@ records, that the interleave buffer is never given a slot that is held, that
 every receive start takes a free record and a free slot, that every record
 that leaves its last state does so through exactly one completion, that a
 result buffer is bound to at most one job and never bound while in use, that
+the hard-decision writer, the checker and the output reader each work only on
+a buffer in their own state and never two of them on the same buffer, that
 data is asked only of a buffer that holds an OK sector, that the engines are
 started only when idle, that a last round never exports, and that the
 completion and data streams hold their contents while stalled.
