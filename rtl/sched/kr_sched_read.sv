@@ -110,8 +110,16 @@ module kr_sched_read
     end
   end
 
+  // Phase 3 never occurs and reads the first piece, so no read leaves the word
+  logic [AXIS_W-1:0] slice_word;
+
   always_comb begin
-    slice_piece.data = ram_rdata[AXIS_W*slice_phase_q+:AXIS_W] ^ slice_mask_q;
+    unique case (slice_phase_q)
+      2'd1: slice_word = ram_rdata[AXIS_W+:AXIS_W];
+      2'd2: slice_word = ram_rdata[2*AXIS_W+:AXIS_W];
+      default: slice_word = ram_rdata[0+:AXIS_W];
+    endcase
+    slice_piece.data = slice_word ^ slice_mask_q;
     slice_piece.last = slice_last_q;
   end
 
