@@ -487,7 +487,16 @@ module kr_det_core
   // Forward metrics of two blocks; each entry holds the metrics before its step
   // The backward recursion reads in its ACS cycle, one cycle after the forward
   // recursion may have written the same entry, so it never sees an old value.
+  // Entries are stored relative to their state 0, which keeps the subtract off
+  // the read side, where the RAM's output leaves the LLR stage little time.
+  metrics_t alpha_write_data;
   metrics_t alpha_read_data;
+
+  always_comb begin
+    for (int s = 0; s < STATES; s++) begin
+      alpha_write_data[s] = forward_start[s] - forward_start[0];
+    end
+  end
 
   kr_ram_1r1w #(
       .WIDTH(STATES * METRIC_W),
@@ -496,7 +505,7 @@ module kr_det_core
       .clk       (clk),
       .write_en  (forward_acs.valid && (forward_acs.position >= 0)),
       .write_addr(forward_acs.position[ALPHA_ADDR_W-1:0]),
-      .write_data(forward_start),
+      .write_data(alpha_write_data),
       .read_en   (backward_acs.valid),
       .read_addr (backward_acs.position[ALPHA_ADDR_W-1:0]),
       .read_data (alpha_read_data)
@@ -509,15 +518,15 @@ module kr_det_core
   kr_det_llr #(
       .LLR_W(LLR_W)
   ) u_llr (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .step_valid   (backward_acs.valid),
-      .alpha        (alpha_read_data),
-      .beta         (backward_start),
-      .branch_metric(branch_metric[2]),
-      .apriori      (branch_apriori[2]),
-      .llr_q        (llr),
-      .hard_q       (hard)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .step_valid    (backward_acs.valid),
+      .alpha_relative(alpha_read_data),
+      .beta          (backward_start),
+      .branch_metric (branch_metric[2]),
+      .apriori       (branch_apriori[2]),
+      .llr_q         (llr),
+      .hard_q        (hard)
   );
 
   // Output words, filled from lane 15 down to lane 0

@@ -1,8 +1,8 @@
 // Extrinsic LLR and hard decision of one bit from the backward metrics, the
 // branch metrics and the forward metrics of its step, six cycles later. The
-// forward metrics arrive one cycle after the rest, straight from their RAM.
-// Both metric vectors are taken relative to their state 0, which is exact
-// while their spread stays below half the modulo range.
+// forward metrics arrive one cycle after the rest, straight from their RAM and
+// already relative to their state 0. The backward metrics are made relative
+// here, which is exact while their spread stays below half the modulo range.
 module kr_det_llr
   import kr_pkg::*;
 #(
@@ -15,7 +15,7 @@ module kr_det_llr
     input  logic                                     clk,
     input  logic                                     rst_n,
     input  logic                                     step_valid,
-    input  logic        [  STATES-1:0][METRIC_W-1:0] alpha,
+    input  logic        [  STATES-1:0][METRIC_W-1:0] alpha_relative,
     input  logic        [  STATES-1:0][METRIC_W-1:0] beta,
     input  logic        [BRANCHES-1:0][    BM_W-1:0] branch_metric,
     input  logic signed [   LLR_W-1:0]               apriori,
@@ -81,21 +81,14 @@ module kr_det_llr
     end
   end
 
-  // Forward metrics relative to state 0 added in
-  relative_t   [  STATES-1:0] alpha_relative;
+  // Forward metrics added in
   sum_t        [BRANCHES-1:0] sum_l2;
   logic signed [   LLR_W-1:0] apriori_l2;
-
-  always_comb begin
-    for (int s = 0; s < STATES; s++) begin
-      alpha_relative[s] = relative_t'(alpha[s] - alpha[0]);
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (valid_l1) begin
       for (int j = 0; j < BRANCHES; j++) begin
-        sum_l2[j] <= sum_t'(alpha_relative[j>>1]) + partial_l1[j];
+        sum_l2[j] <= sum_t'(relative_t'(alpha_relative[j>>1])) + partial_l1[j];
       end
       apriori_l2 <= apriori_l1;
     end
