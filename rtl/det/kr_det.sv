@@ -112,9 +112,15 @@ module kr_det
     end
   end
 
-  assign in_ready = rst_n && alive_q && core_writable[in_core_q][in_lap_q] &&
-      (!need_next || core_writable[next_core][next_lap]) &&
-      (!need_prev || core_writable[prev_core][prev_lap]);
+  logic in_writable;
+  logic next_writable;
+  logic prev_writable;
+
+  assign in_writable = core_writable[core_index(in_core_q)][in_lap_q];
+  assign next_writable = core_writable[core_index(next_core)][next_lap];
+  assign prev_writable = core_writable[core_index(prev_core)][prev_lap];
+  assign in_ready = rst_n && alive_q && in_writable && (!need_next || next_writable) &&
+      (!need_prev || prev_writable);
   assign in_accept = in_valid && in_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -255,6 +261,7 @@ module kr_det
   logic [     CORE_W-1:0]                        out_core_q;
   logic                                          out_last_segment;
   logic                                          out_last_word;
+  logic [            3:0]                        out_blocks_done;
   logic                                          out_word_ready;
   logic                                          out_issue;
   logic [      QUEUE_W:0]                        out_queue_used;
@@ -271,7 +278,8 @@ module kr_det
 
   assign out_last_segment = (out_segment_q == LAST_SEGMENT);
   assign out_last_word = out_word_q == (out_last_segment ? SHORT_LAST_WORD : FULL_LAST_WORD);
-  assign out_word_ready = core_blocks_done[out_core_q][out_lap_q] > {1'b0, out_word_q[WORD_W-1:1]};
+  assign out_blocks_done = core_blocks_done[core_index(out_core_q)][out_lap_q];
+  assign out_word_ready = out_blocks_done > {1'b0, out_word_q[WORD_W-1:1]};
 
   // Reads are issued only with room for every word in flight, so the queue
   // never needs out_ready in the same cycle.
@@ -334,7 +342,7 @@ module kr_det
 
   always_ff @(posedge clk) begin
     if (queue_push) begin
-      queue_data_q[queue_tail_q] <= core_read_data[read_core_q];
+      queue_data_q[queue_tail_q] <= core_read_data[core_index(read_core_q)];
     end
   end
 
@@ -342,8 +350,18 @@ module kr_det
 
   always_comb begin
     for (int i = 0; i < BEAT; i++) begin
-      {out_hard[i], out_llr[i]} = queue_data_q[queue_head_q][i];
+      {out_hard[i], out_llr[i]} = queue_data_q[queue_index(queue_head_q)][i];
     end
   end
+
+  // Core and queue numbers read from registers are taken as 0 past the last
+  // entry, so that no read can leave its array
+  function automatic logic [CORE_W-1:0] core_index(input logic [CORE_W-1:0] core);
+    return (core > LAST_CORE) ? '0 : core;
+  endfunction
+
+  function automatic logic [QUEUE_W-1:0] queue_index(input logic [QUEUE_W-1:0] entry);
+    return (32'(entry) < QUEUE_DEPTH) ? entry : '0;
+  endfunction
 
 endmodule

@@ -366,7 +366,8 @@ module kr_det_core
 
   always_comb begin
     for (int r = 0; r < RECURSIONS; r++) begin
-      sample_read[r] = buffer_read_data[read_bank_q[r]][sample_step[r].position[LANE_W-1:0]];
+      sample_read[r] =
+          buffer_read_data[bank_index(read_bank_q[r])][sample_step[r].position[LANE_W-1:0]];
     end
   end
 
@@ -590,5 +591,11 @@ module kr_det_core
       core_bank_blocks_done[k] = out_busy_q[k] ? blocks_done_q[k] : '0;
     end
   end
+
+  // A bank number read from a register is taken as 0 past the last bank, so
+  // that no read can leave the array
+  function automatic logic [1:0] bank_index(input logic [1:0] bank);
+    return (32'(bank) < BUFFER_BANKS) ? bank : '0;
+  endfunction
 
 endmodule
