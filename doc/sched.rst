@@ -162,7 +162,7 @@ whose round ends with ``ldpc_sched_done`` in the pulse cycle is not aborted
 (the decoder is already idle) but still gets DEADLINE if it held its slot.
 The same holds for a pass that ends in the pulse cycle.
 
-The decoder drains an aborted round within ``T_L + 8`` cycles. The scheduler
+The decoder drains an aborted round within ``T_L + 9`` cycles. The scheduler
 waits for ``ldpc_sched_busy`` to fall (at least two cycles after the abort)
 before it grants the decoder again, and holds ``sched_ilv_ldpc_slot`` until
 then.
@@ -321,8 +321,8 @@ Budget
 
 The figures below are derived from the architecture's budgets and the
 decoder's measured round lengths at two circulants per cycle and 10 cores,
-not measured on this unit. A round that fails takes 98 load cycles and 1,663
-to done, 1,761 in all. A global pass takes about 4,600 cycles, and the
+not measured on this unit. A round that fails takes 98 load cycles and 1,665
+to done, 1,763 in all. A global pass takes about 4,600 cycles, and the
 interleave buffer ends a reception about 395 cycles after the last inline LLR.
 
 =====================================================  ==========
@@ -330,11 +330,11 @@ Step (one hard sector, engines free, full rate)        Cycle
 =====================================================  ==========
 Read gate                                              0
 Reception ends (5,030 + 395)                           5,425
-Round 1 fails                                          7,186
-Pass 2 ends                                            11,786
-Round 2 fails                                          13,547
-Pass 3 ends                                            18,147
-Load of round 3 ends, slot free                        18,245
+Round 1 fails                                          7,188
+Pass 2 ends                                            11,788
+Round 2 fails                                          13,551
+Pass 3 ends                                            18,151
+Load of round 3 ends, slot free                        18,249
 Fourth following read gate, slot needed again          18,944
 =====================================================  ==========
 
@@ -344,15 +344,15 @@ the fourth following gate) only catches it in round 3, which it keeps.
 
 The reservation costs the later sector the bank's idle time while the
 earlier sector waits for its round and runs it, at most one failed round
-(1,761 cycles) plus the wait for the decoder. Take A and B one sector apart,
+(1,763 cycles) plus the wait for the decoder. Take A and B one sector apart,
 both hard (the bring-up testbench runs this case). A's first pass ends at
-11,786 and B's first round at 11,922, from when A's second round runs to
-13,683. A fails again, takes the bank until 18,283 and ends its third load at
-18,381, before its deadline pulse at 18,936 after its gate. B's first pass runs
-from 18,283 to 22,883, and its deadline pulse at 23,672 stops its second round,
+11,788 and B's first round at 11,924, from when A's second round runs to
+13,687. A fails again, takes the bank until 18,287 and ends its third load at
+18,385, before its deadline pulse at 18,936 after its gate. B's first pass runs
+from 18,287 to 22,887, and its deadline pulse at 23,672 stops its second round,
 so B completes DEADLINE after one global iteration. Without the rule B takes
-the bank at 11,922, A's third pass starts at 16,522 and is stopped by A's
-deadline, and B's third pass cannot start before that pass ends at 21,122, so
+the bank at 11,924, A's third pass starts at 16,524 and is stopped by A's
+deadline, and B's third pass cannot start before that pass ends at 21,124, so
 both sectors miss. Two hard sectors in a row therefore cost the second one
 its later iterations, as the architecture's budget expects, and the rule keeps
 the first one whole.

@@ -681,11 +681,11 @@ module tb_kr_sched;
     $display("%0d: spacing %0d cycles", cycle, period);
 
     // A hard sector needs all three iterations and keeps them, easy ones follow
-    plan_sector(0, 3, 1761, 4600, ST_OK, 3);
+    plan_sector(0, 3, 1763, 4600, ST_OK, 3);
     for (int t = 1; t <= 3; t++) plan_sector(t, 1, 521, 4600, ST_OK, 1);
 
     // Passes too long, so the third pass runs past the deadline pulse
-    plan_sector(4, 0, 1761, 7000, ST_DEADLINE, 2);
+    plan_sector(4, 0, 1763, 7000, ST_DEADLINE, 2);
     plan[4].expect_abort = ABORT_PASS;
     plan[4].deadline_pulses = 3'd0;
     for (int t = 5; t <= 6; t++) plan_sector(t, 1, 521, 4600, ST_OK, 1);
@@ -812,7 +812,7 @@ module tb_kr_sched;
     plan_sector(4, 1, 521, 4600, ST_OK, 1);
     plan[4].mark = MARK_SM2;
     plan[4].erasure_percent = 40;
-    plan_sector(5, 2, 1761, 4600, ST_OK, 2);
+    plan_sector(5, 2, 1763, 4600, ST_OK, 2);
     for (int t = 0; t <= 5; t++) make_sector(t, 48'h1234_0000_0000 + 48'(t * 977));
     for (int t = 0; t <= 5; t++) sector(t, 1'b1);
     idle_pulses(2);
@@ -820,8 +820,8 @@ module tb_kr_sched;
     $display("%0d: output checks done", cycle);
 
     // Reservation: A and B both fail their first two rounds
-    plan_sector(6, 3, 1761, 4600, ST_OK, 3);
-    plan_sector(7, 3, 1761, 4600, ST_DEADLINE, 1);
+    plan_sector(6, 3, 1763, 4600, ST_OK, 3);
+    plan_sector(7, 3, 1763, 4600, ST_DEADLINE, 1);
     make_sector(6, 48'h0000_0000_0100);
     make_sector(7, 48'h0000_0000_0101);
     det_order.delete();
@@ -837,7 +837,7 @@ module tb_kr_sched;
 
     // Deadline: C's passes are too long, so its third pass is aborted while
     // D to G stream; H's first round outlasts its deadline; J fails all rounds
-    plan_sector(8, 0, 1761, 7000, ST_DEADLINE, 2);
+    plan_sector(8, 0, 1763, 7000, ST_DEADLINE, 2);
     for (int t = 9; t <= 12; t++) plan_sector(t, 1, 521, 4600, ST_OK, 1);
     plan_sector(13, 1, 30000, 4600, ST_DEADLINE, 0);
     for (int t = 8; t <= 13; t++) make_sector(t, 48'h0000_0200_0000 + 48'(t));
@@ -847,7 +847,7 @@ module tb_kr_sched;
     sector(13, 1'b1);
     idle_pulses(5);
     wait_all(13, 13);
-    plan_sector(14, 0, 1761, 4600, ST_DECODE_FAIL, 3);
+    plan_sector(14, 0, 1763, 4600, ST_DECODE_FAIL, 3);
     make_sector(14, 48'h0000_0300_0000);
     sector(14, 1'b1);
     idle_pulses(5);
