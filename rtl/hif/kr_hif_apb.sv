@@ -79,7 +79,9 @@ module kr_hif_apb
   logic ch_abort;
 
   assign ch_available = host_settled && !host_seen_down;
-  assign ch_fail = host_ch_reset || host_ch_down_q;
+  // Until the host side has settled after its own reset, the synchronized
+  // channel reset still reads as asserted, so an access waits instead of failing
+  assign ch_fail = host_settled && (host_ch_reset || host_ch_down_q);
   assign ch_send = apb_ch_access && !bridge_wait_q && !ch_fail && ch_available && req_src_ready;
   assign ch_done = apb_ch_access && bridge_wait_q && rsp_dst_valid && !ch_fail;
   assign ch_abort = apb_ch_access && ch_fail;
