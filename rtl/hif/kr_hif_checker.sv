@@ -82,15 +82,18 @@ module kr_hif_checker
     host_ch_down_q || !ch_core_rst_n |-> !cmd_axis_tready)
   else $error("command stream ready while the channel is down");
 
-  // Nothing accepted by logic in reset
+  // Nothing accepted by logic in reset. Both checks start at the second edge
+  // of a reset: at power-up a flop behind a synchronized reset that starts low
+  // sees no reset edge in simulation and is cleared only by the first clock.
   a_host_quiet_in_reset :
   assert property (@(posedge clk_host)
-    !host_rst_n |-> !cmd_axis_tready && !cpl_axis_tvalid && !apb_pready && !irq)
+    !host_rst_n ##1 !host_rst_n |-> !cmd_axis_tready && !cpl_axis_tvalid && !apb_pready && !irq)
   else $error("host port active in reset");
 
   a_ch_quiet_in_reset :
   assert property (@(posedge clk_ch)
-    !ch_core_rst_n |-> !hif_seq_cmd_valid && !seq_hif_cpl_ready && !hif_seq_reg_valid)
+    !ch_core_rst_n ##1 !ch_core_rst_n |->
+      !hif_seq_cmd_valid && !seq_hif_cpl_ready && !hif_seq_reg_valid)
   else $error("channel port active in reset");
 
   a_ch_quiet_in_host_reset :

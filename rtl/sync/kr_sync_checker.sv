@@ -61,9 +61,10 @@ module kr_sync_checker #(
     end
   end
 
-  // Ports
+  // Ports. The reset check starts at the second edge of a reset, as at power-up
+  // the first edge may still see a flop that had no reset edge in simulation.
   a_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !idet_sync_ready)
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !idet_sync_ready)
   else $error("input ready while in reset");
 
   a_known_controls :
