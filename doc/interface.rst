@@ -480,7 +480,7 @@ sent. The channel keeps its registers, including the profiles and the drive key.
 commands after the host reset complete normally, even if they reuse command
 IDs.
 
-For up to 8 ``clk_host`` cycles after ``rst_host_n`` rises, the host side
+For up to 10 ``clk_host`` cycles after ``rst_host_n`` rises, the host side
 does not yet know whether the channel is up. An access to a channel register
 in that time is held with ``apb_pready`` low until the state is known, and then
 completes like any other channel access, with ``apb_pslverr`` only if the
