@@ -286,15 +286,25 @@ module kr_det_core
   step_t [STAGE_OUT:1] backward_pipe_q;
   // verilator lint_on UNUSEDSIGNAL
 
+  // The forward recursion restarts from zero at position -32. We work the flag
+  // out here and carry it beside the pipeline, which keeps the position compare
+  // out of the add-compare-select loop.
+  logic                forward_restart;
+  logic  [STAGE_ACS:1] forward_restart_q;
+
+  assign forward_restart = forward_step.init && (forward_step.position == -position_t'(32));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      forward_pipe_q  <= '0;
-      warmup_pipe_q   <= '0;
-      backward_pipe_q <= '0;
+      forward_pipe_q    <= '0;
+      warmup_pipe_q     <= '0;
+      backward_pipe_q   <= '0;
+      forward_restart_q <= '0;
     end else begin
-      forward_pipe_q  <= {forward_pipe_q[STAGE_ACS-1:1], forward_step};
-      warmup_pipe_q   <= {warmup_pipe_q[STAGE_ACS-1:1], warmup_step};
-      backward_pipe_q <= {backward_pipe_q[STAGE_OUT-1:1], backward_step};
+      forward_pipe_q    <= {forward_pipe_q[STAGE_ACS-1:1], forward_step};
+      warmup_pipe_q     <= {warmup_pipe_q[STAGE_ACS-1:1], warmup_step};
+      backward_pipe_q   <= {backward_pipe_q[STAGE_OUT-1:1], backward_step};
+      forward_restart_q <= {forward_restart_q[STAGE_ACS-1:1], forward_restart};
     end
   end
 
@@ -445,7 +455,7 @@ module kr_det_core
       .clk           (clk),
       .rst_n         (rst_n),
       .step_valid    (forward_acs.valid),
-      .step_init_zero(forward_acs.init && (forward_acs.position == -position_t'(32))),
+      .step_init_zero(forward_restart_q[STAGE_ACS]),
       .step_init_load(1'b0),
       .load_metric   ('0),
       .branch_metric (branch_metric[0]),
