@@ -294,7 +294,8 @@ Memory                     Count  Words x bits               Content
 =========================  =====  =========================  ===================================
 Segment buffer bank        3      16 x 16(9 + W)             Blocks ``b`` with ``(b + 1) mod 3``
                                                              equal to the bank, both segments
-Forward metrics            1      64 x 192                   Two blocks of 16 metrics of 12 bits
+Forward metrics            1      64 x 192                   Two blocks of 16 metrics of 12 bits,
+                                                             each relative to its state 0
 Output buffer              1      32 x 16(W + 1)             Two segments of LLR words
 =========================  =====  =========================  ===================================
 
