@@ -39,7 +39,12 @@ bind kr_det_core kr_det_core_checker u_checker (
     .seg_active_q         (seg_active_q),
     .tail_active_q        (tail_active_q),
     .seg_slot_q           (seg_slot_q),
-    .tail_slot_q          (tail_slot_q)
+    .tail_slot_q          (tail_slot_q),
+    .table_valid          ({table_step[2].valid, table_step[1].valid, table_step[0].valid}),
+    .table_init           ({table_step[2].init, table_step[1].init, table_step[0].init}),
+    .table_slot           ({table_step[2].slot, table_step[1].slot, table_step[0].slot}),
+    .table_target         (table_target_q),
+    .slot_target          ({slot_info_q[1].target, slot_info_q[0].target})
 );
 
 bind kr_det_acs kr_det_acs_checker #(

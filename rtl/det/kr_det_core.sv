@@ -412,6 +412,19 @@ module kr_det_core
     backward_pipe_q[STAGE_SAMPLE], warmup_pipe_q[STAGE_SAMPLE], forward_pipe_q[STAGE_SAMPLE]
   };
 
+  // Targets of the steps, selected by slot as a step enters the pipeline, so
+  // that the ideal-sample adders start from a register. A slot's target is
+  // written only while the slot is free, never next to a step of that slot.
+  logic [RECURSIONS-1:0][TARGET_TAPS-1:0][TARGET_W-1:0] table_target_q;
+
+  always_ff @(posedge clk) begin
+    table_target_q <= {
+      slot_info_q[backward_step.slot].target,
+      slot_info_q[warmup_step.slot].target,
+      slot_info_q[forward_step.slot].target
+    };
+  end
+
   for (genvar r = 0; r < RECURSIONS; r++) begin : g_metric
     kr_det_bm #(
         .LLR_W(LLR_W)
@@ -419,7 +432,7 @@ module kr_det_core
         .clk           (clk),
         .rst_n         (rst_n),
         .table_load    (table_step[r].valid && table_step[r].init),
-        .table_target  (slot_info_q[table_step[r].slot].target),
+        .table_target  (table_target_q[r]),
         .sample_valid  (metric_step[r].valid),
         .sample_value  (sample_value_q[r]),
         .sample_erased (sample_erased_q[r]),

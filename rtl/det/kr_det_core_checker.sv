@@ -1,19 +1,26 @@
 // Assertions for kr_det_core
-module kr_det_core_checker (
-    input logic            clk,
-    input logic            rst_n,
-    input logic            bank_core_write_en,
-    input logic            bank_core_write_slot,
-    input logic [1:0]      core_bank_writable,
-    input logic            bank_core_read_en,
-    input logic            bank_core_read_slot,
-    input logic [2:0]      bank_core_read_block,
-    input logic            bank_core_release,
-    input logic [1:0][3:0] core_bank_blocks_done,
-    input logic            seg_active_q,
-    input logic            tail_active_q,
-    input logic            seg_slot_q,
-    input logic            tail_slot_q
+module kr_det_core_checker
+  import kr_pkg::*;
+(
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 bank_core_write_en,
+    input logic                                 bank_core_write_slot,
+    input logic [1:0]                           core_bank_writable,
+    input logic                                 bank_core_read_en,
+    input logic                                 bank_core_read_slot,
+    input logic [2:0]                           bank_core_read_block,
+    input logic                                 bank_core_release,
+    input logic [1:0][                     3:0] core_bank_blocks_done,
+    input logic                                 seg_active_q,
+    input logic                                 tail_active_q,
+    input logic                                 seg_slot_q,
+    input logic                                 tail_slot_q,
+    input logic [2:0]                           table_valid,
+    input logic [2:0]                           table_init,
+    input logic [2:0]                           table_slot,
+    input logic [2:0][TARGET_TAPS*TARGET_W-1:0] table_target,
+    input logic [1:0][TARGET_TAPS*TARGET_W-1:0] slot_target
 );
 
   // Assertions sample the reset that the design uses asynchronously
@@ -37,6 +44,14 @@ module kr_det_core_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
     seg_active_q && tail_active_q |-> seg_slot_q != tail_slot_q)
   else $error("segment and tail in the same buffer");
+
+  // The target register of a recursion holds its slot's target at every load
+  for (genvar r = 0; r < 3; r++) begin : g_table
+    a_table_target :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      table_valid[r] && table_init[r] |-> table_target[r] == slot_target[table_slot[r]])
+    else $error("branch-metric table loaded with an old target");
+  end
 
   // verilator lint_on SYNCASYNCNET
 
