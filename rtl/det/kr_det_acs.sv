@@ -3,6 +3,8 @@
 // difference, which is exact while the spread stays within SPREAD_MAX (see
 // the detector bank specification, section Path-metric arithmetic). A step starts
 // from the held metrics, from all zero, or from a vector loaded from outside.
+// The held metrics can also be cleared ahead of a step, so that a step starts
+// from all zero without a select in its own cycle.
 module kr_det_acs
   import kr_pkg::*;
 #(
@@ -24,6 +26,7 @@ module kr_det_acs
     input  logic                              step_valid,
     input  logic                              step_init_zero,
     input  logic                              step_init_load,
+    input  logic                              step_clear,
     input  logic [  STATES-1:0][METRIC_W-1:0] load_metric,
     input  logic [BRANCHES-1:0][    BM_W-1:0] branch_metric,
     output logic [  STATES-1:0][METRIC_W-1:0] start_metric,
@@ -77,6 +80,8 @@ module kr_det_acs
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      metric_q <= '0;
+    end else if (step_clear) begin
       metric_q <= '0;
     end else if (step_valid) begin
       metric_q <= metric_next;

@@ -287,12 +287,15 @@ module kr_det_core
   // verilator lint_on UNUSEDSIGNAL
 
   // The forward recursion restarts from zero at position -32. We work the flag
-  // out here and carry it beside the pipeline, which keeps the position compare
-  // out of the add-compare-select loop.
+  // out here and carry it beside the pipeline, and the recursion clears its
+  // metrics one cycle ahead of the restart, which keeps both the compare and a
+  // select out of the add-compare-select loop. Nothing reads the forward
+  // metrics that the clear overwrites.
   logic                forward_restart;
   logic  [STAGE_ACS:1] forward_restart_q;
 
-  assign forward_restart = forward_step.init && (forward_step.position == -position_t'(32));
+  assign forward_restart = forward_step.valid && forward_step.init &&
+      (forward_step.position == -position_t'(32));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -468,8 +471,9 @@ module kr_det_core
       .clk           (clk),
       .rst_n         (rst_n),
       .step_valid    (forward_acs.valid),
-      .step_init_zero(forward_restart_q[STAGE_ACS]),
+      .step_init_zero(1'b0),
       .step_init_load(1'b0),
+      .step_clear    (forward_restart_q[STAGE_ACS-1]),
       .load_metric   ('0),
       .branch_metric (branch_metric[0]),
       .start_metric  (forward_start),
@@ -485,6 +489,7 @@ module kr_det_core
       .step_valid    (warmup_acs.valid),
       .step_init_zero(warmup_acs.init),
       .step_init_load(1'b0),
+      .step_clear    (1'b0),
       .load_metric   ('0),
       .branch_metric (branch_metric[1]),
       .start_metric  (warmup_start),
@@ -502,6 +507,7 @@ module kr_det_core
       .step_valid    (backward_acs.valid),
       .step_init_zero(1'b0),
       .step_init_load(backward_acs.init),
+      .step_clear    (1'b0),
       .load_metric   (warmup_metric),
       .branch_metric (branch_metric[2]),
       .start_metric  (backward_start),
