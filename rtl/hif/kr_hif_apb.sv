@@ -1,8 +1,8 @@
-// APB4 slave with the host-domain registers, the interrupt and the host side
-// of the channel register bridge. Host registers answer after one wait
-// state. Channel accesses cross as one request word and one response word
-// and hold PREADY low meanwhile. While the channel is down they fail at once,
-// and an access in flight when it goes down fails without waiting.
+// APB4 slave with the host-domain registers, the interrupt and the host side of
+// the channel register bridge. Host registers answer after one wait state.
+// Channel accesses cross as one request word and one response word and hold
+// PREADY low meanwhile. They wait while the host side settles after its own
+// reset, and fail at once while the channel is down or when it goes down.
 module kr_hif_apb
   import kr_pkg::*;
 (
@@ -79,8 +79,6 @@ module kr_hif_apb
   logic ch_abort;
 
   assign ch_available = host_settled && !host_seen_down;
-  // Until the host side has settled after its own reset, the synchronized
-  // channel reset still reads as asserted, so an access waits instead of failing
   assign ch_fail = host_settled && (host_ch_reset || host_ch_down_q);
   assign ch_send = apb_ch_access && !bridge_wait_q && !ch_fail && ch_available && req_src_ready;
   assign ch_done = apb_ch_access && bridge_wait_q && rsp_dst_valid && !ch_fail;
