@@ -286,15 +286,28 @@ module kr_det_core
   step_t [STAGE_OUT:1] backward_pipe_q;
   // verilator lint_on UNUSEDSIGNAL
 
+  // The forward recursion restarts from zero at position -32. We work the flag
+  // out here and carry it beside the pipeline, and the recursion clears its
+  // metrics one cycle ahead of the restart, which keeps both the compare and a
+  // select out of the add-compare-select loop. Nothing reads the forward
+  // metrics that the clear overwrites.
+  logic                forward_restart;
+  logic  [STAGE_ACS:1] forward_restart_q;
+
+  assign forward_restart = forward_step.valid && forward_step.init &&
+      (forward_step.position == -position_t'(32));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      forward_pipe_q  <= '0;
-      warmup_pipe_q   <= '0;
-      backward_pipe_q <= '0;
+      forward_pipe_q    <= '0;
+      warmup_pipe_q     <= '0;
+      backward_pipe_q   <= '0;
+      forward_restart_q <= '0;
     end else begin
-      forward_pipe_q  <= {forward_pipe_q[STAGE_ACS-1:1], forward_step};
-      warmup_pipe_q   <= {warmup_pipe_q[STAGE_ACS-1:1], warmup_step};
-      backward_pipe_q <= {backward_pipe_q[STAGE_OUT-1:1], backward_step};
+      forward_pipe_q    <= {forward_pipe_q[STAGE_ACS-1:1], forward_step};
+      warmup_pipe_q     <= {warmup_pipe_q[STAGE_ACS-1:1], warmup_step};
+      backward_pipe_q   <= {backward_pipe_q[STAGE_OUT-1:1], backward_step};
+      forward_restart_q <= {forward_restart_q[STAGE_ACS-1:1], forward_restart};
     end
   end
 
@@ -366,7 +379,8 @@ module kr_det_core
 
   always_comb begin
     for (int r = 0; r < RECURSIONS; r++) begin
-      sample_read[r] = buffer_read_data[read_bank_q[r]][sample_step[r].position[LANE_W-1:0]];
+      sample_read[r] =
+          buffer_read_data[bank_index(read_bank_q[r])][sample_step[r].position[LANE_W-1:0]];
     end
   end
 
@@ -401,6 +415,19 @@ module kr_det_core
     backward_pipe_q[STAGE_SAMPLE], warmup_pipe_q[STAGE_SAMPLE], forward_pipe_q[STAGE_SAMPLE]
   };
 
+  // Targets of the steps, selected by slot as a step enters the pipeline, so
+  // that the ideal-sample adders start from a register. A slot's target is
+  // written only while the slot is free, never next to a step of that slot.
+  logic [RECURSIONS-1:0][TARGET_TAPS-1:0][TARGET_W-1:0] table_target_q;
+
+  always_ff @(posedge clk) begin
+    table_target_q <= {
+      slot_info_q[backward_step.slot].target,
+      slot_info_q[warmup_step.slot].target,
+      slot_info_q[forward_step.slot].target
+    };
+  end
+
   for (genvar r = 0; r < RECURSIONS; r++) begin : g_metric
     kr_det_bm #(
         .LLR_W(LLR_W)
@@ -408,7 +435,7 @@ module kr_det_core
         .clk           (clk),
         .rst_n         (rst_n),
         .table_load    (table_step[r].valid && table_step[r].init),
-        .table_target  (slot_info_q[table_step[r].slot].target),
+        .table_target  (table_target_q[r]),
         .sample_valid  (metric_step[r].valid),
         .sample_value  (sample_value_q[r]),
         .sample_erased (sample_erased_q[r]),
@@ -444,8 +471,9 @@ module kr_det_core
       .clk           (clk),
       .rst_n         (rst_n),
       .step_valid    (forward_acs.valid),
-      .step_init_zero(forward_acs.init && (forward_acs.position == -position_t'(32))),
+      .step_init_zero(1'b0),
       .step_init_load(1'b0),
+      .step_clear    (forward_restart_q[STAGE_ACS-1]),
       .load_metric   ('0),
       .branch_metric (branch_metric[0]),
       .start_metric  (forward_start),
@@ -461,6 +489,7 @@ module kr_det_core
       .step_valid    (warmup_acs.valid),
       .step_init_zero(warmup_acs.init),
       .step_init_load(1'b0),
+      .step_clear    (1'b0),
       .load_metric   ('0),
       .branch_metric (branch_metric[1]),
       .start_metric  (warmup_start),
@@ -478,6 +507,7 @@ module kr_det_core
       .step_valid    (backward_acs.valid),
       .step_init_zero(1'b0),
       .step_init_load(backward_acs.init),
+      .step_clear    (1'b0),
       .load_metric   (warmup_metric),
       .branch_metric (branch_metric[2]),
       .start_metric  (backward_start),
@@ -487,7 +517,16 @@ module kr_det_core
   // Forward metrics of two blocks; each entry holds the metrics before its step
   // The backward recursion reads in its ACS cycle, one cycle after the forward
   // recursion may have written the same entry, so it never sees an old value.
+  // Entries are stored relative to their state 0, which keeps the subtract off
+  // the read side, where the RAM's output leaves the LLR stage little time.
+  metrics_t alpha_write_data;
   metrics_t alpha_read_data;
+
+  always_comb begin
+    for (int s = 0; s < STATES; s++) begin
+      alpha_write_data[s] = forward_start[s] - forward_start[0];
+    end
+  end
 
   kr_ram_1r1w #(
       .WIDTH(STATES * METRIC_W),
@@ -496,7 +535,7 @@ module kr_det_core
       .clk       (clk),
       .write_en  (forward_acs.valid && (forward_acs.position >= 0)),
       .write_addr(forward_acs.position[ALPHA_ADDR_W-1:0]),
-      .write_data(forward_start),
+      .write_data(alpha_write_data),
       .read_en   (backward_acs.valid),
       .read_addr (backward_acs.position[ALPHA_ADDR_W-1:0]),
       .read_data (alpha_read_data)
@@ -509,15 +548,15 @@ module kr_det_core
   kr_det_llr #(
       .LLR_W(LLR_W)
   ) u_llr (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .step_valid   (backward_acs.valid),
-      .alpha        (alpha_read_data),
-      .beta         (backward_start),
-      .branch_metric(branch_metric[2]),
-      .apriori      (branch_apriori[2]),
-      .llr_q        (llr),
-      .hard_q       (hard)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .step_valid    (backward_acs.valid),
+      .alpha_relative(alpha_read_data),
+      .beta          (backward_start),
+      .branch_metric (branch_metric[2]),
+      .apriori       (branch_apriori[2]),
+      .llr_q         (llr),
+      .hard_q        (hard)
   );
 
   // Output words, filled from lane 15 down to lane 0
@@ -581,5 +620,11 @@ module kr_det_core
       core_bank_blocks_done[k] = out_busy_q[k] ? blocks_done_q[k] : '0;
     end
   end
+
+  // A bank number read from a register is taken as 0 past the last bank, so
+  // that no read can leave the array
+  function automatic logic [1:0] bank_index(input logic [1:0] bank);
+    return (32'(bank) < BUFFER_BANKS) ? bank : '0;
+  endfunction
 
 endmodule
