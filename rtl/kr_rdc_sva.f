@@ -2,6 +2,7 @@ rtl/common/kr_async_fifo_checker.sv
 rtl/common/kr_handshake_sync_checker.sv
 rtl/common/kr_common_bind.sv
 rtl/hif/kr_hif_checker.sv
+rtl/hif/kr_hif_reset_checker.sv
 rtl/hif/kr_hif_bind.sv
 rtl/seq/kr_seq_checker.sv
 rtl/seq/kr_seq_bind.sv

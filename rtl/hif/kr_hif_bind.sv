@@ -32,3 +32,9 @@ bind kr_hif kr_hif_checker u_checker (
     .seq_hif_rsp_valid (seq_hif_rsp_valid),
     .hif_seq_host_reset(hif_seq_host_reset)
 );
+
+bind kr_hif_reset kr_hif_reset_checker u_reset_checker (
+    .clk_ch          (clk_ch),
+    .ch_core_rst_in_n(ch_core_rst_in_n),
+    .ch_core_rst_n   (ch_core_rst_n)
+);

@@ -91,11 +91,29 @@ module kr_hif_reset (
 
   assign ch_core_rst_in_n = rst_ch_n || (!host_grant_q && rst_host_n);
 
+  // The core's release is held back CH_RESET_HOLD cycles in all after the
+  // synchronizer input rises. The PI code returns to its reset value when the
+  // core enters reset, and the short cycle that follows must fall inside it.
+  localparam int unsigned HOLD_STAGES = kr_pkg::CH_RESET_HOLD - 3;
+
+  logic ch_core_sync_rst_n;
+  logic [HOLD_STAGES-1:0] ch_core_hold_q;
+
   kr_reset_sync u_ch_core_reset_sync (
       .clk       (clk_ch),
       .rst_n     (ch_core_rst_in_n),
-      .sync_rst_n(ch_core_rst_n)
+      .sync_rst_n(ch_core_sync_rst_n)
   );
+
+  always_ff @(posedge clk_ch or negedge ch_core_rst_in_n) begin
+    if (!ch_core_rst_in_n) begin
+      ch_core_hold_q <= '0;
+      ch_core_rst_n  <= 1'b0;
+    end else begin
+      ch_core_hold_q <= {ch_core_hold_q[HOLD_STAGES-2:0], ch_core_sync_rst_n};
+      ch_core_rst_n  <= ch_core_hold_q[HOLD_STAGES-1];
+    end
+  end
 
   kr_reset_sync u_ch_port_reset_sync (
       .clk       (clk_ch),

@@ -66,6 +66,12 @@ package kr_pkg;
   // Write timing: first NRZ bit on the port this many cycles after the
   // first clock edge that samples the write gate high
   localparam int unsigned WRITE_LATENCY = 6;
+  // Phase interpolator: cycles from the edge that samples a code to the edge
+  // that launches the word it moves. The channel core stays in reset this
+  // many cycles plus two after the raw reset is released, so the short cycle
+  // that the PI takes after the reset's code jump falls inside the reset.
+  localparam int unsigned PI_CODE_LATENCY = 6;
+  localparam int unsigned CH_RESET_HOLD = PI_CODE_LATENCY + 2;
 
   // Scrambler
   localparam int unsigned LFSR_W = 32;
