@@ -61,6 +61,14 @@ package kr_pkg;
   localparam int unsigned SECTOR_BITS = POSTAMBLE_START + POSTAMBLE_BITS;
   localparam int unsigned SECTOR_CYCLES = SECTOR_BITS / LANES;
   localparam int unsigned FULL_RATE_CYCLES = 4736;
+  // Read record. The read gate may rise up to READ_LEAD_MAX_BITS before the
+  // first preamble bit, and SM1 may be found up to the search half-width
+  // late, so a slot's sample region and the capture buffer hold this many
+  // bits from the gate.
+  localparam int unsigned READ_LEAD_MAX_BITS = 64;
+  localparam int unsigned SM1_SEARCH_BITS = 16;
+  localparam int unsigned RECORD_BITS = READ_LEAD_MAX_BITS + SM1_SEARCH_BITS + SECTOR_BITS;
+  localparam int unsigned RECORD_WORDS = (RECORD_BITS + LANES - 1) / LANES;
   localparam logic [3:0] PREAMBLE_PATTERN = 4'b0011;
 
   // Write timing: first NRZ bit on the port this many cycles after the
