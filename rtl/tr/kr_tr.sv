@@ -49,8 +49,8 @@ module kr_tr
   } timing_profile_t;
 
   timing_profile_t timing_q;
-  logic signed [IQ_W-1:0] in_phase_q;
-  logic signed [IQ_W-1:0] quadrature_q;
+  logic signed [IQ_W-1:0] in_phase;
+  logic signed [IQ_W-1:0] quadrature;
   logic angle_valid;
   logic [10:0] angle;
   logic loop_sync;
@@ -97,13 +97,12 @@ module kr_tr
     end
   end
 
-  // Correlation with the period-4 preamble
-  always_ff @(posedge clk) begin
-    in_phase_q <= IQ_W'(signed'(adc_sample[0])) - IQ_W'(signed'(adc_sample[2])) +
-        IQ_W'(signed'(adc_sample[4])) - IQ_W'(signed'(adc_sample[6]));
-    quadrature_q <= IQ_W'(signed'(adc_sample[1])) - IQ_W'(signed'(adc_sample[3])) +
-        IQ_W'(signed'(adc_sample[5])) - IQ_W'(signed'(adc_sample[7]));
-  end
+  // Correlation with the period-4 preamble, registered in the CORDIC's first
+  // stage together with the pre-rotation
+  assign in_phase = IQ_W'(signed'(adc_sample[0])) - IQ_W'(signed'(adc_sample[2])) +
+      IQ_W'(signed'(adc_sample[4])) - IQ_W'(signed'(adc_sample[6]));
+  assign quadrature = IQ_W'(signed'(adc_sample[3])) - IQ_W'(signed'(adc_sample[1])) +
+      IQ_W'(signed'(adc_sample[7])) - IQ_W'(signed'(adc_sample[5]));
 
   kr_tr_cordic #(
       .IN_W(IQ_W)
@@ -111,8 +110,8 @@ module kr_tr
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (1'b1),
-      .in_x     (in_phase_q),
-      .in_y     (-quadrature_q),
+      .in_x     (in_phase),
+      .in_y     (quadrature),
       .out_valid(angle_valid),
       .out_angle(angle)
   );

@@ -1,9 +1,10 @@
 // Vectoring CORDIC: angle of (x, y) in quarter PI codes, 512 codes a turn
 //
-// Three register stages (pre-rotation and iterations 0 to 2, then 3 to 5,
-// then 6 to 10), one vector a cycle. The angle is carried in 1/64 codes, so a
-// full turn is 2^15, and rounded to quarter codes at the output. The CORDIC
-// gain does not matter because only the angle is used.
+// Four register stages, one vector a cycle: the pre-rotation into the right
+// half plane with iteration 0, then iterations 1 to 3, 4 to 6 and 7 to 10.
+// The angle is carried in 1/64 codes, so a full turn is 2^15, and rounded to
+// quarter codes at the output. The CORDIC gain does not matter because only
+// the angle is used.
 module kr_tr_cordic
   import kr_pkg::*;
 #(
@@ -22,7 +23,14 @@ module kr_tr_cordic
   localparam int unsigned VEC_W = IN_W + 2 + GUARD;
   localparam int unsigned ANG_W = 15;
   localparam int unsigned ITERATIONS = 11;
+  localparam int unsigned FIRST_SPLIT = 4;
+  localparam int unsigned SECOND_SPLIT = 7;
+  localparam int unsigned ROUND_SHIFT = 4;
   localparam logic [ANG_W-1:0] HALF_TURN = 15'h4000;
+
+  // The rounding offset rides in the start angle, so the output is a plain
+  // truncation and no adder follows the last iteration
+  localparam logic [ANG_W-1:0] ROUND_OFFSET = 15'd8;
 
   // atan(2^-i) in 1/64 codes, 2^15 a turn
   localparam logic [ITERATIONS-1:0][ANG_W-1:0] ATAN_TABLE = {
@@ -49,54 +57,70 @@ module kr_tr_cordic
     return result;
   endfunction
 
-  vector_t stage0;
+  vector_t stage0_d;
   vector_t stage1_d;
   vector_t stage2_d;
   vector_t stage3_d;
+  vector_t stage0_q;
   vector_t stage1_q;
   vector_t stage2_q;
   logic [ANG_W-1:0] angle_q;
-  logic [2:0] valid_q;
+  logic [3:0] valid_q;
 
-  // Pre-rotation into the right half plane
+  // Pre-rotation into the right half plane and iteration 0. Both sums are
+  // formed from the inputs directly and chosen by the input signs, so this
+  // stage holds one adder after the correlation.
   always_comb begin
-    if (in_x < 0) begin
-      stage0.x = -(VEC_W'(in_x) <<< GUARD);
-      stage0.y = -(VEC_W'(in_y) <<< GUARD);
-      stage0.angle = HALF_TURN;
+    logic signed [VEC_W-1:0] sum;
+    logic signed [VEC_W-1:0] difference;
+    sum = (VEC_W'(in_x) + VEC_W'(in_y)) <<< GUARD;
+    difference = (VEC_W'(in_x) - VEC_W'(in_y)) <<< GUARD;
+    if (in_x >= 0 && in_y >= 0) begin
+      stage0_d.x = sum;
+      stage0_d.y = -difference;
+      stage0_d.angle = ROUND_OFFSET + ATAN_TABLE[0];
+    end else if (in_x >= 0) begin
+      stage0_d.x = difference;
+      stage0_d.y = sum;
+      stage0_d.angle = ROUND_OFFSET - ATAN_TABLE[0];
+    end else if (in_y > 0) begin
+      stage0_d.x = -difference;
+      stage0_d.y = -sum;
+      stage0_d.angle = HALF_TURN + ROUND_OFFSET - ATAN_TABLE[0];
     end else begin
-      stage0.x = VEC_W'(in_x) <<< GUARD;
-      stage0.y = VEC_W'(in_y) <<< GUARD;
-      stage0.angle = '0;
+      stage0_d.x = -sum;
+      stage0_d.y = difference;
+      stage0_d.angle = HALF_TURN + ROUND_OFFSET + ATAN_TABLE[0];
     end
   end
 
   // Iterations
   always_comb begin
-    stage1_d = stage0;
-    for (int unsigned i = 0; i < 3; i++) stage1_d = rotate(stage1_d, i);
+    stage1_d = stage0_q;
+    for (int unsigned i = 1; i < FIRST_SPLIT; i++) stage1_d = rotate(stage1_d, i);
     stage2_d = stage1_q;
-    for (int unsigned i = 3; i < 6; i++) stage2_d = rotate(stage2_d, i);
+    for (int unsigned i = FIRST_SPLIT; i < SECOND_SPLIT; i++) stage2_d = rotate(stage2_d, i);
     stage3_d = stage2_q;
-    for (int unsigned i = 6; i < ITERATIONS; i++) stage3_d = rotate(stage3_d, i);
+    for (int unsigned i = SECOND_SPLIT; i < ITERATIONS; i++) stage3_d = rotate(stage3_d, i);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[1:0], in_valid};
+      valid_q <= {valid_q[2:0], in_valid};
     end
   end
 
   always_ff @(posedge clk) begin
-    if (in_valid) stage1_q <= stage1_d;
-    if (valid_q[0]) stage2_q <= stage2_d;
-    if (valid_q[1]) angle_q <= stage3_d.angle;
+    if (in_valid) stage0_q <= stage0_d;
+    if (valid_q[0]) stage1_q <= stage1_d;
+    if (valid_q[1]) stage2_q <= stage2_d;
+    if (valid_q[2]) angle_q <= stage3_d.angle;
   end
 
-  // Round to quarter codes
-  assign out_valid = valid_q[2];
-  assign out_angle = 11'((angle_q + 15'd8) >> 4);
+  // Quarter codes
+  assign out_valid = valid_q[3];
+  assign out_angle = 11'(angle_q >> ROUND_SHIFT);
 
 endmodule

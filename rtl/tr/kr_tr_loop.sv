@@ -63,7 +63,6 @@ module kr_tr_loop
   logic [DELAY_W-1:0] delay;
   stage_t stage_d;
   stage_t stage_b_q;
-  stage_t stage_c_q;
   logic stage_d_valid;
   logic stage_b_valid_q;
   logic stage_c_valid_q;
@@ -71,8 +70,7 @@ module kr_tr_loop
   logic signed [ERROR_W-1:0] proportional_b;
   logic signed [ERROR_W-1:0] integral_b;
   logic signed [ERROR_W-1:0] pending_b;
-  logic signed [ERROR_W-1:0] proportional_c;
-  logic signed [ERROR_W-1:0] integral_c;
+  logic signed [ERROR_W-1:0] pending_c_q;
   logic signed [ERROR_W-1:0] pending_c;
   // verilator lint_off UNUSEDSIGNAL
   // The terms are applied modulo the accumulator and integrator widths
@@ -102,9 +100,16 @@ module kr_tr_loop
   assign proportional_b = scaled(stage_b_q.error, stage_b_q.kp_shift);
   assign integral_b = scaled(stage_b_q.error, stage_b_q.ki_shift);
   assign pending_b = stage_b_valid_q ? proportional_b + integral_b : '0;
-  assign proportional_c = scaled(stage_c_q.error, stage_c_q.kp_shift);
-  assign integral_c = scaled(stage_c_q.error, stage_c_q.ki_shift);
-  assign pending_c = stage_c_valid_q ? proportional_c + (integral_c <<< 1) : '0;
+  // The older one is formed a cycle ahead, off the critical error sum
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_c_q <= '0;
+    end else begin
+      pending_c_q <= stage_b_valid_q && !pipeline_clear ? proportional_b + (integral_b <<< 1) : '0;
+    end
+  end
+
+  assign pending_c = pending_c_q;
 
   // Error now
   always_comb begin
@@ -134,7 +139,6 @@ module kr_tr_loop
 
   always_ff @(posedge clk) begin
     stage_b_q <= stage_d;
-    stage_c_q <= stage_b_q;
     delay_b_q <= delay;
   end
 
