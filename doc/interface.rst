@@ -186,7 +186,10 @@ finishes about 4,130 cycles after that write started, which leaves about 500
 cycles of margin before the next write gate at full rate.
 
 A rising edge of ``read_gate`` starts the oldest queued command if it is a
-READ and a slot and a result buffer are free (see the architecture). A
+READ and a slot and a result buffer are free (see the architecture). The read
+gate may rise up to 64 bits (8 cycles) before the first preamble bit, and the
+slot and the capture buffer hold 4,724 words from the gate, which is the
+sector, that lead and the 16-bit SM1 search half-width. A
 REDECODE starts at the head of the queue with no gate, once the receiver is
 idle, just after the next sector pulse.
 
@@ -308,6 +311,8 @@ Address     Name                  Type  Reset       Fields
 0x118       CNT_FLUSHED           RO    0           Commands completed FLUSHED
 0x11C       CNT_EPOCH_DROP        RO    0           Completions discarded after a host reset
 0x120       CNT_SECTORS           RO    0           Sector pulses seen
+0x140 ..    ZONE_FREQ0 .. 7       RW    0           [17:0] loop frequency, [31] KNOWN, one word per
+                                                    zone, stride 4, described below
 0x400       PROFILE0              RW                Zone profile 0, layout below
 0x480 ..    PROFILE1 .. 7         RW                Zone profiles 1 to 7, stride 0x80
 0x800 ..    ADAPT                                   Adaptation and statistics, below
@@ -327,6 +332,25 @@ Bit   Name             Set when
 6     WRITE_SHORT      A write completes WRITE_SHORT
 7     HALTED           The queue halts
 ====  ===============  ==============================================================
+
+Zone frequencies
+~~~~~~~~~~~~~~~~
+
+Each zone has a word that keeps the timing loop's frequency between reads.
+FREQ (bits 17:0) is the loop integrator in two's complement, in 1/4096 PI
+codes per cycle, and is minus the code's drift: at a +2,000 ppm frequency
+offset the code falls by 2.048 codes a cycle and FREQ reads about -8,389
+(0x3DF3B). KNOWN (bit 31) says that FREQ holds a measured value.
+
+When a READ loses its preamble estimate to an asperity and its loop pulls in
+on data, the integrator starts from FREQ if KNOWN is set (from zero if not). A
+read with a clean preamble takes the frequency of its own estimate. At the end of a read that stayed in lock, its integrator is written into the
+zone's FREQ and KNOWN is set, one cycle after the timing loop sees the read
+gate fall. A read stays in lock when its preamble estimate was not lost to an
+asperity and its integrator never sat at its limit (10,240 either way) while it
+tracked. Any other read leaves the word as it was. A REDECODE neither reads
+nor writes the word. Software may write the word at any time, also to set a
+zone's frequency before its first read or to clear KNOWN.
 
 Zone profiles
 ~~~~~~~~~~~~~
@@ -423,6 +447,10 @@ QUEUE_RESTART and a gate in the same cycle             The gate is seen as halte
 QUEUE_RESTART and a packet accepted in the same cycle  The packet is treated as accepted after the restart
 Both gates rise in the same cycle                      Both ignored, GATE_CONFLICT, the queue halts
 Drive key write and a descriptor accepted together     The descriptor's seed uses the old key
+APB write to a zone's ZONE_FREQ during a read of that  The software value stands. The read runs on the
+ zone, or in the cycle the read starts                 value it started with, and its write-back is dropped
+APB write to a zone's ZONE_FREQ and the write-back of  Both are stored
+ a read of another zone in the same cycle
 Command packet and completion on the same entry        Order is free, the entry is freed only after its
                                                        completion has entered the completion FIFO
 =====================================================  ======================================================
@@ -451,7 +479,11 @@ ports (or while the host domain is itself in reset), so no transfer is taken
 by logic in reset. The write driver outputs are cleared asynchronously by
 ``rst_ch_n`` itself, so the NRZ stops at once. While ``clk_host`` runs, the
 channel logic enters reset within 4 ``clk_host`` cycles of ``rst_ch_n``
-falling.
+falling. ``pi_code`` returns to 0 as the channel logic enters reset. The
+channel logic leaves reset exactly 8 ``clk_ch`` edges after the release
+reaches its reset synchronizer (the PI's latency of 6 cycles plus two), so
+the short cycle that the PI takes after the code jump always falls inside the
+reset.
 
 After a channel reset:
 

@@ -12,25 +12,30 @@ slicer in the unit. The slicer's decisions and errors also go to adaptation.
 Ports
 -----
 
-=====================  ===  ==========  =====================================================
-Port                   Dir  Width       Description
-=====================  ===  ==========  =====================================================
-``clk``                in   1           Channel clock
-``rst_n``              in   1           Asynchronous reset, active low
-``adc_sample``         in   8 x 7       Raw ADC word, lane 0 earliest
-``read_gate``          in   1           Servo read gate, its rising edge starts the word count
-``seq_rx_start``       in   1           Start of a read or replay, with ``seq_rx_cmd``
-``seq_rx_cmd``         in   rx_cmd_t    Only ``replay`` is used
-``seq_rx_profile``     in   profile_t   Target and TIMING_ACQ, TIMING_TRK fields, sampled
-                                        with ``seq_rx_start``
-``fe_eq_valid``        in   1           Equalized word valid
-``fe_eq_sample``       in   8 x 8       Equalized word, two's complement
-``fe_ta_flag``         in   1           Asperity flag of the equalized word
-``pi_code``            out  7           PI code, from a flop
-``tr_adapt_valid``     out  1           Decisions and errors valid
-``tr_adapt_decision``  out  8           Tentative bits, 1 for NRZ 1
-``tr_adapt_error``     out  8 x 8       Equalized sample less the ideal sample, saturated
-=====================  ===  ==========  =====================================================
+=====================  ===  ===========  ====================================================
+Port                   Dir  Width        Description
+=====================  ===  ===========  ====================================================
+``clk``                in   1            Channel clock
+``rst_n``              in   1            Asynchronous reset, active low
+``adc_sample``         in   8 x 7        Raw ADC word, lane 0 earliest
+``read_gate``          in   1            Servo read gate, its rising edge starts the word count
+``seq_rx_start``       in   1            Start of a read or replay, with ``seq_rx_cmd``
+``seq_rx_cmd``         in   rx_cmd_t     Only ``replay`` is used
+``seq_rx_profile``     in   profile_t    Target and TIMING_ACQ, TIMING_TRK fields, sampled
+                                         with ``seq_rx_start``
+``seq_rx_freq``        in   zone_freq_t  The zone's frequency word, sampled with
+                                         ``seq_rx_start``
+``fe_eq_valid``        in   1            Equalized word valid
+``fe_eq_sample``       in   8 x 8        Equalized word, two's complement
+``fe_ta_flag``         in   1            Asperity flag of the equalized word
+``pi_code``            out  7            PI code, from a flop
+``tr_seq_freq_valid``  out  1            One cycle, the integrator of a read that stayed in
+                                         lock, one edge after the loop sees the gate fall
+``tr_seq_freq``        out  18           Integrator value with ``tr_seq_freq_valid``
+``tr_adapt_valid``     out  1            Decisions and errors valid
+``tr_adapt_decision``  out  8            Tentative bits, 1 for NRZ 1
+``tr_adapt_error``     out  8 x 8        Equalized sample less the ideal sample, saturated
+=====================  ===  ===========  ====================================================
 
 ===============  =======  ==========================================================
 Parameter        Default  Meaning

@@ -35,6 +35,10 @@
 #define KR_CNT_FLUSHED        0x118u
 #define KR_CNT_EPOCH_DROP     0x11Cu
 #define KR_CNT_SECTORS        0x120u
+#define KR_ZONE_FREQ(zone)    (0x140u + 4u * (uint32_t)(zone))
+
+#define KR_ZONE_FREQ_VALUE(v)      ((v) & 0x3FFFFu)
+#define KR_ZONE_FREQ_KNOWN         (1u << 31)
 
 #define KR_CH_CTRL_QUEUE_RESTART   (1u << 0)
 

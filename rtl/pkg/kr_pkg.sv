@@ -203,6 +203,8 @@ package kr_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_FLUSHED = 12'h118;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_EPOCH_DROP = 12'h11C;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_SECTORS = 12'h120;
+  localparam logic [APB_ADDR_W-1:0] REG_ZONE_FREQ = 12'h140;
+  localparam logic [APB_ADDR_W-1:0] REG_ZONE_FREQ_END = REG_ZONE_FREQ + APB_ADDR_W'(4 * ZONES);
 
   localparam logic [APB_ADDR_W-1:0] PROFILE_BASE = 12'h400;
   localparam int unsigned PROFILE_STRIDE = 'h80;
@@ -265,12 +267,21 @@ package kr_pkg;
   typedef struct packed {
     logic [CMD_TAG_W-1:0] tag;
     logic [SLOT_W-1:0]    slot;
+    logic [ZONE_W-1:0]    zone;
     logic [47:0]          lba;
     logic [LFSR_W-1:0]    seed;
     logic                 capture;
     logic                 replay;
   } rx_cmd_t;
 
+  // Timing loop frequency of a zone, as the loop integrator holds it, in
+  // 1/4096 PI codes per cycle
+  localparam int unsigned ZONE_FREQ_W = 18;
+  localparam int unsigned ZONE_FREQ_KNOWN_BIT = 31;
+  typedef struct packed {
+    logic                   known;
+    logic [ZONE_FREQ_W-1:0] value;
+  } zone_freq_t;
   // Read completion from the scheduler
   typedef struct packed {
     logic [CMD_TAG_W-1:0] tag;

@@ -233,6 +233,7 @@ module kr_seq_gate (
       if (start_read || start_replay) begin
         seq_rx_cmd.tag <= head_tag;
         seq_rx_cmd.slot <= sched_seq_slot;
+        seq_rx_cmd.zone <= head_zone;
         seq_rx_cmd.lba <= head_lba;
         seq_rx_cmd.seed <= head_seed;
         seq_rx_cmd.capture <= head_capture;

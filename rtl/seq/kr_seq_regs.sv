@@ -37,6 +37,14 @@ module kr_seq_regs #(
     input logic                        epoch_drop_event,
     input logic                        sector_event,
 
+    // zone frequency
+    input  logic                                  seq_rx_start,
+    input  logic                                  seq_rx_replay,
+    input  logic            [   kr_pkg::ZONE_W-1:0] seq_rx_zone,
+    input  logic                                  tr_seq_freq_valid,
+    input  logic            [kr_pkg::ZONE_FREQ_W-1:0] tr_seq_freq,
+    output kr_pkg::zone_freq_t                    seq_rx_freq,
+
     // outputs
     output logic                                 restart,
     output logic             [             63:0] drive_key,
@@ -75,6 +83,14 @@ module kr_seq_regs #(
   logic       [          31:0] count_epoch_drop_q;
   logic       [          31:0] count_sectors_q;
   profile_t   [     ZONES-1:0] profile_q;
+
+  logic                        zone_freq_hit;
+  logic       [    ZONE_W-1:0] zone_freq_zone;
+  logic                        zone_freq_write;
+  logic       [APB_DATA_W-1:0] zone_freq_word;
+  zone_freq_t [     ZONES-1:0] zone_freq_q;
+  logic                        writeback_armed_q;
+  logic       [    ZONE_W-1:0] writeback_zone_q;
 
   // Profile word view
   function automatic logic [31:0] profile_word(input profile_t profile,
@@ -267,6 +283,8 @@ module kr_seq_regs #(
       read_error = 1'b1;
     end else if (profile_hit) begin
       read_data = profile_word(profile_q[profile_zone], profile_offset);
+    end else if (zone_freq_hit) begin
+      read_data = zone_freq_word;
     end else begin
       case (req_q.addr)
         REG_CH_CTRL: read_data = '0;
@@ -363,5 +381,52 @@ module kr_seq_regs #(
   end
 
   assign profiles = profile_q;
+
+  // Zone frequencies. A read that starts arms the write-back of its zone; a
+  // software write to that zone during the read, or in its start cycle,
+  // disarms it, so the software value stands.
+  assign zone_freq_hit = (req_q.addr >= REG_ZONE_FREQ) && (req_q.addr < REG_ZONE_FREQ_END);
+  assign zone_freq_zone = req_q.addr[ZONE_W+1:2];
+  assign zone_freq_write = local_write && zone_freq_hit;
+
+  always_comb begin
+    zone_freq_word = '0;
+    zone_freq_word[ZONE_FREQ_KNOWN_BIT] = zone_freq_q[zone_freq_zone].known;
+    zone_freq_word[ZONE_FREQ_W-1:0] = zone_freq_q[zone_freq_zone].value;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      writeback_armed_q <= 1'b0;
+      writeback_zone_q  <= '0;
+    end else if (seq_rx_start) begin
+      writeback_armed_q <= !seq_rx_replay &&
+          !(zone_freq_write && zone_freq_zone == seq_rx_zone);
+      writeback_zone_q <= seq_rx_zone;
+    end else if (tr_seq_freq_valid || (zone_freq_write && zone_freq_zone == writeback_zone_q)) begin
+      writeback_armed_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      zone_freq_q <= '0;
+    end else begin
+      for (int unsigned zone = 0; zone < ZONES; zone++) begin
+        if (zone_freq_write && zone_freq_zone == ZONE_W'(zone)) begin
+          zone_freq_q[zone].known <= req_q.strb[ZONE_FREQ_KNOWN_BIT/8] ?
+              req_q.wdata[ZONE_FREQ_KNOWN_BIT] : zone_freq_q[zone].known;
+          zone_freq_q[zone].value <= ZONE_FREQ_W'(
+              (zone_freq_word & ~strb_mask) | (req_q.wdata & strb_mask));
+        end else if (tr_seq_freq_valid && writeback_armed_q && writeback_zone_q == ZONE_W'(zone)) begin
+          zone_freq_q[zone].known <= 1'b1;
+          zone_freq_q[zone].value <= tr_seq_freq;
+        end
+      end
+    end
+  end
+
+  // The zone's frequency as the read starts
+  assign seq_rx_freq = zone_freq_q[seq_rx_zone];
 
 endmodule

@@ -89,6 +89,9 @@ module kr_rdc
   logic seq_rx_start;
   rx_cmd_t seq_rx_cmd;
   profile_t seq_rx_profile;
+  zone_freq_t seq_rx_freq;
+  logic tr_seq_freq_valid;
+  logic [ZONE_FREQ_W-1:0] tr_seq_freq;
   logic rx_seq_busy;
   logic rx_seq_replay_busy;
   logic sched_seq_cpl_valid;
@@ -274,6 +277,9 @@ module kr_rdc
       .seq_rx_start        (seq_rx_start),
       .seq_rx_cmd          (seq_rx_cmd),
       .seq_rx_profile      (seq_rx_profile),
+      .seq_rx_freq         (seq_rx_freq),
+      .tr_seq_freq_valid   (tr_seq_freq_valid),
+      .tr_seq_freq         (tr_seq_freq),
       .rx_seq_busy         (rx_seq_busy),
       .rx_seq_replay_busy  (rx_seq_replay_busy),
       .sched_seq_cpl_valid (sched_seq_cpl_valid),
@@ -344,10 +350,13 @@ module kr_rdc
       .seq_rx_start     (seq_rx_start),
       .seq_rx_cmd       (seq_rx_cmd),
       .seq_rx_profile   (seq_rx_profile),
+      .seq_rx_freq      (seq_rx_freq),
       .fe_eq_valid      (fe_eq_valid),
       .fe_eq_sample     (fe_eq_sample),
       .fe_ta_flag       (fe_ta_flag),
       .pi_code          (pi_code),
+      .tr_seq_freq_valid(tr_seq_freq_valid),
+      .tr_seq_freq      (tr_seq_freq),
       .tr_adapt_valid   (tr_adapt_valid),
       .tr_adapt_decision(tr_adapt_decision),
       .tr_adapt_error   (tr_adapt_error)

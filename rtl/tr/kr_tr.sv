@@ -23,10 +23,13 @@ module kr_tr
     input  rx_cmd_t                         seq_rx_cmd,
     input  profile_t                        seq_rx_profile,
     // verilator lint_on UNUSEDSIGNAL
+    input  zone_freq_t                      seq_rx_freq,
     input  logic                            fe_eq_valid,
     input  logic     [LANES-1:0][ EQ_W-1:0] fe_eq_sample,
     input  logic                            fe_ta_flag,
     output logic     [ PI_W-1:0]            pi_code,
+    output logic                            tr_seq_freq_valid,
+    output logic     [ZONE_FREQ_W-1:0]      tr_seq_freq,
     output logic                            tr_adapt_valid,
     output logic     [LANES-1:0]            tr_adapt_decision,
     output logic     [LANES-1:0][ EQ_W-1:0] tr_adapt_error
@@ -82,6 +85,14 @@ module kr_tr
   logic signed [PD_W-1:0] mm_error;
   logic pd_valid;
   logic signed [PD_W-1:0] pd_error;
+  logic zone_known_q;
+  logic signed [ZONE_FREQ_W-1:0] zone_integ_q;
+  logic signed [ZONE_FREQ_W-1:0] integrator;
+  logic integ_at_limit;
+  logic track_end;
+  logic estimate_lost;
+  logic lock_broken;
+  logic lock_held_q;
 
   // Profile fields for this sector
   always_ff @(posedge clk or negedge rst_n) begin
@@ -94,6 +105,18 @@ module kr_tr
       timing_q.trk_kp_shift  <= seq_rx_profile.trk_kp_shift;
       timing_q.trk_ki_shift  <= seq_rx_profile.trk_ki_shift;
       timing_q.fallback_bits <= seq_rx_profile.fallback_bits;
+    end
+  end
+
+  // Zone frequency for this read, the fallback's start when the preamble
+  // estimate is lost. A replay neither takes it nor writes it back.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      zone_known_q <= 1'b0;
+      zone_integ_q <= '0;
+    end else if (seq_rx_start) begin
+      zone_known_q <= seq_rx_freq.known && !seq_rx_cmd.replay;
+      zone_integ_q <= signed'(seq_rx_freq.value);
     end
   end
 
@@ -131,6 +154,8 @@ module kr_tr
       .angle          (angle),
       .code_effective (code_acq_effective),
       .mm_warmup      (6'(FE_LATENCY + PD_LATENCY - 2)),
+      .zone_known     (zone_known_q),
+      .zone_integ     (zone_integ_q),
       .loop_sync      (loop_sync),
       .loop_freeze    (loop_freeze),
       .loop_run       (loop_run),
@@ -146,7 +171,9 @@ module kr_tr
       .receiving      (receiving),
       .gain_boost     (gain_boost),
       .boost_kp_shift (boost_kp_shift),
-      .boost_ki_shift (boost_ki_shift)
+      .boost_ki_shift (boost_ki_shift),
+      .track_end      (track_end),
+      .estimate_lost  (estimate_lost)
   );
 
   // Loop gains, never below the schedule's while the estimate builds up
@@ -223,9 +250,30 @@ module kr_tr
       .step_target       (step_target),
       .integ_load        (integ_load),
       .integ_value       (integ_value),
+      .integrator        (integrator),
+      .integ_at_limit    (integ_at_limit),
       .code_acq_effective(code_acq_effective),
       .pi_code           (pi_code)
   );
+
+  // Frequency write-back. A read stays in lock when its estimate was never
+  // lost to an asperity and its integrator never sat at the limit while it
+  // tracked; at the end of its tracking the integrator goes to the zone's
+  // register.
+  assign lock_broken = estimate_lost || (use_track_gains && integ_at_limit);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_held_q <= 1'b0;
+      tr_seq_freq_valid <= 1'b0;
+      tr_seq_freq <= '0;
+    end else begin
+      if (loop_sync) lock_held_q <= 1'b1;
+      else if (lock_broken || track_end) lock_held_q <= 1'b0;
+      tr_seq_freq_valid <= track_end && lock_held_q && !lock_broken;
+      if (track_end) tr_seq_freq <= integrator;
+    end
+  end
 
   // Adaptation outputs, held off while an asperity is flagged
   always_ff @(posedge clk or negedge rst_n) begin

@@ -23,6 +23,8 @@ module kr_tr_acq
     input  logic        [10:0] angle,
     input  logic        [ 8:0] code_effective,
     input  logic        [ 5:0] mm_warmup,
+    input  logic               zone_known,
+    input  logic signed [17:0] zone_integ,
     output logic               loop_sync,
     output logic               loop_freeze,
     output logic               loop_run,
@@ -38,7 +40,9 @@ module kr_tr_acq
     output logic               receiving,
     output logic               gain_boost,
     output logic        [ 3:0] boost_kp_shift,
-    output logic        [ 3:0] boost_ki_shift
+    output logic        [ 3:0] boost_ki_shift,
+    output logic               track_end,
+    output logic               estimate_lost
 );
 
   typedef enum logic [2:0] {
@@ -142,7 +146,7 @@ module kr_tr_acq
     end
     if (state_q != ST_FALLBACK && state_d == ST_FALLBACK) begin
       integ_load  = 1'b1;
-      integ_value = '0;
+      integ_value = zone_known ? zone_integ : '0;
     end
   end
 
@@ -198,6 +202,8 @@ module kr_tr_acq
   assign use_mm          = loop_track & (mm_count_q >= mm_warmup);
   assign iq_valid        = angle_valid & !fe_ta_flag & !loop_track;
   assign receiving       = state_q != ST_IDLE;
+  assign track_end       = state_q == ST_TRACK && state_d == ST_IDLE;
+  assign estimate_lost   = state_q == ST_WAIT || state_q == ST_FALLBACK;
 
   // Acquisition gains that follow a least-squares fit of the angles so far,
   // counted from the first estimation word

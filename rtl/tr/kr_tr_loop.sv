@@ -29,6 +29,8 @@ module kr_tr_loop
     input  logic        [    20:0] step_target,
     input  logic                   integ_load,
     input  logic signed [    17:0] integ_value,
+    output logic signed [    17:0] integrator,
+    output logic                   integ_at_limit,
     output logic        [PI_W+1:0] code_acq_effective,
     output logic        [PI_W-1:0] pi_code
 );
@@ -205,5 +207,7 @@ module kr_tr_loop
   end
 
   assign pi_code = code_q[PI_W-1:0];
+  assign integrator = integ_q;
+  assign integ_at_limit = integ_q == INTEG_MAX || integ_q == INTEG_MIN;
 
 endmodule

@@ -511,12 +511,27 @@ task automatic test_host_regs();
     expect_slverr(1'b1, REG_ERR_STATUS + 12'(k), "unaligned write");
   end
 
+  // Zone frequencies: zero after reset, bits 17:0 and KNOWN (bit 31) only,
+  // under byte strobes, one word per zone
+  for (int zone = 0; zone < ZONES; zone++)
+    reg_expect(REG_ZONE_FREQ + 12'(4 * zone), 0, "ZONE_FREQ after reset");
+  reg_write(REG_ZONE_FREQ + 12'h8, 32'hFFFF_FFFF);
+  reg_expect(REG_ZONE_FREQ + 12'h8, 32'h8003_FFFF, "ZONE_FREQ after all ones");
+  reg_write_strb(REG_ZONE_FREQ + 12'h8, 32'h0000_1200, 4'h2);
+  reg_expect(REG_ZONE_FREQ + 12'h8, 32'h8003_12FF, "ZONE_FREQ after a byte 1 write");
+  reg_write_strb(REG_ZONE_FREQ + 12'h8, 32'h0, 4'h8);
+  reg_expect(REG_ZONE_FREQ + 12'h8, 32'h0003_12FF, "ZONE_FREQ after clearing KNOWN");
+  reg_expect(REG_ZONE_FREQ + 12'h4, 0, "ZONE_FREQ of the zone beside");
+  reg_expect(REG_ZONE_FREQ + 12'hC, 0, "ZONE_FREQ of the zone beside");
+  reg_write(REG_ZONE_FREQ + 12'h8, 32'h0);
+
   // Unmapped host and channel words
   for (int a = 'h020; a < 'h100; a += 4) begin
     expect_slverr(1'b0, 12'(a), "unmapped host read");
     expect_slverr(1'b1, 12'(a), "unmapped host write");
   end
   for (int a = 'h124; a < 'h400; a += 4) begin
+    if (a >= REG_ZONE_FREQ && a < REG_ZONE_FREQ_END) continue;
     expect_slverr(1'b0, 12'(a), "unmapped channel read");
     if (a < 'h140 || $urandom_range(7, 0) == 0)
       expect_slverr(1'b1, 12'(a), "unmapped channel write");

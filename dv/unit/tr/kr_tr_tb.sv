@@ -28,6 +28,9 @@ module kr_tr_tb #(
   logic seq_rx_start;
   rx_cmd_t seq_rx_cmd;
   profile_t seq_rx_profile;
+  zone_freq_t seq_rx_freq;
+  logic tr_seq_freq_valid;
+  logic [ZONE_FREQ_W-1:0] tr_seq_freq;
   logic fe_eq_valid;
   logic [LANES-1:0][EQ_W-1:0] fe_eq_sample;
   logic fe_ta_flag;
@@ -58,10 +61,13 @@ module kr_tr_tb #(
       .seq_rx_start     (seq_rx_start),
       .seq_rx_cmd       (seq_rx_cmd),
       .seq_rx_profile   (seq_rx_profile),
+      .seq_rx_freq      (seq_rx_freq),
       .fe_eq_valid      (fe_eq_valid),
       .fe_eq_sample     (fe_eq_sample),
       .fe_ta_flag       (fe_ta_flag),
       .pi_code          (pi_code),
+      .tr_seq_freq_valid(tr_seq_freq_valid),
+      .tr_seq_freq      (tr_seq_freq),
       .tr_adapt_valid   (tr_adapt_valid),
       .tr_adapt_decision(tr_adapt_decision),
       .tr_adapt_error   (tr_adapt_error)
@@ -494,6 +500,91 @@ module kr_tr_tb #(
     end
   endtask
 
+  //--------------------------------------------------------------------------
+  // Zone frequency: write-back after a read in lock, start from it, none
+  // after a replay or a lost estimate
+  //--------------------------------------------------------------------------
+
+  // The integrator holds minus the code's drift in 1/4096 codes per cycle,
+  // and an offset of ppm drifts the code by ppm x 1e-6 x 8 x 128 codes per
+  // cycle. The written value must match the plant's offset to 50 ppm.
+  localparam real INTEG_PER_PPM = 1.0e-6 * LANES * 128.0 * 4096.0;
+  localparam real FREQ_TOLERANCE_PPM = 50.0;
+
+  int writebacks;
+  logic signed [ZONE_FREQ_W-1:0] writeback_value;
+
+  always @(posedge clk) begin
+    if (tr_seq_freq_valid === 1'b1) begin
+      writebacks++;
+      writeback_value = signed'(tr_seq_freq);
+    end
+  end
+
+  task automatic expect_writebacks(input string when, input int count, input real ppm);
+    real seen_ppm;
+    seen_ppm = -real'(writeback_value) / INTEG_PER_PPM;
+    $display("zone      %s: %0d write-backs, last %0d (%0.1f ppm against %0.1f)", when, writebacks,
+             writeback_value, seen_ppm, ppm);
+    if (writebacks != count) begin
+      errors++;
+      $error("%s: %0d write-backs, expected %0d", when, writebacks, count);
+    end
+    if (count > 0 && (seen_ppm - ppm > FREQ_TOLERANCE_PPM || ppm - seen_ppm > FREQ_TOLERANCE_PPM)) begin
+      errors++;
+      $error("%s: written frequency %0.1f ppm, plant %0.1f ppm", when, seen_ppm, ppm);
+    end
+  endtask
+
+  task automatic zone_freq_test();
+    logic signed [ZONE_FREQ_W-1:0] stored;
+    logic signed [ZONE_FREQ_W-1:0] fallback_start;
+    real rms_data;
+
+    // Cold read
+    seq_rx_freq = '0;
+    writebacks  = 0;
+    read_sector(0.25, 2000.0, 2.0, SECTOR_CYCLES + 8);
+    expect_writebacks("cold read", 1, 2000.0);
+    stored = writeback_value;
+
+    // An asperity over the estimate: the fallback starts from the zone's
+    // frequency, and a lost estimate writes nothing back
+    seq_rx_freq.known     = 1'b1;
+    seq_rx_freq.value     = stored;
+    plant.asperity_on     = 1'b1;
+    plant.asperity_start  = ASPERITY_START;
+    plant.asperity_length = ASPERITY_BITS;
+    plant.asperity_amp    = 1.0;
+    plant.asperity_decay  = 0.0;
+    fallback_start        = '0;
+    writebacks            = 0;
+    fork
+      read_sector(0.25, 2000.0, 0.0, SECTOR_CYCLES + 8);
+      begin
+        @(posedge clk iff dut.loop_track === 1'b1);
+        @(negedge clk);
+        fallback_start = dut.integrator;
+      end
+    join
+    plant.asperity_on = 1'b0;
+    rms_data = plant.rms_phase_error(DATA1_FIRST, SECTOR_BITS - 1);
+    $display("zone      asperity read: fallback integrator %0d, register %0d, RMS bits %0d-%0d %0.2f %% T",
+             fallback_start, stored, DATA1_FIRST, SECTOR_BITS - 1, 100.0 * rms_data);
+    if (fallback_start !== stored) begin
+      errors++;
+      $error("the fallback started its integrator at %0d, register %0d", fallback_start, stored);
+    end
+    expect_writebacks("asperity over the estimate", 0, 0.0);
+
+    // A replay holds the code and writes nothing back
+    seq_rx_cmd.replay = 1'b1;
+    writebacks = 0;
+    read_sector(0.0, -2000.0, 0.0, SECTOR_CYCLES + 8);
+    seq_rx_cmd.replay = 1'b0;
+    expect_writebacks("replay", 0, 0.0);
+  endtask
+
   initial begin
     trace          = $test$plusargs("trace");
     errors         = 0;
@@ -504,6 +595,7 @@ module kr_tr_tb #(
     read_gate      = 1'b0;
     seq_rx_start   = 1'b0;
     seq_rx_cmd     = '0;
+    seq_rx_freq    = '0;
     seq_rx_profile = profile_default();
     for (int i = 0; i < HISTORY; i++) raw_history[i] = 0;
     for (int k = 0; k < FE_LATENCY; k++) eq_pipe[k] = '0;
@@ -526,6 +618,7 @@ module kr_tr_tb #(
           asperity_run(-0.25, -2000.0);
         end
         "reset_mid": reset_mid_test(0.125, 2000.0);
+        "zone_freq": zone_freq_test();
         default: begin
           errors++;
           $error("unknown test %s", test_name);
