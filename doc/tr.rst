@@ -32,9 +32,11 @@ Port                   Dir  Width        Description
 ``tr_seq_freq_valid``  out  1            One cycle, the integrator of a read that stayed in
                                          lock, one edge after the loop sees the gate fall
 ``tr_seq_freq``        out  18           Integrator value with ``tr_seq_freq_valid``
-``tr_adapt_valid``     out  1            Decisions and errors valid
-``tr_adapt_decision``  out  8            Tentative bits, 1 for NRZ 1
-``tr_adapt_error``     out  8 x 8        Equalized sample less the ideal sample, saturated
+``tr_adapt_valid``     out  1            Decisions and errors valid, 5 cycles after their
+                                         equalized word on ``fe_eq_sample``
+``tr_adapt_decision``  out  8            Tentative bits, 1 for NRZ 1, with ``tr_adapt_valid``
+``tr_adapt_error``     out  8 x 8        Equalized sample less the ideal sample, saturated,
+                                         with ``tr_adapt_valid``
 =====================  ===  ===========  ====================================================
 
 ===============  =======  ==========================================================

@@ -78,6 +78,8 @@ module kr_tr
   logic dfe_valid;
   logic dfe_flag;
   logic slicer_doubt;
+  logic [LANES-1:0] dfe_decision;
+  logic [LANES-1:0][EQ_W-1:0] dfe_error;
   logic signed [LANES-1:0][EQ_W-1:0] ideal_sample;
   logic signed [LANES-1:0][EQ_W-1:0] delayed_sample;
   logic mm_valid;
@@ -194,8 +196,8 @@ module kr_tr
       .in_sample     (fe_eq_sample),
       .out_valid     (dfe_valid),
       .out_flag      (dfe_flag),
-      .out_decision  (tr_adapt_decision),
-      .out_error     (tr_adapt_error),
+      .out_decision  (dfe_decision),
+      .out_error     (dfe_error),
       .ideal_sample  (ideal_sample),
       .delayed_sample(delayed_sample)
   );
@@ -205,7 +207,7 @@ module kr_tr
   always_comb begin
     slicer_doubt = 1'b0;
     for (int unsigned i = 0; i < LANES; i++) begin
-      if (signed'(tr_adapt_error[i]) >= DOUBT || signed'(tr_adapt_error[i]) <= -DOUBT) begin
+      if (signed'(dfe_error[i]) >= DOUBT || signed'(dfe_error[i]) <= -DOUBT) begin
         slicer_doubt = 1'b1;
       end
     end
@@ -281,6 +283,13 @@ module kr_tr
       tr_adapt_valid <= 1'b0;
     end else begin
       tr_adapt_valid <= dfe_valid & !dfe_flag & receiving;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dfe_valid) begin
+      tr_adapt_decision <= dfe_decision;
+      tr_adapt_error    <= dfe_error;
     end
   end
 

@@ -43,6 +43,7 @@ module kr_tr_dfe
   logic signed [LANES-1:0][IDEAL_W-1:0] ideal_d;
   logic signed [LANES-1:0][IDEAL_W-1:0] ideal_q;
   logic signed [LANES-1:0][EQ_W-1:0] sample_s3_q;
+  logic [LANES-1:0] decision_s3_q;
   logic [3:0] valid_q;
   logic [3:0] flag_q;
 
@@ -121,7 +122,7 @@ module kr_tr_dfe
     if (valid_q[1]) begin
       ideal_q <= ideal_d;
       sample_s3_q <= sample_s2_q;
-      out_decision <= decision_q;
+      decision_s3_q <= decision_q;
     end
   end
 
@@ -133,6 +134,7 @@ module kr_tr_dfe
         ideal_sample[i] <= saturate(ERROR_W'(signed'(ideal_q[i])));
         delayed_sample[i] <= sample_s3_q[i];
       end
+      out_decision <= decision_s3_q;
     end
   end
 

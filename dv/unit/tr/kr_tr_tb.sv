@@ -365,7 +365,7 @@ module kr_tr_tb #(
   // The stand-in equalizer is always valid, so the adaptation words up to
   // this cycle after the gate still hold samples from before the gate, which
   // differ between the two runs. The codes are compared from the gate on.
-  localparam int ADAPT_CLEAN = FE_LATENCY + 8;
+  localparam int ADAPT_CLEAN = FE_LATENCY + 9;
 
   typedef struct packed {
     logic [PI_W-1:0]            code;
