@@ -36,6 +36,8 @@ module kr_tr
 );
 
   localparam int unsigned IQ_W = ADC_W + 3;
+  localparam int unsigned RAW_SUM_W = ADC_W + 4;
+  localparam int unsigned HOT_DEPTH = 3;
   localparam int unsigned PD_W = 10;
   localparam int unsigned PD_LATENCY = 6;
   localparam int unsigned ACQ_DELAY = PI_LATENCY + 5;
@@ -52,6 +54,14 @@ module kr_tr
   } timing_profile_t;
 
   timing_profile_t timing_q;
+  logic signed [RAW_SUM_W-1:0] raw_sum;
+  logic signed [RAW_SUM_W-1:0] raw_sum_q;
+  logic [HOT_DEPTH-1:0] hot_q;
+  logic threshold_known_q;
+  logic signed [RAW_SUM_W-1:0] hot_threshold_q;
+  logic read_gate_q;
+  logic read_gate_rise;
+  logic angle_hot;
   logic signed [IQ_W-1:0] in_phase;
   logic signed [IQ_W-1:0] quadrature;
   logic angle_valid;
@@ -122,6 +132,50 @@ module kr_tr
     end
   end
 
+  // Hot raw words. The preamble sums to about zero over a word and an
+  // asperity adds a large offset. The front end's flag comes too late for
+  // acquisition, so we check the raw words here and hold back the angle of a
+  // word until the next word is known to be cool as well.
+  always_comb begin
+    raw_sum = '0;
+    for (int unsigned i = 0; i < LANES; i++) raw_sum = raw_sum + RAW_SUM_W'(signed'(adc_sample[i]));
+  end
+
+  always_ff @(posedge clk) begin
+    raw_sum_q <= raw_sum;
+  end
+
+  // Until this read's profile arrives no word counts as hot, because the
+  // threshold of the last read may not be this zone's
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hot_q <= '0;
+      threshold_known_q <= 1'b0;
+      hot_threshold_q <= '0;
+    end else begin
+      hot_q <= {hot_q[HOT_DEPTH-2:0], threshold_known_q &&
+          (raw_sum_q > hot_threshold_q || raw_sum_q < -hot_threshold_q)};
+      if (seq_rx_start) begin
+        threshold_known_q <= 1'b1;
+        hot_threshold_q <= RAW_SUM_W'({seq_rx_profile.ta_threshold, 1'b0});
+      end else if (read_gate_rise) begin
+        threshold_known_q <= 1'b0;
+      end
+    end
+  end
+
+  assign angle_hot = hot_q[HOT_DEPTH-1] | hot_q[HOT_DEPTH-2];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_gate_q <= 1'b0;
+    end else begin
+      read_gate_q <= read_gate;
+    end
+  end
+
+  assign read_gate_rise = read_gate && !read_gate_q;
+
   // Correlation with the period-4 preamble, registered in the CORDIC's first
   // stage together with the pre-rotation
   assign in_phase = IQ_W'(signed'(adc_sample[0])) - IQ_W'(signed'(adc_sample[2])) +
@@ -151,7 +205,7 @@ module kr_tr
       .seq_rx_replay  (seq_rx_cmd.replay),
       .acq_bits       (seq_rx_start ? seq_rx_profile.acq_bits : timing_q.acq_bits),
       .fallback_bits  (timing_q.fallback_bits),
-      .fe_ta_flag     (fe_ta_flag),
+      .angle_hot      (angle_hot),
       .angle_valid    (angle_valid),
       .angle          (angle),
       .code_effective (code_acq_effective),

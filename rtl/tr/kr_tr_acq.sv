@@ -5,9 +5,9 @@
 // a coarse step, then a fit over the three words sets a step predicted to the
 // first word it reaches and loads the frequency into the integrator. The loop
 // then runs on the angles up to the acquisition length, with gains that start
-// high and fall as the angles add up. An asperity flag during the estimate
-// restarts it once the flag clears, and falls back to zero frequency when the
-// acquisition length has passed.
+// high and fall as the angles add up. The first hot raw word ends the
+// estimate: the loop coasts on what it has, or with no estimate yet falls back
+// to the zone's frequency and pulls in on data after the acquisition length.
 module kr_tr_acq
   import kr_pkg::*;
 (
@@ -18,7 +18,7 @@ module kr_tr_acq
     input  logic               seq_rx_replay,
     input  logic        [11:0] acq_bits,
     input  logic        [11:0] fallback_bits,
-    input  logic               fe_ta_flag,
+    input  logic               angle_hot,
     input  logic               angle_valid,
     input  logic        [10:0] angle,
     input  logic        [ 8:0] code_effective,
@@ -48,7 +48,8 @@ module kr_tr_acq
   typedef enum logic [2:0] {
     ST_IDLE,
     ST_ESTIMATE,
-    ST_WAIT,
+    ST_COAST,
+    ST_LOST,
     ST_LOOP,
     ST_FALLBACK,
     ST_TRACK,
@@ -72,7 +73,6 @@ module kr_tr_acq
   logic [COUNT_W-1:0] estimate_count_q;
   logic [COUNT_W-1:0] fallback_count_q;
   logic [5:0] mm_count_q;
-  logic estimate_restart;
   logic [COUNT_W-1:0] acq_cycles;
   logic [COUNT_W-1:0] fallback_cycles;
   logic acq_over;
@@ -101,7 +101,7 @@ module kr_tr_acq
       gate_q <= read_gate;
       if (gate_rise) gate_count_q <= '0;
       else if (gate_count_q != '1) gate_count_q <= gate_count_q + 1'b1;
-      if (gate_rise || estimate_restart) estimate_count_q <= '0;
+      if (gate_rise) estimate_count_q <= '0;
       else if (estimate_count_q != '1) estimate_count_q <= estimate_count_q + 1'b1;
       if (!loop_track) mm_count_q <= '0;
       else if (mm_count_q != '1) mm_count_q <= mm_count_q + 1'b1;
@@ -132,7 +132,7 @@ module kr_tr_acq
     step_target = '0;
     integ_load  = 1'b0;
     integ_value = '0;
-    if (state_q == ST_ESTIMATE && angle_valid && !fe_ta_flag) begin
+    if (state_q == ST_ESTIMATE && angle_valid && !angle_hot) begin
       if (estimate_count_q == WORD_COARSE) begin
         step_valid  = 1'b1;
         step_target = 21'(-media_phase) << 10;
@@ -153,26 +153,21 @@ module kr_tr_acq
   // Modes
   always_comb begin
     state_d = state_q;
-    estimate_restart = 1'b0;
     case (state_q)
       ST_ESTIMATE: begin
-        if (fe_ta_flag) state_d = ST_WAIT;
+        if (angle_valid && angle_hot) state_d = ST_LOST;
         else if (acq_over) state_d = ST_FALLBACK;
         else if (estimate_count_q == WORD_THIRD && angle_valid) state_d = ST_LOOP;
       end
-      ST_WAIT: begin
-        if (!fe_ta_flag) begin
-          if (acq_over) begin
-            state_d = ST_FALLBACK;
-          end else begin
-            state_d = ST_ESTIMATE;
-            estimate_restart = 1'b1;
-          end
-        end
-      end
       ST_LOOP: begin
         if (loop_over) state_d = ST_TRACK;
-        else if (fe_ta_flag) state_d = ST_WAIT;
+        else if (angle_valid && angle_hot) state_d = ST_COAST;
+      end
+      ST_COAST: begin
+        if (loop_over) state_d = ST_TRACK;
+      end
+      ST_LOST: begin
+        if (acq_over) state_d = ST_FALLBACK;
       end
       ST_FALLBACK: begin
         if (fallback_count_q >= fallback_cycles) state_d = ST_TRACK;
@@ -200,10 +195,10 @@ module kr_tr_acq
   assign loop_track      = state_q == ST_FALLBACK || state_q == ST_TRACK;
   assign use_track_gains = state_q == ST_TRACK;
   assign use_mm          = loop_track & (mm_count_q >= mm_warmup);
-  assign iq_valid        = angle_valid & !fe_ta_flag & !loop_track;
+  assign iq_valid        = angle_valid & !angle_hot & !loop_track;
   assign receiving       = state_q != ST_IDLE;
   assign track_end       = state_q == ST_TRACK && state_d == ST_IDLE;
-  assign estimate_lost   = state_q == ST_WAIT || state_q == ST_FALLBACK;
+  assign estimate_lost   = state_q == ST_LOST || state_q == ST_FALLBACK;
 
   // Acquisition gains that follow a least-squares fit of the angles so far,
   // counted from the first estimation word

@@ -263,7 +263,6 @@ module kr_tr_tb #(
   int fallback_first;
   int track_first;
   int flagged_loads;
-  int fallback_loads;
 
   always @(posedge clk) begin
     if (watch) begin
@@ -273,10 +272,7 @@ module kr_tr_tb #(
         if (dut.integ_load || dut.step_valid) flagged_loads++;
       end
       if (dut.loop_track && !dut.use_track_gains) begin
-        if (fallback_first < 0) begin
-          fallback_first = watch_cycle;
-          if (dut.u_loop.integ_q != 0) fallback_loads++;
-        end
+        if (fallback_first < 0) fallback_first = watch_cycle;
       end
       if (dut.use_track_gains && track_first < 0) track_first = watch_cycle;
       watch_cycle++;
@@ -313,7 +309,6 @@ module kr_tr_tb #(
     fallback_first        = -1;
     track_first           = -1;
     flagged_loads         = 0;
-    fallback_loads        = 0;
     watch_cycle           = 0;
     watch                 = 1'b1;
     read_sector(phase, ppm, 0.0, SECTOR_CYCLES + 8);
@@ -341,9 +336,9 @@ module kr_tr_tb #(
       errors++;
       $error("%0d steps or frequency loads while the flag was set", flagged_loads);
     end
-    if (fallback_first < 0 || fallback_loads != 0) begin
+    if (fallback_first >= 0) begin
       errors++;
-      $error("no fallback with a zero frequency after the asperity");
+      $error("the estimate from the clean preamble words was dropped for a fallback");
     end
     if (rms_data < 0.0 || rms_data >= SECTOR_TARGET) begin
       errors++;
@@ -548,12 +543,12 @@ module kr_tr_tb #(
     expect_writebacks("cold read", 1, 2000.0);
     stored = writeback_value;
 
-    // An asperity over the estimate: the fallback starts from the zone's
-    // frequency, and a lost estimate writes nothing back
+    // An asperity over the whole preamble leaves no estimate: the fallback
+    // starts from the zone's frequency, and nothing is written back
     seq_rx_freq.known     = 1'b1;
     seq_rx_freq.value     = stored;
     plant.asperity_on     = 1'b1;
-    plant.asperity_start  = ASPERITY_START;
+    plant.asperity_start  = 0;
     plant.asperity_length = ASPERITY_BITS;
     plant.asperity_amp    = 1.0;
     plant.asperity_decay  = 0.0;
@@ -575,7 +570,12 @@ module kr_tr_tb #(
       errors++;
       $error("the fallback started its integrator at %0d, register %0d", fallback_start, stored);
     end
-    expect_writebacks("asperity over the estimate", 0, 0.0);
+    if (rms_data < 0.0 || rms_data >= SECTOR_TARGET) begin
+      errors++;
+      $error("RMS %0.4f T from SM2 on after the fallback is not below %0.2f", rms_data,
+             SECTOR_TARGET);
+    end
+    expect_writebacks("asperity over the preamble", 0, 0.0);
 
     // A replay holds the code and writes nothing back
     seq_rx_cmd.replay = 1'b1;
