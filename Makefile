@@ -148,3 +148,25 @@ uc1:
 	@test -n "$(UC1_SNR)" || { echo 'uc1: give three SNR points, as in make uc1 UC1_SNR="16.5 17 17.5"'; exit 1; }
 	$(PYTHON) dv/tests/read/model_compare.py sweep --snr $(UC1_SNR) --sectors $(UC1_SECTORS) \
 	  --seed $(UC1_SEED) --build $(BUILD)/uc1
+
+# Timing-recovery figures on the floating-point model, outside CI. The
+# operating points (SNRs where about 30%, 10% and 1% of 200 sectors fail with
+# the samples at the bit centres) feed the lock and pull-in studies.
+FIGURE_JOBS ?= 4
+TR_DEVICES ?= viterbi:8,8 slicer
+
+.PHONY: operating-points tr-uc3 tr-lock tr-pullin
+operating-points:
+	$(PYTHON) dv/model/operating_points.py --jobs $(FIGURE_JOBS) --out $(BUILD)/operating_points.txt
+
+tr-uc3:
+	$(PYTHON) dv/model/timing_study.py uc3
+
+tr-lock:
+	@test -s $(BUILD)/operating_points.txt || { echo "tr-lock: run make operating-points first"; exit 1; }
+	$(PYTHON) dv/model/timing_study.py lock --devices $(TR_DEVICES) \
+	  --points $(BUILD)/operating_points.txt --jobs $(FIGURE_JOBS)
+
+tr-pullin:
+	@test -s $(BUILD)/operating_points.txt || { echo "tr-pullin: run make operating-points first"; exit 1; }
+	$(PYTHON) dv/model/timing_study.py pullin --points $(BUILD)/operating_points.txt --jobs $(FIGURE_JOBS)

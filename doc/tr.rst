@@ -2,42 +2,40 @@ Timing recovery
 ===============
 
 The timing recovery unit ``kr_tr`` drives the 7-bit phase interpolator code.
-At the read gate it measures the phase of the preamble on the raw ADC words,
-steps the code to the nearest bit centre, loads the frequency into the loop
-integrator and runs a second-order loop. The loop works on the preamble
-angles first and, from the acquisition length on, on the Mueller-Muller error
-of the equalized samples against tentative decisions from a decision-feedback
-slicer in the unit. The slicer's decisions and errors also go to adaptation.
+At the read gate it finds the preamble in the raw ADC words, steps the code
+toward the nearest bit centre, and fits a line to the preamble's phase while
+the code follows the fit. After the preamble it tracks with an 8-way
+Mueller-Muller detector on the equalized samples, whose decisions come from a
+short windowed Viterbi detector on the profile's target. The same decisions and
+their errors go to adaptation.
 
 Ports
 -----
 
-=====================  ===  ===========  ====================================================
-Port                   Dir  Width        Description
-=====================  ===  ===========  ====================================================
-``clk``                in   1            Channel clock
-``rst_n``              in   1            Asynchronous reset, active low
-``adc_sample``         in   8 x 7        Raw ADC word, lane 0 earliest
-``read_gate``          in   1            Servo read gate, its rising edge starts the word count
-``seq_rx_start``       in   1            Start of a read or replay, with ``seq_rx_cmd``
-``seq_rx_cmd``         in   rx_cmd_t     Only ``replay`` is used
-``seq_rx_profile``     in   profile_t    Target and TIMING_ACQ, TIMING_TRK fields, sampled
-                                         with ``seq_rx_start``
-``seq_rx_freq``        in   zone_freq_t  The zone's frequency word, sampled with
-                                         ``seq_rx_start``
-``fe_eq_valid``        in   1            Equalized word valid
-``fe_eq_sample``       in   8 x 8        Equalized word, two's complement
-``fe_ta_flag``         in   1            Asperity flag of the equalized word
-``pi_code``            out  7            PI code, from a flop
-``tr_seq_freq_valid``  out  1            One cycle, the integrator of a read that stayed in
-                                         lock, one edge after the loop sees the gate fall
-``tr_seq_freq``        out  18           Integrator value with ``tr_seq_freq_valid``
-``tr_adapt_valid``     out  1            Decisions and errors valid, 5 cycles after their
-                                         equalized word on ``fe_eq_sample``
-``tr_adapt_decision``  out  8            Tentative bits, 1 for NRZ 1, with ``tr_adapt_valid``
-``tr_adapt_error``     out  8 x 8        Equalized sample less the ideal sample, saturated,
-                                         with ``tr_adapt_valid``
-=====================  ===  ===========  ====================================================
+=========================  ===  ==========  =====================================================
+Port                       Dir  Width       Description
+=========================  ===  ==========  =====================================================
+``clk``                    in   1           Channel clock
+``rst_n``                  in   1           Asynchronous reset, active low
+``adc_sample``             in   8 x 7       Raw ADC word, lane 0 earliest
+``read_gate``              in   1           Servo read gate, its rising edge starts the word count
+``seq_rx_start``           in   1           Start of a read or replay, with ``seq_rx_cmd``
+``seq_rx_cmd``             in   rx_cmd_t    Only ``replay`` is used
+``seq_rx_profile``         in   profile_t   Target, TIMING_ACQ, TIMING_TRK, ACQ_DETECT and
+                                            TA_THRESHOLD fields, sampled with ``seq_rx_start``
+``seq_rx_freq``            in   18          Zone frequency (FREQ of the zone's ZONE_FREQ word),
+                                            sampled with ``seq_rx_start``
+``seq_rx_freq_known``      in   1           KNOWN of the same word
+``fe_eq_valid``            in   1           Equalized word valid
+``fe_eq_sample``           in   8 x 8       Equalized word, two's complement
+``fe_ta_flag``             in   1           Asperity flag of the equalized word
+``pi_code``                out  7           PI code, from a flop
+``tr_seq_freq_valid``      out  1           One-cycle pulse, write ``tr_seq_freq`` back to the zone
+``tr_seq_freq``            out  18          Loop integrator at the end of a read that stayed in lock
+``tr_adapt_valid``         out  1           Decisions and errors valid
+``tr_adapt_decision``      out  8           Tentative bits, 1 for NRZ 1
+``tr_adapt_error``         out  8 x 8       Equalized sample less the ideal sample, saturated
+=========================  ===  ==========  =====================================================
 
 ===============  =======  ==========================================================
 Parameter        Default  Meaning
@@ -47,7 +45,6 @@ Parameter        Default  Meaning
 ``PI_LATENCY``   6        Cycles from the edge at which the interpolator samples a
                           code to the edge at which it launches the word it moves
 ``FREQ_LIMIT``   10240    Integrator limit in 1/4096 codes per cycle
-``DOUBT_LIMIT``  24       Slicer error at which a word's timing error is dropped
 ===============  =======  ==========================================================
 
 Units and timing
@@ -63,25 +60,44 @@ plant's defaults that is word ``c + 7``.
 
 The code never moves by more than 16 in one cycle, counting the wrap from 127
 to 0 as one step. Internally the code is kept unwrapped modulo 512 (four bit
-periods), and the loop's phase accumulator holds the wanted code in 1/4096
-codes. Each cycle the code moves toward the rounded accumulator by at most 16.
+periods), and the loop's accumulator holds the wanted code in 1/4096 codes.
+Each cycle the code moves toward the rounded accumulator by at most 16.
 
-Preamble angle
---------------
+The read gate may rise 0 to 64 bits (``READ_LEAD_MAX_BITS``) before the first
+preamble bit. Acquisition does not count on the gate's position, because it
+starts on the preamble itself. The slot sample regions and the capture buffer
+hold a whole sector at that lead together with the SM1 search window.
+
+Acquisition
+-----------
+
+Acquisition works on the raw ADC words, so that it never waits for the front
+end. Word ``n`` is on the port in cycle ``n``, and the ``pi_code`` flop value of
+cycle ``n + 4`` is the first that reflects it. This four-cycle path is the
+acquisition latency. Its only rule is that end-to-end figure, so the angle, the
+fit update and the slew clip may share the stages as timing allows. On the
+model a five-cycle path misses the use case 3 target in 12 of 64 runs with 2%
+jitter (worst 4.3% T), because each code then predicts the phase 12 words
+ahead of the newest angle instead of 11, from one angle fewer.
+
+Correlation and angle
+~~~~~~~~~~~~~~~~~~~~~
 
 Each raw word ``y[0..7]`` is correlated with the period-4 preamble:
 
 .. code-block:: text
 
-   I = y0 - y2 + y4 - y6
-   Q = y1 - y3 + y5 - y7
-   angle = atan2(-Q, I)            in quarter codes, 2048 a turn
+   I = y0 - y2 + y4 - y6                     9 bits
+   Q = y1 - y3 + y5 - y7                     9 bits
+   M = |I| + |Q|                             10 bits, unsigned
+   S = y0 + y1 + ... + y7                    10 bits
+   angle = atan2(-Q, I)                      quarter codes, 2048 a turn
 
 The angle comes from a vectoring CORDIC (pre-rotation by half a turn when
 ``I < 0``, then eleven iterations with ``atan(2^-i)`` in 1/64 codes, rounded
-to quarter codes). The angle of word ``n`` is available in cycle ``n + 4``.
-For the ``1100`` preamble sampled at bit centres the angle is 64 codes plus
-a multiple of 128, so the sampling error of the word is
+to quarter codes). For the ``1100`` preamble sampled at bit centres the angle
+is 64 codes plus a multiple of 128, so the sampling error and the media phase
+of the word are
 
 .. code-block:: text
 
@@ -89,87 +105,130 @@ a multiple of 128, so the sampling error of the word is
    a[n] = wrap128(e[n] - code_in_force[n])        media phase
 
 where ``code_in_force[n]`` is the code that moved word ``n`` (the flop value
-11 cycles before the angle is available). The correlation cancels any
-baseline offset because each sum has two positive and two negative samples.
+of cycle ``n - 7``). The correlation cancels any baseline offset because each
+sum has two positive and two negative samples. On the plant with PW50 2.5 and
+the 7-bit ADC the angle departs from the true phase by up to 3 codes without
+noise, and its noise is about 1.7 codes RMS with 2% jitter, 4.8 codes at 24 dB
+and 9.4 codes at 17.7 dB.
 
-Zero-phase start
-----------------
+A word is hot when ``|S| > 2 * TA_THRESHOLD`` (the front end's asperity
+threshold, which it compares with four times the sum of 16 samples), and never
+when the threshold is 0. The preamble sums to about zero over a word, and an
+asperity adds a large offset to every sample. Acquisition judges its words by
+this check and not by ``fe_ta_flag``, which arrives ``FE_LATENCY`` cycles too
+late.
 
-Acquisition starts when ``seq_rx_start`` arrives with ``replay`` clear within
-4 cycles of the gate's rising edge. The accumulator is set to the current code
-and the integrator to zero. Words 0 to 2 are skipped because the first
-preamble bits carry the start of the Lorentzian tails.
+Start
+~~~~~
 
-==========  ====================================================================
-Cycle       Action
-==========  ====================================================================
-7           Coarse step: the accumulator moves to ``-a[3]``, at the bit centre
-            within 64 codes of the present code
-9           Fine step and frequency load, from words 3, 4 and 5 (below)
-10 on       Loop on the preamble angles with the acquisition gains, raised by
-            the schedule below, for the angles of words up to ``N - 1``
-``N + 4``   Tracking gains, the loop runs on the integrator alone
-``N + 20``  Loop on the Mueller-Muller error of words ``N + 2`` on
-==========  ====================================================================
+The start word ``s`` is the first word, before word 10 (``START_LIMIT``), with
+``M >= ACQ_DETECT`` that is not hot. ``ACQ_DETECT`` is a profile field with a
+default of 64. On the default plant the preamble gives ``M`` of 116 to 160,
+the word just before it 29 to 97 and silence with noise at the 30% point
+below 60 nearly always.
 
-Here ``N`` is the acquisition length in words, ``acq_bits / 8``, counted from
-the gate. The angle of word ``n`` is ready in cycle ``n + 4`` and its
-Mueller-Muller error in cycle ``n + FE_LATENCY + 6``. Two words past the
-acquisition length are skipped so that the slicer settles on data first.
-
-The acquisition length must cover the preamble and no more. On the preamble
-the target's response is ``64 x[k-1]``, and a slicer whose history is one bit
-late also sees a consistent sequence (with a larger margin), so the
-Mueller-Muller errors of preamble words are meaningless. With the plant's
-16-bit gate offset and the 192-bit preamble the right value is 208 bits. With
-128 bits the loop loses lock in the testbench.
-
-With ``r4 = wrap128(a[4] - a[3])`` and ``r5 = wrap128(a[5] - a[3])``, the
-fit gives the frequency ``f = r5 / 2`` codes per cycle and the phase at word 4,
-``a[3] + r4/2 + r5/4``. The fine step predicts the phase to word 17, the first
-word that the step reaches, 13 words past the fit centre:
+The start word gives only a first step. Its angle is used at once, with the
+bit centre nearest to the present code:
 
 .. code-block:: text
 
-   predicted = a[3] + r4/2 + (27/4) r5
-   accumulator <- code + wrap128(-predicted - code)
-   integrator  <- -f
+   ahead  = a[s] + 11 f0
+   centre = 128 * round((code + ahead) / 128)
+   accumulator <- centre - ahead,  integrator <- -f0
 
-Both steps take the bit centre nearest the present code, so the slew is
-never longer than 64 codes (four cycles). The first corrected sample is in
-word 15, record bit 104, and a 64-code step is complete at word 18, record
-bit 128. A start phase near half a bit with the drift pointing away from the
-coarse choice needs up to 80 codes, so the first one or two words of the
-measured window still carry the slew (see the results).
+Here ``f0`` is the zone frequency (``-FREQ`` in codes per cycle) when KNOWN is
+set and 0 otherwise, and 11 is the distance from word ``s`` to the word that
+the resulting code moves. A first step of up to 64 codes thus begins 4 cycles
+after the first preamble word, which is what lets a start near half a bit,
+with the drift against it, settle before preamble bit 128.
 
-The integrator, and so the frequency load, is limited to ``FREQ_LIMIT``
-(10,240, or 2.5 codes per cycle, 0.24%), a little more than the 0.2% offset
-the drive allows. A three-word fit can be off by well over a code per cycle,
-and the limit keeps such an estimate from throwing the loop further.
+Fit
+~~~
 
-While the loop runs on the angles, its shifts are never larger than a
-schedule that follows the gains of a least-squares line fit through the
-angles seen so far. ``m`` counts the angles from word 3 (word 6 is ``m = 4``):
+Words ``s + 1`` to ``s + 21`` are fitted. A word is fitted only if it and the
+next word are not hot, and the first hot word ends the fit. The fit is an
+alpha-beta filter of the media phase with gains from a constant table indexed
+by the count ``n`` of fitted words (1 for word ``s + 1``):
 
-=========  ========  ========
-``m``      Kp shift  Ki shift
-=========  ========  ========
-4, 5       3         4
-6, 7       3         5
-8, 9       3         6
-10         4         6
-11 to 15   4         7
-16 on      4         8
-=========  ========  ========
+.. code-block:: text
 
-Loop
-----
+   n = 1:   p = a,  f = f0,  centre chosen again as at the start word
+   n > 1:   r = wrap128(a - (p + f))
+            p = p + f + alpha[n] r
+            f = f + beta[n] r
+   accumulator <- centre - (p + 11 f),  integrator <- -f
 
-Every cycle with a valid phase error ``e`` (in codes, from the preamble angle
-or the Mueller-Muller detector) the loop forms the error that the code now
-commanded would see. It adds what the code has moved since the detected word
-was sampled, removes the integrator ramp over the delay, and removes the
-corrections of the two errors still in the loop pipeline:
+``p`` is the media phase of the newest fitted word (1/4096 codes, modulo 512
+codes) and ``f`` its drift in 1/4096 codes per word, limited to
+``FREQ_LIMIT``. The centre is chosen for the last time at ``n = 1`` and kept
+to the end of the read, so the code never jumps between bit centres. The
+gains are those of a Kalman filter of phase and frequency with an angle
+variance of 2 codes squared, started on the first angle with a frequency
+prior of 16 (codes per word) squared on a cold read and 0.01 with the zone
+frequency known. On a cold read they are close to the gains of a
+least-squares line through every angle so far, ``2(2n-1)/(n(n+1))`` and
+``6/(n(n+1))``. The table holds them in 1/1024:
+
+====  ============  ===========  ============  ===========
+n     alpha cold    beta cold    alpha known   beta known
+====  ============  ===========  ============  ===========
+1     1024          0            1024          0
+2     922           819          513           3
+3     823           482          346           5
+4     706           300          267           7
+5     609           202          224           10
+6     534           145          200           12
+7     474           109          187           13
+8     426           85           180           15
+9     386           68           177           16
+10    353           56           176           16
+11    326           46           176           17
+12    302           39           176           16
+13    281           34           175           16
+14    263           29           174           16
+15    247           26           173           15
+16    233           23           171           14
+17    221           20           168           13
+18    210           18           165           13
+19    199           16           162           12
+20    190           15           158           11
+21    182           13           154           11
+====  ============  ===========  ============  ===========
+
+Products are rounded half up to 1/4096 codes. The model computes the table
+with ``fit_gain_table`` in the signal model.
+
+Example: at +2,000 ppm the media phase grows by 2.05 codes a word. A start
+at 0.45 T puts ``a[s]`` near 58 codes, the start word steps the code toward
+-69 (the centre at 0 less ``ahead``), and the first fitted words bring ``f``
+near 2 codes a word within four words, after which the code falls by about 2
+codes a cycle.
+
+End of the fit
+~~~~~~~~~~~~~~
+
+After the last fitted word the accumulator moves by the integrator alone (the
+loop coasts) until tracking starts with the Mueller-Muller error of word
+``s + 24``, the first word past the preamble at every gate lead.
+
+If no start word is found before word 10, or the fit ends with fewer than 8
+fitted words, the read falls back. With no fitted word the code stays where it
+is, and the integrator is loaded from the zone frequency when KNOWN is set and
+from zero when not. With 1 to 7 fitted words the phase of the fit is kept, and
+the integrator is loaded from the zone frequency when it is known. In both
+cases tracking starts from word ``s + 24`` (``s`` = 10 when no start was found)
+and holds the pull-in gains for ``fallback_bits / 8`` used words before the
+schedule below begins. A fit that ends with 8 words or more is kept, and the
+loop coasts on it through the asperity.
+
+Tracking loop
+-------------
+
+Every cycle with a valid Mueller-Muller error ``e`` (in codes) the loop forms
+the error that the code now commanded would see. It adds what the code has
+moved since the detected word was sampled, removes the integrator ramp over
+the delay, and removes the corrections of the two errors still in the loop
+pipeline:
 
 .. code-block:: text
 
@@ -179,61 +238,73 @@ corrections of the two errors still in the loop pipeline:
    accumulator <- accumulator + integrator - (kp + (D + 3) ki) * e_now
 
 with ``kp = 4 * 2^-kp_shift`` and ``ki = 4 * 2^-ki_shift``, each error keeping
-the gains it was formed with. ``e_now`` is wrapped to a bit period while the
-loop runs on the angles. ``D`` is the delay from the detected word to the word
-that the present accumulator moves: 11 cycles for the preamble angle and
-``FE_LATENCY + PI_LATENCY + 7`` (25 by default) for the Mueller-Muller error.
-The terms are applied two cycles after ``e_now`` is formed, so the accumulator
-holds them three cycles after the error. The ``(D + 3) ki`` part is the
-frequency correction carried over the delay, which makes the loop a
-least-squares phase and frequency tracker of the detected words. The pending
-terms make each error count once although errors come every cycle.
+the gains it was formed with. ``D`` is the delay from the detected word to the
+word that the present accumulator moves, ``FE_LATENCY + 15 + PI_LATENCY + 1``
+(34 by default). The terms are applied two cycles after ``e_now`` is formed,
+so the accumulator holds them three cycles after the error. The ``(D + 3) ki``
+part is the frequency correction carried over the delay, which makes the loop
+a phase and frequency tracker of the detected words, and the pending terms
+make each error count once although errors come every cycle.
 
-Sign conventions and gains
-~~~~~~~~~~~~~~~~~~~~~~~~~~
+A word's error is used when the word is not flagged by ``fe_ta_flag``. Flagged
+words and the cycles without an error leave the loop coasting on its
+integrator. The integrator is limited to ``FREQ_LIMIT``.
 
-A larger code samples later, and every error in the unit is positive for a
-late sample: the plant's phase error, the angle error ``e`` and the
-Mueller-Muller error. The loop subtracts the error, so a late sample lowers
-the code. At +2,000 ppm the code falls by 2.05 codes a cycle.
+Gain schedule
+~~~~~~~~~~~~~
 
-The angle detector has a slope of 1 by construction. On the plant with PW50
-2.5 and the 7-bit ADC its reading departs from the true phase by up to 2.5
-codes, from quantization and from the third harmonic of the preamble that
-aliases onto the fundamental, and its slope near zero is about 1.3. The
-Mueller-Muller detector's slope, computed in floating point from the
-plant's Lorentzian read-back, the ADC and the testbench's equalizer with
-true decisions, is 1.3 codes per code on random data and 3.25 on the
-preamble.
-
-With the tracking defaults (Kp shift 6, Ki shift 12) the proportional gain is
-``1/16 + 28/1024 = 0.090`` per cycle and the integral gain ``1/1024``. With the
-detector slope of 1.3 this is a loop of natural frequency 0.036 rad per
-cycle and damping 1.6, with a time constant of about 8 cycles. The only
-delay it sees is its own three-cycle pipeline, because the 25-cycle detector
-delay is taken out by the code history.
-
-In tracking, Mueller-Muller errors of words before ``N + 2`` are not used, so
-the loop runs on the integrator alone from cycle ``N + 4`` to ``N + 19``.
-
-Tentative decisions
--------------------
-
-The slicer decides the NRZ bit ``x[k]`` (+1 for 1) of each equalized sample
-``y[k]`` against the target ``t0`` to ``t4`` of the profile:
+The gains fall as the count of used errors grows, as those of a least-squares
+fit do. TIMING_ACQ gives the pull-in shifts and a step length, and TIMING_TRK
+the tracking shifts:
 
 .. code-block:: text
 
-   x[k] = sign(t0) * sign(y[k] - t1 x[k-1] - t2 x[k-2] - t3 x[k-3] - t4 x[k-4])
+   k = number of doublings: the largest k with used >= step * (2^k - 1)
+   kp_shift = min(acq_kp_shift + k,     trk_kp_shift)
+   ki_shift = min(acq_ki_shift + 2 k,   trk_ki_shift)
 
-with a zero difference decided as +1 (times ``sign(t0)``). It is
-loop-unrolled: the 16 feedback values are computed when the target is loaded,
-every sample is compared with all 16 in one stage, and the eight lanes then
-select their comparisons in sequence. The ideal sample is
-``yhat[k] = t0 x[k] + ... + t4 x[k-4]`` and the error sent to adaptation is
-``y[k] - yhat[k]`` saturated to 8 bits. Decisions and errors leave 5 cycles
-after their equalized word and ``tr_adapt_valid`` is high for them while a
-read or replay is active and the word is not flagged.
+``used`` counts the errors used since tracking started, and ``step`` is the
+acquisition length field of TIMING_ACQ in bits divided by 8. After a fallback
+``used`` starts at ``-fallback_bits / 8``, and the pull-in shifts hold while it
+is negative.
+
+Sign conventions
+~~~~~~~~~~~~~~~~
+
+A larger code samples later, and every error in the unit is positive for a
+late sample: the plant's phase error, the angle error and the
+Mueller-Muller error. The loop subtracts the error, so a late sample lowers
+the code. At +2,000 ppm the code falls by 2.05 codes a cycle.
+
+Decision device
+---------------
+
+The Mueller-Muller detector needs the ideal sample of each equalized sample.
+A short Viterbi detector gives them. Each equalized word gets its own window:
+the 8 samples before it, its own 8 and the 8 after it, 24 samples in all. A
+16-state Viterbi on the profile's target runs over the window from equal path
+metrics, the best end state is traced back, and the decisions of the word's
+own 8 samples are kept. The window of word ``w`` needs word ``w + 1``, and the
+windows of successive words overlap, so every cycle starts one window and
+finishes one.
+
+The state is the four previous bits, ``x[k-1]`` in bit 0 to ``x[k-4]`` in bit
+3. A branch into state ``t`` from state ``u`` has the new bit ``x[k]`` =
+``t & 1`` and the ideal sample
+
+.. code-block:: text
+
+   yhat = t0 x[k] + t1 x[k-1] + t2 x[k-2] + t3 x[k-3] + t4 x[k-4]      x = +1 or -1
+
+and the branch metric ``(y[k] - yhat)^2``. Each state keeps the smaller of its
+two candidates and, on a tie, the one whose dropped bit ``x[k-4]`` is 0. The end
+state is the lowest-numbered state of smallest metric. The decisions of the
+word and the four bits before it give the word's ideal samples by the formula
+above. The unit runs two Viterbi steps per cycle, so a window takes 12
+cycles. The Mueller-Muller error of word ``w`` is ready 15 cycles after the
+equalized word ``w`` arrives (one cycle for word ``w + 1``, twelve for the
+window, two for the ideal samples and the error sum), 27 cycles after its raw
+word.
 
 The Mueller-Muller error of a word is
 
@@ -242,28 +313,70 @@ The Mueller-Muller error of a word is
    e = (sum over k of  y[k-1] yhat[k] - y[k] yhat[k-1]) >> 6      quarter codes
 
 over the eight samples of the word, the first one paired with the last sample
-of the previous word, saturated to 10 bits. It is ready 6 cycles after the
-equalized word. A word in which any sample's slicer error reaches
-``DOUBT_LIMIT`` (24, against the slicer margin of 16) gives no error to the
-loop, because such a word probably holds a wrong decision, and a burst of
-them would otherwise push the loop off the bit centre. With a 2.5 PW50 channel equalized to the target
-(16, 32, 0, -32, -16) its slope is about 1.3 codes per code of error.
+of the previous word, saturated to 10 bits. With a 2.5 PW50 channel equalized
+to the target (16, 32, 0, -32, -16) its slope is about 1.3 codes per code of
+error on random data.
 
-Asperities, fallback and replay
--------------------------------
+Decisions and errors leave on ``tr_adapt_*`` 14 cycles after their equalized
+word, and ``tr_adapt_valid`` is high for them while a read or replay is active
+and the word is not flagged. The error is ``y[k] - yhat[k]`` saturated to 8
+bits.
 
-The timing loop holds while an asperity is flagged: the accumulator keeps
-moving by the integrator and no error is used. During the start, a flag
-discards the estimate. The unit waits for the flag to clear and restarts the
-count at word 0, so the windows are again three clean words. If the flag
-clears only after the acquisition length, the integrator is set to zero,
-the code is kept, and the loop runs on the Mueller-Muller error with the
-acquisition gains for ``fallback_bits / 8`` cycles before it takes the
-tracking gains.
+Lock
+----
+
+In the model, a read has lost lock when, from record bit 192 to the end of the
+sector, the timing error against the bit grid that the loop held at the end
+of the preamble either has an RMS above 10% T over any 1,024 consecutive
+samples, or a mean above 0.5 T in magnitude over any 64 consecutive samples.
+The second part is a cycle slip, which shifts every later bit and fails the
+sector whatever the decoder does.
+
+The unit cannot see the bit grid, so it judges lock by its own decisions. It
+counts, in blocks of 64 words from the first used error, the samples whose
+``|y - yhat|`` is 32 or more. A read stayed in lock when it did not fall back,
+its integrator never sat at ``FREQ_LIMIT`` while it tracked, and no block
+counted more than 64 such samples. At the fall of the read gate such a read
+writes its integrator back with ``tr_seq_freq_valid``, and any other read
+writes nothing. A replay never writes.
+
+Zone frequency
+--------------
+
+A read with KNOWN set starts its fit with ``f0`` from the zone word and the
+known-frequency gains, so its frequency comes from the earlier reads of the
+zone and its phase from the whole preamble. A read without KNOWN uses the cold
+gains. A fallback read loads the integrator from the zone word when KNOWN is
+set.
+
+Asperities
+----------
+
+The front end's flag reaches the unit ``FE_LATENCY`` cycles after the raw
+words it covers, so acquisition never waits for it. A word's angle is fitted
+only once the next word is known not to be hot, which costs nothing because
+the angle itself takes three cycles. An asperity that starts in the preamble
+ends the fit at its first hot word and keeps the words already fitted. The
+loop then coasts on that phase and frequency, and tracking resumes with the
+first unflagged word past the preamble, with the pull-in gains because no
+error has been used yet.
+
+An asperity that covers the whole preamble and SM1 leaves no fit. The loop
+coasts on the zone frequency and pulls in the phase on data. The
+shortest clean stretch before SM2 that this needs is given in the results.
+
+Replay and reset
+----------------
 
 A ``seq_rx_start`` with ``replay`` set holds the code and the loop until the
-next start, and the slicer and adaptation outputs run on the replayed words.
+next start, and the Viterbi and adaptation outputs run on the replayed words.
 When ``read_gate`` falls the loop stops and the code holds.
+
+The reset value of the code is 0. The code returns to it in one step when the
+channel enters reset, and the interpolator shortens one ``clk_ch`` cycle
+about ``PI_LATENCY + 1`` cycles later. The channel logic is therefore held in
+reset for at least ``PI_LATENCY + 2`` cycles after the raw reset is released,
+so that the short cycle always falls inside the reset.
 
 Assertions
 ----------
@@ -275,59 +388,63 @@ replay, and that it is never unknown.
 Results
 -------
 
-The unit testbench ``dv/unit/tr`` drives the unit from the plant with a
-preamble and random data, and a stand-in 12-tap equalizer to the target
-(16, 32, 0, -32, -16) with the 12-cycle front-end latency. The profile has the
-register defaults except the acquisition length of 208 bits. It sweeps 16
-starting phases at +2,000 and -2,000 ppm with white noise off and measures
-the RMS phase error over record bits 128 to 191. It then reads whole sectors
-with 2% RMS jitter and measures record bits 192 to 37,711, without white noise
-and at 36 and 30 dB SNR. Every missed target raises an error. The figures
-come from the ``tr`` entry of ``make test`` (file list
-``dv/unit/tr/files.f``, top ``kr_tr_tb``, seed 1).
+Operating points
+~~~~~~~~~~~~~~~~
 
-==========================================  ========  ======================================
-Measurement                                 Target    Result
-==========================================  ========  ======================================
-Preamble bits 128 to 191, best of 32 runs   < 3% T    0.79% T
-Preamble bits 128 to 191, median            < 3% T    2.2% T
-Preamble bits 128 to 191, worst of 32 runs  < 3% T    8.2% T (6 of 32 fail)
-Sector, 2% jitter, +2,000 ppm               < 5% T    0.92% T
-Sector, 2% jitter, -2,000 ppm               < 5% T    1.15% T
-Sector, 2% jitter, 36 dB SNR                < 5% T    1.46% T
-Sector, 2% jitter, 30 dB SNR                < 5% T    2.45% T
-==========================================  ========  ======================================
+The floating-point read model was run with the sampling phase taken from the
+plant (no timing loop, samples at the bit centres) on sectors written by the
+codec model, with AWGN only and the Wiener taps of the default plant. The
+target ``operating-points`` of the Makefile finds the points, with
+``dv/model/operating_points.py``.
 
-The preamble target is missed at start phases of -0.5, -0.375 and -0.3125 T
-at -2,000 ppm, and 0.3125 and 0.375 T at +2,000 ppm. In these runs the coarse
-step from word 3 chooses a bit centre that the drift then moves past 64
-codes, so the slew runs into words 18 and 19, or the three-word frequency
-estimate is off by about a code per cycle and the loop is still pulling it
-in at word 18. The angles that reach word 18 in time are those of words 3 to
-about 6, so the window leaves little room for either.
+The first runs of that target gave the failure counts below. The points are
+refined to 0.1 dB with 200 sectors each.
 
-The tracking loop holds lock with the 2% jitter. With white noise it is
-limited by the tentative decisions: the slicer's margin is the main tap, 16,
-and its errors propagate. Single-sector runs (started with ``+phase``,
-``+ppm``, ``+jitter`` and ``+snr``) gave the results below, all with 2%
-jitter. A figure near 20% or more means that lock was lost.
+========  =======  ========
+SNR dB    Sectors  Failures
+========  =======  ========
+17.4      40       39
+17.5      40       26
+17.6      40       10
+17.7      200      15
+17.8      40       3
+18.0      40       3
+18.2      40       2
+18.4      40       2
+18.6      200      3
+19.0      40       0
+========  =======  ========
 
-=========  ==========  ==========  ==========
-SNR        Phase       Offset      RMS error
-=========  ==========  ==========  ==========
-36 dB      0.0 T       +2,000 ppm  2.73% T
-36 dB      -0.4 T      -2,000 ppm  1.32% T
-33 dB      0.3 T       -2,000 ppm  1.46% T
-30 dB      0.0 T       +2,000 ppm  17.8% T
-30 dB      0.125 T     -2,000 ppm  1.45% T
-30 dB      0.4 T       +2,000 ppm  1.70% T
-30 dB      -0.25 T     -2,000 ppm  1.52% T
-27 dB      -0.25 T     -2,000 ppm  1.99% T
-24 dB      0.0 T       +2,000 ppm  2.49% T
-24 dB      0.25 T      +2,000 ppm  21.4% T
-=========  ==========  ==========  ==========
+Use case 3
+~~~~~~~~~~
 
-Without the slicer-error gate every one of these runs at 30 dB and below
-lost lock. At 24 dB the slicer alone makes about one error in six bits in
-the same floating-point model, so tracking at the use case 1 SNR points needs better
-tentative decisions than this slicer gives.
+The target ``tr-uc3`` runs ``dv/model/timing_study.py uc3``: 32 starting
+phases (24 across the bit from -0.5 T, and 0.49, 0.495, 0.499 and 0.4999 T
+each way) at +2,000 and -2,000 ppm, noise-free and with 2% RMS jitter, and
+measures the RMS timing error over preamble bits 128 to 191.
+
+=============  ====  =====  ========  =========
+Jitter         Runs  Fails  Median    Worst
+=============  ====  =====  ========  =========
+none           64    0      1.53% T   2.44% T
+2% RMS         64    1      2.05% T   3.33% T
+=============  ====  =====  ========  =========
+
+The one miss is a start near half a bit with 2% jitter, where the first
+fitted words set the drift too low and the code reaches the bit centre at
+word 19 instead of 18.
+
+Through a sector with 2% jitter and no noise, from starting phases 0, 0.25,
+0.5 and 0.75 T at both offsets, the RMS error over bits 192 to 37,711 is
+0.77% to 0.83% T (``test_tracking_through_a_sector``).
+
+Decision device
+~~~~~~~~~~~~~~~
+
+At 17.7 dB the memoryless slicer chooses the wrong ideal sample for 28% of
+the samples, because the noise on the equalized samples (15 LSB RMS) is close
+to the slicer's margin of 16. The windowed Viterbi makes 2.5% bit errors with
+8 samples on each side of the word and 2.3% with 16. In 16-sector runs of 1,500
+words at 17.7 dB, 2% jitter and +2,000 ppm, the loop on the slicer lost lock
+in every run at every pull-in and tracking gain tried, while the loop on the
+8-sample Viterbi held. The 200-sector comparison is run by ``tr-lock``.

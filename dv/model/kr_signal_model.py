@@ -19,12 +19,7 @@ FE_LATENCY = 12
 PI_LATENCY = 6
 CODE_TO_WORD = PI_LATENCY + 1
 SLEW_LIMIT = 16
-ANGLE_LATENCY = 4
-MM_LATENCY = 6
-ANGLE_DELAY = ANGLE_LATENCY + CODE_TO_WORD
-MM_DELAY = FE_LATENCY + MM_LATENCY + CODE_TO_WORD
 FREQ_LIMIT = 10240 / 4096
-DOUBT_LIMIT = 24
 MM_LIMIT = 512
 EQ_MIN, EQ_MAX = -128, 127
 AGC_MIN, AGC_MAX = -256, 255
@@ -33,18 +28,40 @@ TAP_MIN, TAP_MAX = -512, 511
 FIR_TAPS = 12
 DEFAULT_TARGET = (16, 32, 0, -32, -16)
 
-# Zero-phase start, in cycles after the gate
-FIRST_ANGLE_WORD = 3
-COARSE_CYCLE = FIRST_ANGLE_WORD + ANGLE_LATENCY
-FINE_CYCLE = COARSE_CYCLE + 2
-PREDICT_WORDS = 13
-SETTLE_WORDS = 2
+# Acquisition: cycles from a raw word on the port to the first code that reflects it, words
+# fitted from the start word, and the first word whose Mueller-Muller error the loop takes
+ACQ_LATENCY = 4
+FIRST_STEP_LATENCY = 4
+FIRST_STEP_CODES = 1
+ACQ_FIT_WORDS = 21
+MM_FIRST_WORD = 24
+HOT_FACTOR = 2
+ANGLE_VARIANCE = 2.0
+FREQUENCY_PRIOR = 16.0
+ZONE_PRIOR = 0.01
+HOT_GUARD_WORDS = 1
+START_LIMIT = 10
+FIT_MIN_WORDS = 8
+
+# Decision device pipelines, cycles from the equalized word to its Mueller-Muller error
+SLICER_CYCLES = 3
+VITERBI_STEPS_PER_CYCLE = 2
+VITERBI_EXTRA_CYCLES = 2
+DEFAULT_DEVICE = "viterbi:8,8"
 
 # Weights of the ki term of the errors formed one and two cycles ago
 PENDING_WEIGHTS = ((1, 1.0), (2, 2.0))
 
-# Acquisition shift ceilings by angle count m (word 3 is m = 1)
-ACQ_SCHEDULE = ((5, 3, 4), (7, 3, 5), (9, 3, 6), (10, 4, 6), (15, 4, 7), (None, 4, 8))
+# Lock loss: RMS timing error over a window of samples against the bit grid
+LOCK_WINDOW = 1024
+LOCK_RMS = 0.10
+SLIP_WINDOW = 64
+SLIP_LIMIT = 0.5
+
+# Lock monitor of the unit: samples with a large decision error per block of used words
+MONITOR_ERROR = 32
+MONITOR_WORDS = 64
+MONITOR_LIMIT = 64
 
 # Sector layout
 PREAMBLE_BITS = 192
@@ -63,11 +80,12 @@ class Profile:
     agc_shift: int = 6
     agc_amplitude: int = 64
     baseline_shift: int = 8
-    acq_kp_shift: int = 4
-    acq_ki_shift: int = 10
-    acq_bits: int = 208
-    trk_kp_shift: int = 6
-    trk_ki_shift: int = 12
+    acq_kp_shift: int = 5
+    acq_ki_shift: int = 9
+    acq_bits: int = 128
+    acq_detect: int = 64
+    trk_kp_shift: int = 7
+    trk_ki_shift: int = 13
     fallback_bits: int = 1024
     ta_threshold: int = 100
     ta_guard_before: int = 8
@@ -188,16 +206,35 @@ def quantize_taps(taps):
 
 # Plant sampling one word at a time
 class Sampler:
-    """Plays a record for a batch of runs that share the record and noise but not the phase."""
+    """Plays records for a batch of runs, each with its own phase, offset and, optionally, record
+    and plant seed. Runs given one record and no seeds share the record and the noise."""
 
     def __init__(self, bits, codes=None, config=None, start_phase=(0.0,), freq_ppm=(0.0,),
-                 cycles=0):
+                 cycles=0, seeds=None):
         self.config = config if config is not None else plant.PlantConfig()
-        self.plant = plant.Plant(self.config)
-        self.plant.load(bits, codes)
-        self.time, self.amp, self.width = self.plant.transitions()
-        self.count = len(self.time)
         self.runs = len(start_phase)
+        records = np.asarray(bits, dtype=np.uint8)
+        if records.ndim == 1:
+            records = np.broadcast_to(records, (self.runs, len(records)))
+        if codes is None:
+            codes = np.zeros(records.shape, dtype=np.uint8)
+        codes = np.broadcast_to(np.asarray(codes, dtype=np.uint8), records.shape)
+        if seeds is None:
+            seeds = np.full(self.runs, self.config.seed, dtype=np.int64)
+        self.seeds = np.asarray(seeds, dtype=np.int64)
+        shared = np.all(self.seeds == self.seeds[0]) and np.all(records == records[0])
+        transitions = []
+        for run in range(1 if shared else self.runs):
+            source = plant.Plant(replace(self.config, seed=int(self.seeds[run])))
+            source.load(records[run], codes[run])
+            transitions.append(source.transitions())
+        self.plant = source
+        if shared:
+            transitions = transitions * self.runs
+        self.time = np.stack([entry[0] for entry in transitions])
+        self.amp = np.stack([entry[1] for entry in transitions])
+        self.width = np.stack([entry[2] for entry in transitions])
+        self.count = self.time.shape[1]
         phase = np.asarray(start_phase, dtype=np.float64)
         self.origin = 0.5 + phase - float(self.config.gate_offset)
         self.rate = 1.0 + np.asarray(freq_ppm, dtype=np.float64) * 1e-6
@@ -209,11 +246,14 @@ class Sampler:
             self.extra += cfg.baseline_amp * np.sin(2.0 * math.pi * sample / cfg.baseline_period)
         elif cfg.baseline_mode == plant.BASELINE_WALK:
             self.extra += self.plant._walk(len(sample), 0)
-        self.noise = np.zeros(cycles * LANES)
-        if cfg.awgn_on:
-            self.noise = cfg.noise_sigma() * plant.normals(cfg.seed, 0, plant.STREAM_NOISE,
-                                                           np.arange(len(sample)))
+        self.noise_keys = np.array([plant.stream_key(int(seed), 0, plant.STREAM_NOISE)
+                                    for seed in self.seeds], dtype=np.uint64)[:, None]
         self.position = np.zeros((self.runs, cycles * LANES))
+
+    def _noise(self, lanes):
+        first = plant.uniforms(self.noise_keys, lanes, 0)
+        second = plant.uniforms(self.noise_keys, lanes, 1)
+        return np.sqrt(-2.0 * np.log(first)) * np.cos(plant.TWO_PI * second)
 
     def word(self, index, steps):
         """ADC word `index` for each run, sampled with `steps` PI codes counted from word 0."""
@@ -228,9 +268,12 @@ class Sampler:
             bit = centre + offset
             valid = (bit >= 0) & (bit < self.count)
             safe = np.where(valid, bit, 0)
-            valid &= self.amp[safe] != 0.0
-            distance = 2.0 * (position - self.time[safe]) / self.width[safe]
-            term = self.amp[safe] / (1.0 + distance * distance)
+            amp = np.take_along_axis(self.amp, safe, axis=1)
+            time = np.take_along_axis(self.time, safe, axis=1)
+            width = np.take_along_axis(self.width, safe, axis=1)
+            valid &= amp != 0.0
+            distance = 2.0 * (position - time) / width
+            term = amp / (1.0 + distance * distance)
             signal = np.where(valid, signal + term, signal)
         if cfg.baseline_mode != plant.BASELINE_OFF:
             signal = signal + self.extra[lanes][None, :]
@@ -243,7 +286,7 @@ class Sampler:
                 bump = np.full(position.shape, cfg.asperity_amp)
             signal = np.where(inside, signal + bump, signal)
         if cfg.awgn_on:
-            signal = signal + self.noise[lanes][None, :]
+            signal = signal + cfg.noise_sigma() * self._noise(lanes.astype(np.uint64)[None, :])
         self.position[:, lanes] = position
         return plant.quantize(signal, cfg.full_scale).astype(np.float64)
 
@@ -366,11 +409,17 @@ class FrontEnd:
 
 
 # Timing recovery
-def preamble_angle(raw):
-    """Angle of each raw word against the period-4 preamble, in codes (512 a turn)."""
+def preamble_iq(raw):
+    """In-phase and quadrature sums of raw words against the period-4 preamble."""
     raw = np.asarray(raw, dtype=np.float64)
     in_phase = raw[..., 0] - raw[..., 2] + raw[..., 4] - raw[..., 6]
     quadrature = raw[..., 1] - raw[..., 3] + raw[..., 5] - raw[..., 7]
+    return in_phase, quadrature
+
+
+def preamble_angle(raw):
+    """Angle of each raw word against the period-4 preamble, in codes (512 a turn)."""
+    in_phase, quadrature = preamble_iq(raw)
     return np.arctan2(-quadrature, in_phase) * (4 * CODES_PER_BIT) / (2.0 * math.pi)
 
 
@@ -379,27 +428,139 @@ def preamble_error(raw):
     return wrap(preamble_angle(raw) - CODES_PER_BIT / 2)
 
 
-class Slicer:
-    """Decision-feedback slicer against the target, with the ideal samples it implies."""
+def preamble_magnitude(raw):
+    in_phase, quadrature = preamble_iq(raw)
+    return np.abs(in_phase) + np.abs(quadrature)
+
+
+def hot_word(raw, threshold):
+    """Raw-word asperity check of acquisition: the preamble sums to about zero over a word."""
+    if threshold == 0:
+        return np.zeros(np.shape(raw)[:-1], dtype=bool)
+    return np.abs(np.sum(raw, axis=-1)) > HOT_FACTOR * threshold
+
+
+def fit_gain_table(known_frequency, count=ACQ_FIT_WORDS):
+    """Phase and frequency gains of the fit for angles 1 to `count`.
+
+    These are the gains of a Kalman filter of phase and frequency with angle
+    noise ANGLE_VARIANCE and a frequency prior of FREQUENCY_PRIOR (or
+    ZONE_PRIOR when the zone's frequency is known), started on the first
+    angle. They depend on the count alone, so the unit keeps them as a
+    constant table. With a wide prior they tend to the gains of a
+    least-squares line through every angle so far.
+    """
+    prior = ZONE_PRIOR if known_frequency else FREQUENCY_PRIOR
+    covariance = np.array([[ANGLE_VARIANCE, 0.0], [0.0, prior]])
+    transition = np.array([[1.0, 1.0], [0.0, 1.0]])
+    gains = [(1.0, 0.0)]
+    for _ in range(count - 1):
+        covariance = transition @ covariance @ transition.T
+        alpha = covariance[0, 0] / (covariance[0, 0] + ANGLE_VARIANCE)
+        beta = covariance[1, 0] / (covariance[0, 0] + ANGLE_VARIANCE)
+        gain = np.array([[alpha], [beta]])
+        covariance = covariance - gain @ covariance[:1, :]
+        gains.append((float(alpha), float(beta)))
+    return gains
+
+
+def target_levels(target):
+    """Every ideal sample that the target can produce, ascending."""
+    bits = (np.arange(32)[:, None] >> np.arange(5)[None, :]) & 1
+    return np.unique((2.0 * bits - 1.0) @ np.asarray(target, dtype=np.float64))
+
+
+class LevelSlicer:
+    """Memoryless slicer of each equalized sample to the nearest ideal sample of the target."""
+
+    name = "slicer"
+    lag_words = 0
 
     def __init__(self, target, runs):
-        self.target = np.asarray(target, dtype=np.float64)
-        self.sign = 1.0 if self.target[0] >= 0 else -1.0
-        self.past = np.ones((runs, len(self.target) - 1))
+        self.levels = target_levels(target)
+        self.middles = 0.5 * (self.levels[1:] + self.levels[:-1])
+        self.runs = runs
 
     def step(self, word):
-        """Decisions and ideal samples of a word, and whether any slicer error reaches DOUBT_LIMIT."""
-        decisions = np.zeros(word.shape)
-        ideal = np.zeros(word.shape)
-        for lane in range(word.shape[1]):
-            feedback = self.past @ self.target[1:]
-            difference = word[:, lane] - feedback
-            decision = self.sign * np.where(difference >= 0, 1.0, -1.0)
-            decisions[:, lane] = decision
-            ideal[:, lane] = self.target[0] * decision + feedback
-            self.past = np.concatenate([decision[:, None], self.past[:, :-1]], axis=1)
-        doubt = np.any(np.abs(word - ideal) >= DOUBT_LIMIT, axis=1)
-        return decisions, ideal, doubt
+        """Ideal samples of this word, decisions (none), and the word they belong to (lag 0)."""
+        ideal = self.levels[np.searchsorted(self.middles, word)]
+        return word, ideal, np.full(word.shape, np.nan)
+
+
+class WindowViterbi:
+    """16-state Viterbi on the target over a short window around each word.
+
+    Every word gets its own window: `before` samples in front of it, its own 8
+    and `after` behind, started from equal metrics. The best end state is traced
+    back and the decisions of the word's 8 samples are kept. Words are given out
+    ceil(after / 8) words late.
+    """
+
+    name = "viterbi"
+
+    def __init__(self, target, runs, before=16, after=16):
+        self.target = np.asarray(target, dtype=np.float64)
+        self.runs = runs
+        self.before = before
+        self.after = after
+        self.lag_words = -(-after // LANES)
+        self.samples = np.zeros((runs, before + LANES * (self.lag_words + 1)))
+        self.count = 0
+        states = np.arange(16)
+        self.next_bit = states & 1
+        self.previous = np.stack([states >> 1, (states >> 1) | 8], axis=1)
+        history = (self.previous[:, :, None] >> np.arange(4)[None, None, :]) & 1
+        symbols = np.concatenate([np.broadcast_to(self.next_bit[:, None, None], (16, 2, 1)),
+                                  history], axis=2)
+        self.branch_ideal = (2.0 * symbols - 1.0) @ self.target
+
+    def step(self, word):
+        """Equalized samples, ideal samples and decisions of the word `lag_words` before this one."""
+        self.samples = np.concatenate([self.samples[:, LANES:], word], axis=1)
+        self.count += 1
+        window = self.samples[:, -(self.before + LANES + LANES * self.lag_words):]
+        window = window[:, :self.before + LANES + self.after]
+        length = window.shape[1]
+        branch = (window[:, :, None, None] - self.branch_ideal[None, None, :, :]) ** 2
+        metric = np.zeros((self.runs, 16))
+        choices = np.zeros((length, self.runs, 16), dtype=np.int64)
+        for step in range(length):
+            # A tie keeps the predecessor whose dropped bit is 0
+            low = metric[:, self.previous[:, 0]] + branch[:, step, :, 0]
+            high = metric[:, self.previous[:, 1]] + branch[:, step, :, 1]
+            choice = high < low
+            choices[step] = choice
+            metric = np.where(choice, high, low)
+        state = np.argmin(metric, axis=1)
+        bits = np.zeros((self.runs, length))
+        rows = np.arange(self.runs)
+        for step in range(length - 1, -1, -1):
+            bits[:, step] = state & 1
+            state = self.previous[state, choices[step, rows, state]]
+        symbols = 2.0 * bits - 1.0
+        first = self.before
+        ideal = np.zeros((self.runs, LANES))
+        for tap, weight in enumerate(self.target):
+            ideal += weight * symbols[:, first - tap:first - tap + LANES]
+        return window[:, first:first + LANES], ideal, symbols[:, first:first + LANES]
+
+
+def decision_device(kind, target, runs):
+    if kind == "slicer":
+        return LevelSlicer(target, runs)
+    if kind.startswith("viterbi"):
+        _, _, sizes = kind.partition(":")
+        before, after = (int(value) for value in sizes.split(",")) if sizes else (16, 16)
+        return WindowViterbi(target, runs, before, after)
+    raise ValueError(f"no decision device {kind}")
+
+
+def device_latency(device):
+    """Cycles from an equalized word on the unit's input to its Mueller-Muller error."""
+    if isinstance(device, WindowViterbi):
+        steps = device.before + LANES + device.after
+        return device.lag_words + -(-steps // VITERBI_STEPS_PER_CYCLE) + VITERBI_EXTRA_CYCLES
+    return SLICER_CYCLES
 
 
 def mueller_muller(word, ideal, last_sample, last_ideal):
@@ -416,16 +577,55 @@ class LoopResult:
     position: np.ndarray
     angle_error: np.ndarray
     mm_error: np.ndarray
-    doubt: np.ndarray
     words: np.ndarray
     decisions: np.ndarray
     equalized: np.ndarray
+    ideal: np.ndarray
     accumulator: np.ndarray
     integrator: np.ndarray
     mm_used: np.ndarray
+    start_word: np.ndarray
+    fitted: np.ndarray
+    gate_offset: int = 16
+    stayed: np.ndarray = None
+    fallback: np.ndarray = None
 
     def rms(self, first_bit, last_bit):
         return np.array([plant.rms_phase_error(row, first_bit, last_bit) for row in self.position])
+
+    def grid_error(self, reference_bit=PREAMBLE_BITS):
+        """Timing error against the bit grid held at `reference_bit`, in T, per sample.
+
+        Sample j of the stream is meant for record bit j - gate_offset + shift,
+        with the whole-bit shift that the loop chose, read off at the reference.
+        """
+        sample = np.arange(self.position.shape[1])
+        offset = self.position - (sample - self.gate_offset + 0.5)
+        near = (self.position >= reference_bit - 16) & (self.position < reference_bit)
+        shift = np.array([np.round(np.median(row[mask])) if mask.any() else 0.0
+                          for row, mask in zip(offset, near)])
+        return offset - shift[:, None]
+
+    def lock_lost(self, first_bit=PREAMBLE_BITS, last_bit=SECTOR_BITS - 1):
+        """Lock loss by the rule of the specification, with the two measures it is made of.
+
+        Returns the loss flags, the worst RMS over LOCK_WINDOW samples and the
+        largest mean over SLIP_WINDOW samples, both in T, of the timing error
+        against the bit grid held at `first_bit`.
+        """
+        error = self.grid_error(first_bit)
+        worst = np.zeros(len(error))
+        slip = np.zeros(len(error))
+        for run, row in enumerate(error):
+            chosen = (self.position[run] >= first_bit) & (self.position[run] < last_bit + 1)
+            values = row[chosen]
+            square = np.concatenate([[0.0], np.cumsum(values ** 2)])
+            total = np.concatenate([[0.0], np.cumsum(values)])
+            window = min(LOCK_WINDOW, len(values))
+            worst[run] = math.sqrt(np.max(square[window:] - square[:-window]) / window)
+            window = min(SLIP_WINDOW, len(values))
+            slip[run] = np.max(np.abs(total[window:] - total[:-window])) / window
+        return (worst > LOCK_RMS) | (slip > SLIP_LIMIT), worst, slip
 
     def pi_schedule(self, run, initial=0):
         """Codes in the order the plant samples them, for Plant.play."""
@@ -433,16 +633,8 @@ class LoopResult:
         return np.concatenate([before, self.codes[run]]) % PI_CODES
 
 
-def acquisition_shifts(profile, word):
-    """Profile shifts, lowered to the schedule for the angle of this word."""
-    count = word - FIRST_ANGLE_WORD + 1
-    for last, kp_shift, ki_shift in ACQ_SCHEDULE:
-        if last is None or count <= last:
-            return min(profile.acq_kp_shift, kp_shift), min(profile.acq_ki_shift, ki_shift)
-
-
 class TimingLoop:
-    """Zero-phase start and second-order loop, batched over runs."""
+    """Accumulator, integrator and code of the second-order loop, batched over runs."""
 
     def __init__(self, profile, runs, initial_code=0):
         self.profile = profile
@@ -461,17 +653,15 @@ class TimingLoop:
     def set_integrator(self, value):
         self.integrator = np.clip(value, -FREQ_LIMIT, FREQ_LIMIT)
 
-    def form(self, cycle, error, word, delay, shifts, use=True, modulo=False):
+    def form(self, cycle, error, word, delay, shifts, use=True):
         """Error that the present accumulator would see, less the two errors still pending."""
-        kp = 4.0 * 2.0 ** -shifts[0]
-        ki = 4.0 * 2.0 ** -shifts[1]
+        kp = 4.0 * 2.0 ** -np.asarray(shifts[0], dtype=np.float64)
+        ki = 4.0 * 2.0 ** -np.asarray(shifts[1], dtype=np.float64)
         now = error + (self.accumulator - self.code_in_force(word)) - delay * self.integrator
         for age, weight in PENDING_WEIGHTS:
             if cycle - age in self.formed:
                 earlier, kp_earlier, ki_earlier, _ = self.formed[cycle - age]
                 now = now - (kp_earlier + weight * ki_earlier) * earlier
-        if modulo:
-            now = wrap(now)
         now = np.where(use, now, 0.0)
         self.formed[cycle] = (now, kp, ki, delay)
 
@@ -493,33 +683,147 @@ class TimingLoop:
         self.code = self.code + move
 
 
-def run_loop(sampler, profile, cycles=None, closed=True):
+class Acquisition:
+    """Preamble detection and the least-squares phase and frequency fit, batched over runs."""
+
+    def __init__(self, profile, runs, zone_frequency=None, latency=ACQ_LATENCY,
+                 first_latency=FIRST_STEP_LATENCY):
+        self.profile = profile
+        self.runs = runs
+        self.latency = latency
+        self.first_latency = first_latency
+        self.known = zone_frequency is not None
+        self.zone = np.broadcast_to(np.asarray(0.0 if zone_frequency is None else zone_frequency,
+                                               dtype=np.float64), (runs,)).copy()
+        self.start = np.full(runs, -1, dtype=np.int64)
+        self.hot_from = np.full(runs, np.iinfo(np.int64).max, dtype=np.int64)
+        self.count = np.zeros(runs, dtype=np.int64)
+        self.phase = np.zeros(runs)
+        self.frequency = self.zone.copy()
+        self.centre = np.zeros(runs)
+        self.done = np.zeros(runs, dtype=bool)
+        self.gains = fit_gain_table(self.known)
+        self.fallback = np.zeros(runs, dtype=bool)
+
+    def take(self, cycle, raw):
+        """Raw word `cycle`: detection, hot check and its media phase."""
+        profile = self.profile
+        hot = hot_word(raw, profile.ta_threshold)
+        self.hot_from = np.where(hot & (self.hot_from > cycle), cycle, self.hot_from)
+        seen = (preamble_magnitude(raw) >= profile.acq_detect) & ~hot
+        begin = (self.start < 0) & seen & (cycle < START_LIMIT)
+        self.start = np.where(begin, cycle, self.start)
+
+        # No preamble by the limit: no fit, the loop keeps the zone's frequency and pulls in on data
+        missed = (self.start < 0) & (cycle >= START_LIMIT)
+        self.start = np.where(missed, cycle, self.start)
+        self.done |= missed
+        self.fallback |= missed
+        return missed
+
+    def fit(self, word, media, code):
+        """Fit the angle of `word` where it is clean; returns the runs updated and their target.
+
+        The word that started acquisition only gives a first step toward its
+        nearest bit centre. The fit proper starts with the next word, chooses
+        the bit centre once more at its first angle and keeps it from then on.
+        """
+        clean = self.hot_from > word + HOT_GUARD_WORDS
+        detection = np.zeros(self.runs, dtype=bool)
+        inside = (self.start >= 0) & (word > self.start) & (word <= self.start + ACQ_FIT_WORDS)
+        ended = inside & ~clean & ~self.done
+        short = ended & (self.count < FIT_MIN_WORDS)
+        self.fallback |= short
+        if self.known:
+            self.frequency = np.where(short, self.zone, self.frequency)
+        self.done |= ended | ((self.start >= 0) & (word >= self.start + ACQ_FIT_WORDS))
+        update = inside & clean
+        count = self.count + update
+        table = np.array([(0.0, 0.0)] + self.gains)
+        alpha = table[np.minimum(count, len(self.gains)), 0]
+        beta = table[np.minimum(count, len(self.gains)), 1]
+        first = update & (self.count == 0)
+        predicted = self.phase + self.frequency
+        residual = wrap(media - predicted)
+        phase = np.where(first | detection, media, predicted + alpha * residual)
+        frequency = np.where(first | detection, self.frequency, self.frequency + beta * residual)
+        ahead = phase + frequency * (self.latency + CODE_TO_WORD)
+        centre = CODES_PER_BIT * np.round((code + ahead) / CODES_PER_BIT)
+        self.centre = np.where(detection | first, centre, self.centre)
+        self.phase = np.where(update, phase, self.phase)
+        self.frequency = np.where(update, frequency, self.frequency)
+        self.count = count
+        return update | detection, self.centre - ahead, -frequency
+
+
+    def first_step(self, word, media, code):
+        """Step of the word that started acquisition, toward the bit centre nearest its coarse
+        angle."""
+        detection = (self.start >= 0) & (word == self.start) & (self.hot_from > word + HOT_GUARD_WORDS)
+        coarse = FIRST_STEP_CODES * np.round(media / FIRST_STEP_CODES)
+        ahead = coarse + self.zone * (self.first_latency + CODE_TO_WORD)
+        centre = CODES_PER_BIT * np.round((code + ahead) / CODES_PER_BIT)
+        self.centre = np.where(detection, centre, self.centre)
+        return detection, centre - ahead, -self.zone
+
+
+def tracking_gear(words, fallback, pull_shifts, tracking_shifts, step_words, fallback_words):
+    """Loop shifts of the word `words` into tracking.
+
+    The pull-in shifts hold for `step_words`, then the Kp shift rises by one and
+    the Ki shift by two each time the count of tracked words doubles, as the
+    gains of a least-squares line fit fall, until they reach the tracking
+    shifts. After a fallback the pull-in shifts first hold for `fallback_words`.
+    """
+    words = np.where(fallback, words - fallback_words, words)
+    steps = np.zeros(np.shape(words), dtype=np.int64)
+    for step in range(1, 16):
+        steps = np.where(words >= step_words * ((1 << step) - 1), step, steps)
+    kp = np.minimum(pull_shifts[0] + steps, tracking_shifts[0])
+    ki = np.minimum(pull_shifts[1] + 2 * steps, tracking_shifts[1])
+    return kp, ki
+
+
+def run_loop(sampler, profile, cycles=None, closed=True, device=None, zone_frequency=None,
+             acq_latency=ACQ_LATENCY, tracking_shifts=None):
     """Closed loop from the read gate, word 0 on the port in cycle 0.
 
     The code in the flop during cycle c moves word c + 7. Actions of cycle c
-    (steps, due loop terms) set the accumulator of cycle c + 1, and the code
-    of cycle c + 1 slews toward it.
+    (fit updates, due loop terms) set the accumulator of cycle c + 1, and the
+    code of cycle c + 1 slews toward it. The angle of word n is used in cycle
+    n + acq_latency - 1, so the code of cycle n + acq_latency is the first to
+    reflect it.
     """
     runs = sampler.runs
     cycles = sampler.cycles if cycles is None else cycles
     front = FrontEnd(profile, runs)
     loop = TimingLoop(profile, runs)
-    slicer = Slicer(profile.target, runs)
-    length = profile.acq_bits // LANES
-    first_mm_word = length + SETTLE_WORDS
-    tracking_shifts = (profile.trk_kp_shift, profile.trk_ki_shift)
+    acquisition = Acquisition(profile, runs, zone_frequency, acq_latency)
+    device = DEFAULT_DEVICE if device is None else device
+    decider = decision_device(device, profile.target, runs) if isinstance(device, str) else device
+    mm_latency = device_latency(decider)
+    mm_delay = FE_LATENCY + mm_latency + CODE_TO_WORD
+    if tracking_shifts is None:
+        tracking_shifts = (profile.trk_kp_shift, profile.trk_ki_shift)
+    pull_shifts = (profile.acq_kp_shift, profile.acq_ki_shift)
+    pull_words = profile.acq_bits // LANES
+    fallback_words = profile.fallback_bits // LANES
 
     codes = np.zeros((runs, cycles), dtype=np.int64)
     angle_error = np.full((runs, cycles), np.nan)
     mm_error = np.full((runs, cycles), np.nan)
-    doubt = np.zeros((runs, cycles), dtype=bool)
     mm_used = np.zeros((runs, cycles), dtype=bool)
     words = np.zeros((runs, cycles, LANES), dtype=np.int64)
-    decisions = np.zeros((runs, cycles * LANES))
+    decisions = np.full((runs, cycles * LANES), np.nan)
     equalized = np.zeros((runs, cycles * LANES))
+    ideals = np.zeros((runs, cycles * LANES))
     accumulators = np.zeros((runs, cycles))
     integrators = np.zeros((runs, cycles))
     media = {}
+    used = np.zeros(runs, dtype=np.int64)
+    block_count = np.zeros(runs, dtype=np.int64)
+    monitor_lost = np.zeros(runs, dtype=bool)
+    at_limit = np.zeros(runs, dtype=bool)
     last_sample = np.zeros(runs)
     last_ideal = np.zeros(runs)
     ready_mm = {}
@@ -541,53 +845,74 @@ def run_loop(sampler, profile, cycles=None, closed=True):
         error = preamble_error(raw)
         angle_error[:, cycle] = error
         media[cycle] = wrap(error - loop.code_in_force(cycle))
+        missed = acquisition.take(cycle, raw)
+        loop.integrator = np.where(missed, -acquisition.zone, loop.integrator)
 
-        # Equalized word, slicer and Mueller-Muller error
+        # Equalized word, decision device and Mueller-Muller error
         eq_word = cycle - FE_LATENCY
         if eq_word >= 0:
             samples, flag = front.output(eq_word)
-            sliced, ideal, doubted = slicer.step(samples)
-            lanes = slice(eq_word * LANES, (eq_word + 1) * LANES)
-            decisions[:, lanes] = sliced
-            equalized[:, lanes] = samples
-            mm = mueller_muller(samples, ideal, last_sample, last_ideal)
-            last_sample, last_ideal = samples[:, -1], ideal[:, -1]
-            mm_error[:, eq_word] = mm
-            doubt[:, eq_word] = doubted
-            ready_mm[eq_word + FE_LATENCY + MM_LATENCY] = (eq_word, mm, ~flag & ~doubted)
+            decided_word = eq_word - decider.lag_words
+            samples, ideal, symbols = decider.step(samples)
+            if decided_word >= 0:
+                lanes = slice(decided_word * LANES, (decided_word + 1) * LANES)
+                decisions[:, lanes] = symbols
+                equalized[:, lanes] = samples
+                ideals[:, lanes] = ideal
+                mm = mueller_muller(samples, ideal, last_sample, last_ideal)
+                last_sample, last_ideal = samples[:, -1], ideal[:, -1]
+                mm_error[:, decided_word] = mm
+                _, word_flag = front.output(decided_word)
+                ready_mm[decided_word + FE_LATENCY + mm_latency] = (decided_word, mm, ~word_flag)
 
         if not closed:
             loop.slew()
             continue
 
-        # Zero-phase start
-        angle_word = cycle - ANGLE_LATENCY
+        # Acquisition fit of the angle whose turn it is, then tracking
+        fit_word = cycle - acq_latency + 1
         mm_ready = ready_mm.pop(cycle, None)
-        if cycle == COARSE_CYCLE:
-            loop.advance(cycle)
-            loop.accumulator = loop.code + wrap(-media[FIRST_ANGLE_WORD] - loop.code)
-        elif cycle == FINE_CYCLE:
-            first = media[FIRST_ANGLE_WORD]
-            rise4 = wrap(media[FIRST_ANGLE_WORD + 1] - first)
-            rise5 = wrap(media[FIRST_ANGLE_WORD + 2] - first)
-            predicted = first + rise4 / 2.0 + (0.25 + PREDICT_WORDS / 2.0) * rise5
-            loop.advance(cycle)
-            loop.accumulator = loop.code + wrap(-predicted - loop.code)
-            loop.set_integrator(-rise5 / 2.0)
-        else:
-            # Errors are formed against this cycle's accumulator, before it moves
-            if FINE_CYCLE < cycle and angle_word < length:
-                loop.form(cycle, angle_error[:, angle_word], angle_word, ANGLE_DELAY,
-                          acquisition_shifts(profile, angle_word), modulo=True)
-            elif mm_ready is not None and mm_ready[0] >= first_mm_word:
-                word, mm, use = mm_ready
-                loop.form(cycle, mm, word, MM_DELAY, tracking_shifts, use=use)
-                mm_used[:, word] = use
-            loop.advance(cycle)
+        if mm_ready is not None:
+            word, mm, use = mm_ready
+            tracking = acquisition.done & (acquisition.start >= 0) & (
+                word >= acquisition.start + MM_FIRST_WORD)
+            use = use & tracking
+            shifts = tracking_gear(used, acquisition.fallback, pull_shifts, tracking_shifts,
+                                   pull_words, fallback_words)
+            loop.form(cycle, mm, word, mm_delay, shifts, use=use)
+            mm_used[:, word] = use
+            used = used + use
+
+            # Lock monitor: large decision errors per block of used words
+            lanes = slice(word * LANES, (word + 1) * LANES)
+            large = np.count_nonzero(np.abs(equalized[:, lanes] - ideals[:, lanes]) >= MONITOR_ERROR,
+                                     axis=1)
+            block_count = np.where(use, block_count + large, block_count)
+            closing = use & (used % MONITOR_WORDS == 0)
+            monitor_lost |= closing & (block_count > MONITOR_LIMIT)
+            block_count = np.where(closing, 0, block_count)
+            at_limit |= use & (np.abs(loop.integrator) >= FREQ_LIMIT)
+        loop.advance(cycle)
+        first_word = cycle - acquisition.first_latency + 1
+        if first_word >= 0:
+            update, target, integrator = acquisition.first_step(first_word, media[first_word],
+                                                                loop.code)
+            loop.accumulator = np.where(update, target, loop.accumulator)
+            loop.integrator = np.where(update, integrator, loop.integrator)
+        if fit_word >= 0:
+            short = acquisition.fallback.copy()
+            update, target, integrator = acquisition.fit(fit_word, media[fit_word], loop.code)
+            loop.accumulator = np.where(update, target, loop.accumulator)
+            loop.integrator = np.where(update, integrator, loop.integrator)
+            short = acquisition.fallback & ~short
+            loop.integrator = np.where(short, -acquisition.frequency, loop.integrator)
         loop.slew()
 
-    return LoopResult(codes, sampler.position, angle_error, mm_error, doubt, words, decisions,
-                      equalized, accumulators, integrators, mm_used)
+    stayed = ~acquisition.fallback & ~at_limit & ~monitor_lost
+    return LoopResult(codes, sampler.position, angle_error, mm_error, words, decisions, equalized,
+                      ideals, accumulators, integrators, mm_used, acquisition.start.copy(),
+                      acquisition.count.copy(), sampler.config.gate_offset, stayed,
+                      acquisition.fallback.copy())
 
 
 # Equalizer design for a plant setting

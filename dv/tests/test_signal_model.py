@@ -148,18 +148,19 @@ def test_mueller_muller_slope_on_data(equalized):
 
 
 def test_mueller_muller_is_unbiased_from_the_first_tracked_word(equalized):
-    # Preamble errors are meaningless by design, so the check starts where the loop
-    # starts using them, two words past the acquisition length
+    # Preamble errors are never used, so the check starts where the loop starts using
+    # them, MM_FIRST_WORD words past the word that started acquisition
     profile, solution = equalized
     offsets = np.array([-3.0, 0.0, 3.0])
     record = signal.sector_record()[:1200]
     sampler = signal.Sampler(record, start_phase=offsets / 128.0, freq_ppm=np.zeros(3),
-                             cycles=110)
+                             cycles=130)
     result = signal.run_loop(sampler, profile, closed=False)
-    first = profile.acq_bits // signal.LANES + signal.SETTLE_WORDS
+    assert np.all(result.start_word == result.start_word[0])
+    first = int(result.start_word[0]) + signal.MM_FIRST_WORD
     last = first + 63
 
-    # Slicer decisions against the record at the equalizer's delay
+    # Viterbi decisions against the record at the equalizer's delay
     samples = np.arange(first * signal.LANES, (last + 1) * signal.LANES)
     symbols = 2.0 * record.astype(np.float64) - 1.0
     wanted = symbols[samples - sampler.config.gate_offset - solution.delay]
