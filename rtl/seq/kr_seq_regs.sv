@@ -38,12 +38,12 @@ module kr_seq_regs #(
     input logic                        sector_event,
 
     // zone frequency
-    input  logic                                  seq_rx_start,
-    input  logic                                  seq_rx_replay,
-    input  logic            [   kr_pkg::ZONE_W-1:0] seq_rx_zone,
-    input  logic                                  tr_seq_freq_valid,
-    input  logic            [kr_pkg::ZONE_FREQ_W-1:0] tr_seq_freq,
-    output kr_pkg::zone_freq_t                    seq_rx_freq,
+    input  logic                                         seq_rx_start,
+    input  logic                                         seq_rx_replay,
+    input  logic               [     kr_pkg::ZONE_W-1:0] seq_rx_zone,
+    input  logic                                         tr_seq_freq_valid,
+    input  logic               [kr_pkg::ZONE_FREQ_W-1:0] tr_seq_freq,
+    output kr_pkg::zone_freq_t                           seq_rx_freq,
 
     // outputs
     output logic                                 restart,
@@ -400,9 +400,8 @@ module kr_seq_regs #(
       writeback_armed_q <= 1'b0;
       writeback_zone_q  <= '0;
     end else if (seq_rx_start) begin
-      writeback_armed_q <= !seq_rx_replay &&
-          !(zone_freq_write && zone_freq_zone == seq_rx_zone);
-      writeback_zone_q <= seq_rx_zone;
+      writeback_armed_q <= !seq_rx_replay && !(zone_freq_write && zone_freq_zone == seq_rx_zone);
+      writeback_zone_q  <= seq_rx_zone;
     end else if (tr_seq_freq_valid || (zone_freq_write && zone_freq_zone == writeback_zone_q)) begin
       writeback_armed_q <= 1'b0;
     end

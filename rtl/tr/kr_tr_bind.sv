@@ -1,7 +1,11 @@
 // Checker binding for timing recovery
 bind kr_tr kr_tr_checker u_checker (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .pi_code    (pi_code),
-    .loop_freeze(loop_freeze)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .pi_code          (pi_code),
+    .loop_freeze      (loop_freeze),
+    .angle_hot        (angle_hot),
+    .iq_valid         (iq_valid),
+    .step_valid       (step_valid),
+    .tr_seq_freq_valid(tr_seq_freq_valid)
 );

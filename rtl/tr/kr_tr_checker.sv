@@ -5,7 +5,11 @@ module kr_tr_checker
     input logic            clk,
     input logic            rst_n,
     input logic [PI_W-1:0] pi_code,
-    input logic            loop_freeze
+    input logic            loop_freeze,
+    input logic            angle_hot,
+    input logic            iq_valid,
+    input logic            step_valid,
+    input logic            tr_seq_freq_valid
 );
 
   localparam logic [PI_W-1:0] SLEW_LIMIT = 16;
@@ -39,5 +43,15 @@ module kr_tr_checker
 
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(pi_code))
   else $error("pi_code unknown");
+
+  // No acquisition update from a hot word or its neighbour
+  assert property (@(posedge clk) disable iff (!rst_n) angle_hot |-> !iq_valid)
+  else $error("angle of a hot word used");
+  assert property (@(posedge clk) disable iff (!rst_n) angle_hot |-> !step_valid)
+  else $error("acquisition step from a hot word");
+
+  // One write-back pulse per read
+  assert property (@(posedge clk) disable iff (!rst_n) tr_seq_freq_valid |=> !tr_seq_freq_valid)
+  else $error("zone frequency written back twice");
 
 endmodule

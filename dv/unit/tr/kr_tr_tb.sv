@@ -541,7 +541,7 @@ module kr_tr_tb #(
     writebacks  = 0;
     read_sector(0.25, 2000.0, 2.0, SECTOR_CYCLES + 8);
     expect_writebacks("cold read", 1, 2000.0);
-    stored = writeback_value;
+    stored                = writeback_value;
 
     // An asperity over the whole preamble leaves no estimate: the fallback
     // starts from the zone's frequency, and nothing is written back
@@ -564,8 +564,9 @@ module kr_tr_tb #(
     join
     plant.asperity_on = 1'b0;
     rms_data = plant.rms_phase_error(DATA1_FIRST, SECTOR_BITS - 1);
-    $display("zone      asperity read: fallback integrator %0d, register %0d, RMS bits %0d-%0d %0.2f %% T",
-             fallback_start, stored, DATA1_FIRST, SECTOR_BITS - 1, 100.0 * rms_data);
+    $display(
+        "zone      asperity read: fallback integrator %0d, register %0d, RMS bits %0d-%0d %0.2f %% T",
+        fallback_start, stored, DATA1_FIRST, SECTOR_BITS - 1, 100.0 * rms_data);
     if (fallback_start !== stored) begin
       errors++;
       $error("the fallback started its integrator at %0d, register %0d", fallback_start, stored);
