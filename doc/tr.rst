@@ -123,9 +123,11 @@ Start
 
 The start word ``s`` is the first word, before word 10 (``START_LIMIT``), with
 ``M >= ACQ_DETECT`` that is not hot. ``ACQ_DETECT`` is a profile field with a
-default of 64. On the default plant the preamble gives ``M`` of 116 to 160,
-the word just before it 29 to 97 and silence with noise at the 30% point
-below 60 nearly always.
+default of 100. On the default plant a word full of preamble gives ``M`` of
+116 to 160, and a word that holds only the preamble's first few bits or the
+tail before them 29 to 97. Such a word's angle is off by up to 27 codes, so the
+default keeps it from starting acquisition. Silence with the noise of the 30%
+point stays far below the threshold.
 
 The start word gives only a first step. Its angle is used at once, with the
 bit centre nearest to the present code:
@@ -430,9 +432,18 @@ none           64    0      1.53% T   2.44% T
 2% RMS         64    1      2.05% T   3.33% T
 =============  ====  =====  ========  =========
 
-The one miss is a start near half a bit with 2% jitter, where the first
-fitted words set the drift too low and the code reaches the bit centre at
-word 19 instead of 18.
+The one miss (3.33% T at 0.495 T and -2,000 ppm with jitter) comes from the
+drift. The fit sets it 10% to 20% low while the first step is under way,
+because the angle's slope is about 1.3 near the bit centre and the fit sees
+the step through it, and the late code then leaves 4 to 7 codes of error on
+words 21 to 25.
+
+These runs use the plant's 16-bit gate lead, where the preamble starts at a
+word boundary. The time from the first preamble bit to bit 128 is fixed, but
+the start word can only begin on a word boundary, so other leads leave up to
+about two words less for the first step. Over leads of 0 to 23 bits without
+noise, leads that are multiples of 8 meet the target at all 64 runs, and the
+others miss it in up to 4 of 64 runs (worst 3.89% T at a lead of 10 bits).
 
 Through a sector with 2% jitter and no noise, from starting phases 0, 0.25,
 0.5 and 0.75 T at both offsets, the RMS error over bits 192 to 37,711 is

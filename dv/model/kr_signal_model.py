@@ -83,7 +83,7 @@ class Profile:
     acq_kp_shift: int = 5
     acq_ki_shift: int = 9
     acq_bits: int = 128
-    acq_detect: int = 64
+    acq_detect: int = 100
     trk_kp_shift: int = 7
     trk_ki_shift: int = 13
     fallback_bits: int = 1024

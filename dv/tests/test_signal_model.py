@@ -12,6 +12,7 @@ ROOT = os.path.abspath(os.path.join(HERE, "..", ".."))
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 
 import kr_plant_model as plant  # noqa: E402
+import kr_det_model as det  # noqa: E402
 import kr_signal_model as signal  # noqa: E402
 
 # Use case 3 limits, in fractions of T
@@ -247,3 +248,120 @@ def test_acquisition_with_jitter_every_phase(jitter_all):
 @pytest.mark.sweep
 def test_tracking_through_a_sector_every_phase(jitter_all):
     check_sector(jitter_all)
+
+
+# Use case 3 at the phases next to half a bit, noise-free
+UC3_PHASES = np.concatenate([np.arange(24) / 24.0 - 0.5,
+                             [0.49, 0.495, 0.499, 0.4999, -0.49, -0.495, -0.499, -0.4999]])
+
+
+def test_acquisition_next_to_half_a_bit(equalized):
+    profile, _ = equalized
+    result, phases, offsets = signal.sweep(profile, UC3_PHASES, OFFSETS_PPM, cycles=40)
+    rms = result.rms(WINDOW_FIRST, WINDOW_LAST)
+    report("preamble bits 128 to 191", phases, offsets, rms)
+    failed = np.count_nonzero(rms >= ACQUIRED_RMS)
+    assert failed == 0, f"{failed} of {len(rms)} runs fail, worst {100 * rms.max():.2f}% T"
+
+
+@pytest.mark.parametrize("gate_offset", [0, 8, 24, 64])
+def test_acquisition_at_other_gate_leads(equalized, gate_offset):
+    """The start word follows the preamble wherever the gate rose within the allowed lead, at
+    leads of whole words."""
+    profile, _ = equalized
+    config = plant.PlantConfig(gate_offset=gate_offset)
+    phases = np.array([-0.5, -0.25, 0.0, 0.25, 0.45])
+    result, phases, offsets = signal.sweep(profile, phases, OFFSETS_PPM, config=config,
+                                           cycles=40 + gate_offset // signal.LANES)
+    rms = result.rms(WINDOW_FIRST, WINDOW_LAST)
+    report(f"lead {gate_offset} bits, preamble bits 128 to 191", phases, offsets, rms)
+    first_word = gate_offset // signal.LANES
+    assert np.all((result.start_word >= first_word - 1) & (result.start_word <= first_word + 1))
+    assert np.all(rms < ACQUIRED_RMS)
+
+
+# Fit gains
+def test_fit_gains_tend_to_the_least_squares_line(monkeypatch):
+    """With no frequency prior the Kalman gains are those of a least-squares line."""
+    monkeypatch.setattr(signal, "FREQUENCY_PRIOR", 1e12)
+    for count, (alpha, beta) in enumerate(signal.fit_gain_table(False), start=1):
+        if count == 1:
+            assert (alpha, beta) == (1.0, 0.0)
+            continue
+        assert alpha == pytest.approx(2.0 * (2 * count - 1) / (count * (count + 1)), rel=1e-6)
+        assert beta == pytest.approx(6.0 / (count * (count + 1)), rel=1e-6)
+
+
+def test_fit_gains_with_a_known_frequency_average_the_phase(monkeypatch):
+    """With the frequency known exactly the phase gain is 1/n and the frequency gain 0."""
+    monkeypatch.setattr(signal, "ZONE_PRIOR", 0.0)
+    for count, (alpha, beta) in enumerate(signal.fit_gain_table(True), start=1):
+        assert alpha == pytest.approx(1.0 / count, rel=1e-9)
+        assert beta == pytest.approx(0.0, abs=1e-12)
+
+
+# Decision device
+def test_levels_of_the_default_target():
+    # 16 (x0 - x4) + 32 (x1 - x3) takes every multiple of 32 from -96 to 96
+    assert list(signal.target_levels(signal.DEFAULT_TARGET)) == [-96, -64, -32, 0, 32, 64, 96]
+
+
+def windowed_decisions(target, samples, before=8, after=8):
+    runs = samples.shape[0]
+    device = signal.WindowViterbi(target, runs, before, after)
+    decided = []
+    for start in range(0, samples.shape[1], signal.LANES):
+        _, _, symbols = device.step(samples[:, start:start + signal.LANES])
+        decided.append(symbols)
+    return np.concatenate(decided[device.lag_words:], axis=1)
+
+
+def test_window_viterbi_decides_a_noiseless_record():
+    rng = np.random.default_rng(12)
+    target = (12, 29, 7, -25, -14)
+    symbols = 2.0 * rng.integers(0, 2, (3, 1600)) - 1.0
+    samples = np.array([np.convolve(row, target)[:row.size] for row in symbols])
+    decided = windowed_decisions(target, samples)
+    assert np.array_equal(decided, symbols[:, :decided.shape[1]])
+
+
+def test_window_viterbi_against_the_whole_record_detector():
+    """In noise the short windows agree with the sector-long detector of the detector model."""
+    rng = np.random.default_rng(13)
+    bits = rng.integers(0, 2, 4000)
+    clean = det.noiseless(bits, signal.DEFAULT_TARGET)
+    samples = np.clip(np.rint(clean + rng.normal(0.0, 10.0, bits.size)), -128, 127)
+    decided = windowed_decisions(signal.DEFAULT_TARGET, samples[None, :])[0]
+    whole = det.detect_float(samples.astype(np.int64), target=signal.DEFAULT_TARGET).hard
+    count = decided.size
+    agree = np.mean((decided > 0) == (whole[:count] == 1))
+    wrong = np.mean((decided > 0) != (bits[:count] == 1))
+    print(f"agreement with the whole-record detector {agree:.4f}, bit errors {wrong:.4f}")
+    assert agree > 0.99
+    assert wrong < 0.01
+
+
+# Lock rule
+def fake_result(error):
+    """A loop result whose samples sit `error` T from their bit centres."""
+    samples = np.arange(error.shape[1])
+    position = samples[None, :] - 16 + 0.5 + error
+    empty = np.zeros((error.shape[0], 1))
+    return signal.LoopResult(empty, position, empty, empty, empty, empty, empty, empty, empty,
+                             empty, empty, np.zeros(error.shape[0]), np.zeros(error.shape[0]))
+
+
+def test_lock_rule():
+    rng = np.random.default_rng(14)
+    length = 20000
+    error = rng.normal(0.0, 0.03, (4, length))
+    # A whole-bit slip over 400 samples, and a stretch of 2,000 samples at 12% T RMS
+    error[1, 9000:9400] += np.linspace(0.0, 1.0, 400)
+    error[1, 9400:] += 1.0
+    error[2, 12000:14000] = rng.normal(0.0, 0.12, 2000)
+    # A stretch at 8% T RMS, inside the rule
+    error[3, 12000:14000] = rng.normal(0.0, 0.08, 2000)
+    lost, worst, slip = fake_result(error).lock_lost(last_bit=length - 40)
+    print("worst window RMS", np.round(worst, 3), "largest 64-sample mean", np.round(slip, 3))
+    assert list(lost) == [False, True, True, False]
+    assert slip[1] > signal.SLIP_LIMIT
