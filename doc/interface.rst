@@ -342,15 +342,13 @@ codes per cycle, and is minus the code's drift: at a +2,000 ppm frequency
 offset the code falls by 2.048 codes a cycle and FREQ reads about -8,389
 (0x3DF3B). KNOWN (bit 31) says that FREQ holds a measured value.
 
-When a READ loses its preamble estimate to an asperity and its loop pulls in
-on data, the integrator starts from FREQ if KNOWN is set (from zero if not). A
-read with a clean preamble takes the frequency of its own estimate. At the end of a read that stayed in lock, its integrator is written into the
-zone's FREQ and KNOWN is set, one cycle after the timing loop sees the read
-gate fall. A read stays in lock when its preamble estimate was not lost to an
-asperity and its integrator never sat at its limit (10,240 either way) while it
-tracked. Any other read leaves the word as it was. A REDECODE neither reads
-nor writes the word. Software may write the word at any time, also to set a
-zone's frequency before its first read or to clear KNOWN.
+A READ takes its zone's word as it starts and, if the read stayed in lock,
+writes its integrator back into FREQ with KNOWN set one cycle after the timing
+loop sees the read gate fall. Any other read leaves the word as it was. How a
+read uses FREQ and what staying in lock means are given in the timing
+recovery specification (sections Zone frequency and Lock). A REDECODE neither
+reads nor writes the word. Software may write the word at any time, also to
+set a zone's frequency before its first read or to clear KNOWN.
 
 Zone profiles
 ~~~~~~~~~~~~~

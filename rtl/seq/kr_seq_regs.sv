@@ -38,12 +38,13 @@ module kr_seq_regs #(
     input logic                        sector_event,
 
     // zone frequency
-    input  logic                                         seq_rx_start,
-    input  logic                                         seq_rx_replay,
-    input  logic               [     kr_pkg::ZONE_W-1:0] seq_rx_zone,
-    input  logic                                         tr_seq_freq_valid,
-    input  logic               [kr_pkg::ZONE_FREQ_W-1:0] tr_seq_freq,
-    output kr_pkg::zone_freq_t                           seq_rx_freq,
+    input  logic                           seq_rx_start,
+    input  logic                           seq_rx_replay,
+    input  logic [     kr_pkg::ZONE_W-1:0] seq_rx_zone,
+    input  logic                           tr_seq_freq_valid,
+    input  logic [kr_pkg::ZONE_FREQ_W-1:0] tr_seq_freq,
+    output logic [kr_pkg::ZONE_FREQ_W-1:0] seq_rx_freq,
+    output logic                           seq_rx_freq_known,
 
     // outputs
     output logic                                 restart,
@@ -426,6 +427,7 @@ module kr_seq_regs #(
   end
 
   // The zone's frequency as the read starts
-  assign seq_rx_freq = zone_freq_q[seq_rx_zone];
+  assign seq_rx_freq = zone_freq_q[seq_rx_zone].value;
+  assign seq_rx_freq_known = zone_freq_q[seq_rx_zone].known;
 
 endmodule

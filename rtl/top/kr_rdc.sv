@@ -89,7 +89,8 @@ module kr_rdc
   logic seq_rx_start;
   rx_cmd_t seq_rx_cmd;
   profile_t seq_rx_profile;
-  zone_freq_t seq_rx_freq;
+  logic [ZONE_FREQ_W-1:0] seq_rx_freq;
+  logic seq_rx_freq_known;
   logic tr_seq_freq_valid;
   logic [ZONE_FREQ_W-1:0] tr_seq_freq;
   logic rx_seq_busy;
@@ -278,6 +279,7 @@ module kr_rdc
       .seq_rx_cmd          (seq_rx_cmd),
       .seq_rx_profile      (seq_rx_profile),
       .seq_rx_freq         (seq_rx_freq),
+      .seq_rx_freq_known   (seq_rx_freq_known),
       .tr_seq_freq_valid   (tr_seq_freq_valid),
       .tr_seq_freq         (tr_seq_freq),
       .rx_seq_busy         (rx_seq_busy),
@@ -351,6 +353,7 @@ module kr_rdc
       .seq_rx_cmd       (seq_rx_cmd),
       .seq_rx_profile   (seq_rx_profile),
       .seq_rx_freq      (seq_rx_freq),
+      .seq_rx_freq_known(seq_rx_freq_known),
       .fe_eq_valid      (fe_eq_valid),
       .fe_eq_sample     (fe_eq_sample),
       .fe_ta_flag       (fe_ta_flag),

@@ -13,26 +13,27 @@ module kr_tr
     parameter int unsigned FREQ_LIMIT = 10240,
     parameter int DOUBT_LIMIT = 24
 ) (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
-    input  logic       [      LANES-1:0][ADC_W-1:0] adc_sample,
-    input  logic                                    read_gate,
-    input  logic                                    seq_rx_start,
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic     [      LANES-1:0][ADC_W-1:0] adc_sample,
+    input  logic                                  read_gate,
+    input  logic                                  seq_rx_start,
     // verilator lint_off UNUSEDSIGNAL
     // Only the replay flag, the target and the timing fields are ours
-    input  rx_cmd_t                                 seq_rx_cmd,
-    input  profile_t                                seq_rx_profile,
+    input  rx_cmd_t                               seq_rx_cmd,
+    input  profile_t                              seq_rx_profile,
     // verilator lint_on UNUSEDSIGNAL
-    input  zone_freq_t                              seq_rx_freq,
-    input  logic                                    fe_eq_valid,
-    input  logic       [      LANES-1:0][ EQ_W-1:0] fe_eq_sample,
-    input  logic                                    fe_ta_flag,
-    output logic       [       PI_W-1:0]            pi_code,
-    output logic                                    tr_seq_freq_valid,
-    output logic       [ZONE_FREQ_W-1:0]            tr_seq_freq,
-    output logic                                    tr_adapt_valid,
-    output logic       [      LANES-1:0]            tr_adapt_decision,
-    output logic       [      LANES-1:0][ EQ_W-1:0] tr_adapt_error
+    input  logic     [ZONE_FREQ_W-1:0]            seq_rx_freq,
+    input  logic                                  seq_rx_freq_known,
+    input  logic                                  fe_eq_valid,
+    input  logic     [      LANES-1:0][ EQ_W-1:0] fe_eq_sample,
+    input  logic                                  fe_ta_flag,
+    output logic     [       PI_W-1:0]            pi_code,
+    output logic                                  tr_seq_freq_valid,
+    output logic     [ZONE_FREQ_W-1:0]            tr_seq_freq,
+    output logic                                  tr_adapt_valid,
+    output logic     [      LANES-1:0]            tr_adapt_decision,
+    output logic     [      LANES-1:0][ EQ_W-1:0] tr_adapt_error
 );
 
   localparam int unsigned IQ_W = ADC_W + 3;
@@ -57,7 +58,7 @@ module kr_tr
   logic signed [RAW_SUM_W-1:0] raw_sum;
   logic signed [RAW_SUM_W-1:0] raw_sum_q;
   logic [HOT_DEPTH-1:0] hot_q;
-  logic threshold_known_q;
+  logic hot_check_q;
   logic signed [RAW_SUM_W-1:0] hot_threshold_q;
   logic read_gate_q;
   logic read_gate_rise;
@@ -127,8 +128,8 @@ module kr_tr
       zone_known_q <= 1'b0;
       zone_integ_q <= '0;
     end else if (seq_rx_start) begin
-      zone_known_q <= seq_rx_freq.known && !seq_rx_cmd.replay;
-      zone_integ_q <= signed'(seq_rx_freq.value);
+      zone_known_q <= seq_rx_freq_known && !seq_rx_cmd.replay;
+      zone_integ_q <= signed'(seq_rx_freq);
     end
   end
 
@@ -146,22 +147,23 @@ module kr_tr
   end
 
   // Until this read's profile arrives no word counts as hot, because the
-  // threshold of the last read may not be this zone's
+  // threshold of the last read may not be this zone's. A zero threshold
+  // turns the check off.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hot_q <= '0;
-      threshold_known_q <= 1'b0;
+      hot_check_q <= 1'b0;
       hot_threshold_q <= '0;
     end else begin
       hot_q <= {
         hot_q[HOT_DEPTH-2:0],
-        threshold_known_q && (raw_sum_q > hot_threshold_q || raw_sum_q < -hot_threshold_q)
+        hot_check_q && (raw_sum_q > hot_threshold_q || raw_sum_q < -hot_threshold_q)
       };
       if (seq_rx_start) begin
-        threshold_known_q <= 1'b1;
-        hot_threshold_q   <= RAW_SUM_W'({seq_rx_profile.ta_threshold, 1'b0});
+        hot_check_q <= seq_rx_profile.ta_threshold != '0;
+        hot_threshold_q <= RAW_SUM_W'({seq_rx_profile.ta_threshold, 1'b0});
       end else if (read_gate_rise) begin
-        threshold_known_q <= 1'b0;
+        hot_check_q <= 1'b0;
       end
     end
   end

@@ -28,7 +28,8 @@ module kr_tr_tb #(
   logic seq_rx_start;
   rx_cmd_t seq_rx_cmd;
   profile_t seq_rx_profile;
-  zone_freq_t seq_rx_freq;
+  logic [ZONE_FREQ_W-1:0] seq_rx_freq;
+  logic seq_rx_freq_known;
   logic tr_seq_freq_valid;
   logic [ZONE_FREQ_W-1:0] tr_seq_freq;
   logic fe_eq_valid;
@@ -62,6 +63,7 @@ module kr_tr_tb #(
       .seq_rx_cmd       (seq_rx_cmd),
       .seq_rx_profile   (seq_rx_profile),
       .seq_rx_freq      (seq_rx_freq),
+      .seq_rx_freq_known(seq_rx_freq_known),
       .fe_eq_valid      (fe_eq_valid),
       .fe_eq_sample     (fe_eq_sample),
       .fe_ta_flag       (fe_ta_flag),
@@ -538,15 +540,16 @@ module kr_tr_tb #(
 
     // Cold read
     seq_rx_freq = '0;
-    writebacks  = 0;
+    seq_rx_freq_known = 1'b0;
+    writebacks = 0;
     read_sector(0.25, 2000.0, 2.0, SECTOR_CYCLES + 8);
     expect_writebacks("cold read", 1, 2000.0);
     stored                = writeback_value;
 
     // An asperity over the whole preamble leaves no estimate: the fallback
     // starts from the zone's frequency, and nothing is written back
-    seq_rx_freq.known     = 1'b1;
-    seq_rx_freq.value     = stored;
+    seq_rx_freq_known     = 1'b1;
+    seq_rx_freq           = stored;
     plant.asperity_on     = 1'b1;
     plant.asperity_start  = 0;
     plant.asperity_length = ASPERITY_BITS;
@@ -587,17 +590,18 @@ module kr_tr_tb #(
   endtask
 
   initial begin
-    trace          = $test$plusargs("trace");
-    errors         = 0;
-    worst_preamble = 0.0;
-    watch          = 1'b0;
-    trace_slot     = 0;
-    rst_n          = 1'b0;
-    read_gate      = 1'b0;
-    seq_rx_start   = 1'b0;
-    seq_rx_cmd     = '0;
-    seq_rx_freq    = '0;
-    seq_rx_profile = profile_default();
+    trace             = $test$plusargs("trace");
+    errors            = 0;
+    worst_preamble    = 0.0;
+    watch             = 1'b0;
+    trace_slot        = 0;
+    rst_n             = 1'b0;
+    read_gate         = 1'b0;
+    seq_rx_start      = 1'b0;
+    seq_rx_cmd        = '0;
+    seq_rx_freq       = '0;
+    seq_rx_freq_known = 1'b0;
+    seq_rx_profile    = profile_default();
     for (int i = 0; i < HISTORY; i++) raw_history[i] = 0;
     for (int k = 0; k < FE_LATENCY; k++) eq_pipe[k] = '0;
 
