@@ -39,6 +39,11 @@ module kr_tr
   localparam int unsigned IQ_W = ADC_W + 3;
   localparam int unsigned RAW_SUM_W = ADC_W + 4;
   localparam int unsigned HOT_DEPTH = 3;
+  localparam int unsigned BLOCK_WORDS_W = 6;
+  localparam int unsigned LANE_COUNT_W = $clog2(LANES + 1);
+  localparam int unsigned BLOCK_COUNT_W = BLOCK_WORDS_W + LANE_COUNT_W;
+  localparam int unsigned LOCK_LIMIT = 64;
+  localparam logic signed [EQ_W-1:0] LARGE_ERROR = 32;
   localparam int unsigned PD_W = 10;
   localparam int unsigned PD_LATENCY = 6;
   localparam int unsigned ACQ_DELAY = PI_LATENCY + 5;
@@ -104,6 +109,11 @@ module kr_tr
   logic integ_at_limit;
   logic track_end;
   logic estimate_lost;
+  logic [LANE_COUNT_W-1:0] large_errors;
+  logic monitor_word;
+  logic [BLOCK_WORDS_W-1:0] monitor_words_q;
+  logic [BLOCK_COUNT_W-1:0] monitor_count_q;
+  logic monitor_tripped_q;
   logic lock_broken;
   logic lock_held_q;
 
@@ -316,11 +326,47 @@ module kr_tr
       .pi_code           (pi_code)
   );
 
+  // Lock monitor. Once tracking uses the Mueller-Muller error we count, in
+  // blocks of 64 words, the samples whose decision error is 32 or more, and
+  // a block with more than 64 of them trips the monitor for the read.
+  always_comb begin
+    large_errors = '0;
+    for (int unsigned i = 0; i < LANES; i++) begin
+      if (signed'(dfe_error[i]) >= LARGE_ERROR || signed'(dfe_error[i]) <= -LARGE_ERROR) begin
+        large_errors = large_errors + 1'b1;
+      end
+    end
+  end
+
+  assign monitor_word = use_mm && dfe_valid && !dfe_flag;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      monitor_words_q   <= '0;
+      monitor_count_q   <= '0;
+      monitor_tripped_q <= 1'b0;
+    end else if (loop_sync) begin
+      monitor_words_q   <= '0;
+      monitor_count_q   <= '0;
+      monitor_tripped_q <= 1'b0;
+    end else if (monitor_word) begin
+      monitor_words_q <= monitor_words_q + 1'b1;
+      if (monitor_words_q == '1) begin
+        monitor_count_q <= '0;
+        if (monitor_count_q + BLOCK_COUNT_W'(large_errors) > BLOCK_COUNT_W'(LOCK_LIMIT)) begin
+          monitor_tripped_q <= 1'b1;
+        end
+      end else begin
+        monitor_count_q <= monitor_count_q + BLOCK_COUNT_W'(large_errors);
+      end
+    end
+  end
+
   // Frequency write-back. A read stays in lock when its estimate was never
   // lost to an asperity and its integrator never sat at the limit while it
   // tracked; at the end of its tracking the integrator goes to the zone's
   // register.
-  assign lock_broken = estimate_lost || (use_track_gains && integ_at_limit);
+  assign lock_broken = estimate_lost || (use_track_gains && integ_at_limit) || monitor_tripped_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -587,6 +587,21 @@ module kr_tr_tb #(
     read_sector(0.0, -2000.0, 0.0, SECTOR_CYCLES + 8);
     seq_rx_cmd.replay = 1'b0;
     expect_writebacks("replay", 0, 0.0);
+
+    // At 12 dB the equalized noise is about 30 LSB RMS, so far more than 64
+    // samples of a 64-word block miss their ideal sample by 32 or more: the
+    // lock monitor trips and nothing is written back
+    plant.awgn_on = 1'b1;
+    plant.snr_db  = 12.0;
+    writebacks    = 0;
+    read_sector(0.0, 2000.0, 2.0, SECTOR_CYCLES + 8);
+    plant.awgn_on = 1'b0;
+    $display("zone      12 dB read: lock monitor %s", dut.monitor_tripped_q ? "tripped" : "held");
+    if (dut.monitor_tripped_q !== 1'b1) begin
+      errors++;
+      $error("the lock monitor did not trip at 12 dB");
+    end
+    expect_writebacks("12 dB read", 0, 0.0);
   endtask
 
   initial begin
