@@ -466,7 +466,9 @@ Channel reset alone
 ~~~~~~~~~~~~~~~~~~~
 
 ``rst_ch_n`` low clears every channel register, the queue, the codeword
-buffers and every sector in flight. The host side samples ``rst_ch_n``
+buffers and every sector in flight. A low pulse of any length, even shorter
+than a ``clk_ch`` cycle, is a full channel reset: the block remembers it until
+the channel logic has been in reset. The host side samples ``rst_ch_n``
 through a synchronizer and closes its ports from its own registers:
 ``cmd_axis_tready`` goes low after the handshake in progress,
 ``cpl_axis_tvalid`` is only lowered once any beat it offers has been taken,

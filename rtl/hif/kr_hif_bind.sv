@@ -35,6 +35,7 @@ bind kr_hif kr_hif_checker u_checker (
 
 bind kr_hif_reset kr_hif_reset_checker u_reset_checker (
     .clk_ch          (clk_ch),
+    .ch_port_rst_n   (ch_port_rst_n),
     .ch_core_rst_in_n(ch_core_rst_in_n),
     .ch_core_rst_n   (ch_core_rst_n)
 );

@@ -1,8 +1,8 @@
-// Reset qualification for the host interface. The raw channel reset is
-// synchronized into the host clock, the host side closes its ports, and only
-// then is the channel core reset granted, so no transfer is ever taken by
-// channel logic in reset. The ports reopen once the channel is back and both
-// FIFOs are empty.
+// Reset qualification for the host interface. A raw channel reset, however
+// short, sets a request that is synchronized into the host clock; the host
+// side closes its ports, and only then is the channel core reset granted, so
+// no transfer is ever taken by channel logic in reset. The ports reopen once
+// the channel is back and both FIFOs are empty.
 module kr_hif_reset (
     input  logic clk_host,
     input  logic rst_host_n,
@@ -30,10 +30,30 @@ module kr_hif_reset (
       .sync_rst_n(host_rst_n)
   );
 
-  // Raw channel reset seen in the host clock. It reads as asserted until the
-  // synchronizer has refilled after a host reset, so the grant below never
-  // lets the channel out of reset early.
-  logic [1:0] host_settled_q;
+  // Channel reset request. Any low pulse on rst_ch_n sets it at once, and it
+  // holds until the core has been seen in reset with the raw reset released.
+  // A pulse too short for the host clock to see still resets the whole
+  // channel this way.
+  logic ch_reset_req_q;
+  logic ch_core_seen;
+
+  always_ff @(posedge clk_ch or negedge rst_ch_n) begin
+    if (!rst_ch_n) begin
+      ch_reset_req_q <= 1'b1;
+    end else if (ch_core_seen && ch_port_rst_n) begin
+      ch_reset_req_q <= 1'b0;
+    end
+  end
+
+  // Channel reset request seen in the host clock. It reads as asserted until
+  // the synchronizer has refilled after a host reset, so the grant below
+  // never lets the channel out of reset early. The host side counts as
+  // settled only once a request left from a joint power-up has had time to
+  // clear, about two host cycles on the channel side and two through the
+  // synchronizer, so that power-up does not look like a channel reset.
+  localparam int unsigned SETTLE_CYCLES = 5;
+
+  logic [SETTLE_CYCLES-1:0] host_settled_q;
 
   kr_cdc_sync #(
       .WIDTH      (1),
@@ -41,7 +61,7 @@ module kr_hif_reset (
   ) u_ch_reset_sync (
       .clk  (clk_host),
       .rst_n(host_rst_n),
-      .d    (!rst_ch_n),
+      .d    (ch_reset_req_q),
       .q    (host_ch_reset)
   );
 
@@ -49,11 +69,11 @@ module kr_hif_reset (
     if (!host_rst_n) begin
       host_settled_q <= '0;
     end else begin
-      host_settled_q <= {host_settled_q[0], 1'b1};
+      host_settled_q <= {host_settled_q[SETTLE_CYCLES-2:0], 1'b1};
     end
   end
 
-  assign host_settled = host_settled_q[1];
+  assign host_settled = host_settled_q[SETTLE_CYCLES-1];
 
   // Port state
   logic host_close;
@@ -89,7 +109,7 @@ module kr_hif_reset (
   // closed its ports or is itself in reset.
   logic ch_core_rst_in_n;
 
-  assign ch_core_rst_in_n = rst_ch_n || (!host_grant_q && rst_host_n);
+  assign ch_core_rst_in_n = !ch_reset_req_q || (!host_grant_q && rst_host_n);
 
   // The core's release is held back CH_RESET_HOLD cycles in all after the
   // synchronizer input rises. The PI code returns to its reset value when the
@@ -114,6 +134,17 @@ module kr_hif_reset (
       ch_core_rst_n  <= ch_core_hold_q[HOLD_STAGES-1];
     end
   end
+
+  // The core's reset as the channel clock sees it, for the request above
+  kr_cdc_sync #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_ch_core_seen_sync (
+      .clk  (clk_ch),
+      .rst_n(rst_ch_n),
+      .d    (!ch_core_sync_rst_n),
+      .q    (ch_core_seen)
+  );
 
   kr_reset_sync u_ch_port_reset_sync (
       .clk       (clk_ch),

@@ -1,12 +1,17 @@
 // Channel reset release assertions
 module kr_hif_reset_checker (
     input logic clk_ch,
+    input logic ch_port_rst_n,
     input logic ch_core_rst_in_n,
     input logic ch_core_rst_n
 );
 
   localparam int unsigned COUNT_W = $clog2(kr_pkg::CH_RESET_HOLD + 1);
   localparam logic [COUNT_W-1:0] HOLD = COUNT_W'(kr_pkg::CH_RESET_HOLD);
+
+  // The host side closes its ports within a few of its cycles, about a dozen
+  // channel cycles; we allow 64
+  localparam int unsigned CORE_RESET_BOUND = 64;
 
   // Edges since the synchronizer input was last released
   logic [COUNT_W-1:0] released_edges_q;
@@ -26,5 +31,9 @@ module kr_hif_reset_checker (
   // and no later
   assert property (@(posedge clk_ch) released_edges_q == HOLD |-> ch_core_rst_n)
   else $error("channel core still in reset %0d cycles after the release", HOLD);
+
+  // A raw reset of any length resets the core
+  assert property (@(posedge clk_ch) $fell(ch_port_rst_n) |-> ##[0:CORE_RESET_BOUND] !ch_core_rst_n)
+  else $error("raw channel reset not followed by a core reset");
 
 endmodule
