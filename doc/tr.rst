@@ -164,37 +164,40 @@ by the count ``n`` of fitted words (1 for word ``s + 1``):
 codes) and ``f`` its drift in 1/4096 codes per word, limited to
 ``FREQ_LIMIT``. The centre is chosen for the last time at ``n = 1`` and kept
 to the end of the read, so the code never jumps between bit centres. The
-gains are those of a Kalman filter of phase and frequency with an angle
-variance of 2 codes squared, started on the first angle with a frequency
-prior of 16 (codes per word) squared on a cold read and 0.01 with the zone
-frequency known. On a cold read they are close to the gains of a
-least-squares line through every angle so far, ``2(2n-1)/(n(n+1))`` and
-``6/(n(n+1))``. The table holds them in 1/1024:
+gains on a cold read are those of a Kalman filter of phase and frequency with
+an angle variance of 2 codes squared, started on the first angle with a
+frequency prior of 16 (codes per word) squared. They are close to the gains of
+a least-squares line through every angle so far, ``2(2n-1)/(n(n+1))`` and
+``6/(n(n+1))``. With the zone frequency known the frequency is kept and the
+phase is the mean of the angles (``1/n`` and 0). A zone word written back by an
+earlier read is good to about 0.02 codes a word, while a 21-word fit at the
+30% point is only good to about 0.35, so the fit does not touch it. The table
+holds the gains in 1/1024:
 
 ====  ============  ===========  ============  ===========
 n     alpha cold    beta cold    alpha known   beta known
 ====  ============  ===========  ============  ===========
 1     1024          0            1024          0
-2     922           819          513           3
-3     823           482          346           5
-4     706           300          267           7
-5     609           202          224           10
-6     534           145          200           12
-7     474           109          187           13
-8     426           85           180           15
-9     386           68           177           16
-10    353           56           176           16
-11    326           46           176           17
-12    302           39           176           16
-13    281           34           175           16
-14    263           29           174           16
-15    247           26           173           15
-16    233           23           171           14
-17    221           20           168           13
-18    210           18           165           13
-19    199           16           162           12
-20    190           15           158           11
-21    182           13           154           11
+2     922           819          512           0
+3     823           482          341           0
+4     706           300          256           0
+5     609           202          205           0
+6     534           145          171           0
+7     474           109          146           0
+8     426           85           128           0
+9     386           68           114           0
+10    353           56           102           0
+11    326           46           93            0
+12    302           39           85            0
+13    281           34           79            0
+14    263           29           73            0
+15    247           26           68            0
+16    233           23           64            0
+17    221           20           60            0
+18    210           18           57            0
+19    199           16           54            0
+20    190           15           51            0
+21    182           13           49            0
 ====  ============  ===========  ============  ===========
 
 Products are rounded half up to 1/4096 codes. The model computes the table
@@ -219,8 +222,11 @@ is, and the integrator is loaded from the zone frequency when KNOWN is set and
 from zero when not. With 1 to 7 fitted words the phase of the fit is kept, and
 the integrator is loaded from the zone frequency when it is known. In both
 cases tracking starts from word ``s + 24`` (``s`` = 10 when no start was found)
-and holds the pull-in gains for ``fallback_bits / 8`` used words before the
-schedule below begins. A fit that ends with 8 words or more is kept, and the
+and pulls in the phase alone, with the pull-in Kp shift and the tracking Ki
+shift, for ``fallback_bits / 8`` used words, and then takes the tracking
+shifts. A frequency pull from a phase far from the bit centre ran the
+integrator into its limit in the model, so the fallback trusts the zone's
+frequency. A fit that ends with 8 words or more is kept, and the
 loop coasts on it through the asperity.
 
 Tracking loop
@@ -266,9 +272,24 @@ the tracking shifts:
    ki_shift = min(acq_ki_shift + 2 k,   trk_ki_shift)
 
 ``used`` counts the errors used since tracking started, and ``step`` is the
-acquisition length field of TIMING_ACQ in bits divided by 8. After a fallback
-``used`` starts at ``-fallback_bits / 8``, and the pull-in shifts hold while it
-is negative.
+acquisition length field of TIMING_ACQ in bits divided by 8. A fallback read
+does not follow this schedule (see above).
+
+The defaults come from the model at the 30% point with 2% jitter at
++2,000 ppm, where the acquisition leaves about 9 codes RMS of phase error and
+0.35 codes a word of frequency error on a cold read:
+
+===========  ========  ========  ============  ==================
+Register     Kp shift  Ki shift  Length        Reset value
+===========  ========  ========  ============  ==================
+TIMING_ACQ   5         9         128 bits      ``0x0080_0095``
+TIMING_TRK   8         14        1,024 bits    ``0x0400_00E8``
+===========  ========  ========  ============  ==================
+
+With these shifts the pull-in gains hold for 16 used errors, step at 16 and
+48, and reach the tracking shifts after 112 used errors (896 bits). Larger
+pull-in gains (Ki shift 6 to 8) made the loop unstable at the 30% point, and
+longer pull-in steps raised the error over the first 1,200 bits.
 
 Sign conventions
 ~~~~~~~~~~~~~~~~
@@ -335,10 +356,12 @@ The second part is a cycle slip, which shifts every later bit and fails the
 sector whatever the decoder does.
 
 The unit cannot see the bit grid, so it judges lock by its own decisions. It
-counts, in blocks of 64 words from the first used error, the samples whose
-``|y - yhat|`` is 32 or more. A read stayed in lock when it did not fall back,
-its integrator never sat at ``FREQ_LIMIT`` while it tracked, and no block
-counted more than 64 such samples. At the fall of the read gate such a read
+counts, in blocks of 64 used words from the first used error, the samples
+whose ``|y - yhat|`` is 32 or more. A read stayed in lock when it did not fall
+back, its integrator never sat at ``FREQ_LIMIT`` while it tracked, and no block
+counted more than 32 such samples. In lock at the 30% point a block counts
+about 17 (the noise alone passes 32 in 3.3% of the samples), and a slipping
+loop counts 35 to 55. At the fall of the read gate such a read
 writes its integrator back with ``tr_seq_freq_valid``, and any other read
 writes nothing. A replay never writes.
 
@@ -364,8 +387,17 @@ first unflagged word past the preamble, with the pull-in gains because no
 error has been used yet.
 
 An asperity that covers the whole preamble and SM1 leaves no fit. The loop
-coasts on the zone frequency and pulls in the phase on data. The
-shortest clean stretch before SM2 that this needs is given in the results.
+coasts on the zone frequency and pulls in the phase on data. From a phase near
+half a bit the Mueller-Muller error on Viterbi decisions has a false lock
+point about 0.42 T from the bit centre, where the decisions fit the shifted
+samples well enough to give no error, and the model stayed there for more than
+300 words. During a fallback pull-in, the first lock-monitor block that counts
+more than 24 large errors (``KICK_LIMIT``, below the monitor's limit because
+a false lock at 1 dB above the 1% point counts only 24 to 46) therefore moves
+the accumulator by 64 codes (half a bit). This happens once per read. Errors of words
+sampled before the moved code takes effect (the word of the cycle after the
+move plus ``PI_LATENCY + 1``) are not used, because the loop would take the
+move itself for an error and undo it.
 
 Replay and reset
 ----------------
@@ -433,10 +465,8 @@ none           64    0      1.53% T   2.44% T
 =============  ====  =====  ========  =========
 
 The one miss (3.33% T at 0.495 T and -2,000 ppm with jitter) comes from the
-drift. The fit sets it 10% to 20% low while the first step is under way,
-because the angle's slope is about 1.3 near the bit centre and the fit sees
-the step through it, and the late code then leaves 4 to 7 codes of error on
-words 21 to 25.
+drift, which the fit sets 10% to 20% low in that run, so the code lags by 4 to
+7 codes on words 21 to 25.
 
 These runs use the plant's 16-bit gate lead, where the preamble starts at a
 word boundary. The time from the first preamble bit to bit 128 is fixed, but

@@ -38,7 +38,7 @@ MM_FIRST_WORD = 24
 HOT_FACTOR = 2
 ANGLE_VARIANCE = 2.0
 FREQUENCY_PRIOR = 16.0
-ZONE_PRIOR = 0.01
+ZONE_PRIOR = 0.0
 HOT_GUARD_WORDS = 1
 START_LIMIT = 10
 FIT_MIN_WORDS = 8
@@ -61,7 +61,8 @@ SLIP_LIMIT = 0.5
 # Lock monitor of the unit: samples with a large decision error per block of used words
 MONITOR_ERROR = 32
 MONITOR_WORDS = 64
-MONITOR_LIMIT = 64
+MONITOR_LIMIT = 32
+KICK_LIMIT = 24
 
 # Sector layout
 PREAMBLE_BITS = 192
@@ -84,8 +85,8 @@ class Profile:
     acq_ki_shift: int = 9
     acq_bits: int = 128
     acq_detect: int = 100
-    trk_kp_shift: int = 7
-    trk_ki_shift: int = 13
+    trk_kp_shift: int = 8
+    trk_ki_shift: int = 14
     fallback_bits: int = 1024
     ta_threshold: int = 100
     ta_guard_before: int = 8
@@ -771,9 +772,10 @@ def tracking_gear(words, fallback, pull_shifts, tracking_shifts, step_words, fal
     """Loop shifts of the word `words` into tracking.
 
     The pull-in shifts hold for `step_words`, then the Kp shift rises by one and
-    the Ki shift by two each time the count of tracked words doubles, as the
-    gains of a least-squares line fit fall, until they reach the tracking
-    shifts. After a fallback the pull-in shifts first hold for `fallback_words`.
+    the Ki shift by two each time the count of used words doubles, as the gains
+    of a least-squares line fit fall, until they reach the tracking shifts.
+    After a fallback the pull-in Kp shift with the tracking Ki shift holds for
+    `fallback_words`, and the tracking shifts follow.
     """
     words = np.where(fallback, words - fallback_words, words)
     steps = np.zeros(np.shape(words), dtype=np.int64)
@@ -781,6 +783,12 @@ def tracking_gear(words, fallback, pull_shifts, tracking_shifts, step_words, fal
         steps = np.where(words >= step_words * ((1 << step) - 1), step, steps)
     kp = np.minimum(pull_shifts[0] + steps, tracking_shifts[0])
     ki = np.minimum(pull_shifts[1] + 2 * steps, tracking_shifts[1])
+
+    # The fallback pull-in moves the phase alone, because the integrator already holds the
+    # zone's frequency and a frequency pull on a phase far from the bit centre runs away
+    ki = np.where(fallback & (words < 0), tracking_shifts[1], ki)
+    kp = np.where(fallback & (words >= 0), tracking_shifts[0], kp)
+    ki = np.where(fallback & (words >= 0), tracking_shifts[1], ki)
     return kp, ki
 
 
@@ -824,6 +832,7 @@ def run_loop(sampler, profile, cycles=None, closed=True, device=None, zone_frequ
     block_count = np.zeros(runs, dtype=np.int64)
     monitor_lost = np.zeros(runs, dtype=bool)
     at_limit = np.zeros(runs, dtype=bool)
+    kicked_until = np.full(runs, -1, dtype=np.int64)
     last_sample = np.zeros(runs)
     last_ideal = np.zeros(runs)
     ready_mm = {}
@@ -876,7 +885,8 @@ def run_loop(sampler, profile, cycles=None, closed=True, device=None, zone_frequ
             word, mm, use = mm_ready
             tracking = acquisition.done & (acquisition.start >= 0) & (
                 word >= acquisition.start + MM_FIRST_WORD)
-            use = use & tracking
+            # Words sampled before a kick took effect would see the kick as an error
+            use = use & tracking & (word > kicked_until)
             shifts = tracking_gear(used, acquisition.fallback, pull_shifts, tracking_shifts,
                                    pull_words, fallback_words)
             loop.form(cycle, mm, word, mm_delay, shifts, use=use)
@@ -889,8 +899,17 @@ def run_loop(sampler, profile, cycles=None, closed=True, device=None, zone_frequ
                                      axis=1)
             block_count = np.where(use, block_count + large, block_count)
             closing = use & (used % MONITOR_WORDS == 0)
-            monitor_lost |= closing & (block_count > MONITOR_LIMIT)
+            tripped = closing & (block_count > MONITOR_LIMIT)
+            block_count_closed = block_count.copy()
+            monitor_lost |= tripped
             block_count = np.where(closing, 0, block_count)
+
+            # A fallback pull-in that trips the monitor sits on a false lock point near half a
+            # bit, where the decisions agree with the shifted samples, so it is moved by half a bit
+            kick = (closing & (block_count_closed > KICK_LIMIT) & acquisition.fallback
+                    & (used <= fallback_words) & (kicked_until < 0))
+            loop.accumulator = np.where(kick, loop.accumulator + CODES_PER_BIT / 2, loop.accumulator)
+            kicked_until = np.where(kick, cycle + 1 + CODE_TO_WORD, kicked_until)
             at_limit |= use & (np.abs(loop.integrator) >= FREQ_LIMIT)
         loop.advance(cycle)
         first_word = cycle - acquisition.first_latency + 1

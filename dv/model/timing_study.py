@@ -7,6 +7,7 @@ import os
 import sys
 import time
 from concurrent.futures import ProcessPoolExecutor
+
 from dataclasses import replace
 
 import numpy as np
@@ -19,6 +20,8 @@ import kr_signal_model as signal_model  # noqa: E402
 OFFSETS_PPM = (2000, -2000)
 JITTER_PCT = 2.0
 CHUNK = 50
+# RMS error of a zone word written back by an earlier read, in codes per word
+ZONE_NOISE = 0.02
 
 # Use case 3: 24 phases across the bit and 8 next to half a bit, at each offset
 UC3_PHASES = np.concatenate([np.arange(24) / 24.0 - 0.5,
@@ -30,7 +33,7 @@ UC3_FIRST, UC3_LAST = 128, 191
 # before SM2
 SM2_BIT = signal_model.PREAMBLE_BITS + 24 + 1152
 PULLIN_FIRST = -32
-PULLIN_STRETCHES = (64, 128, 192, 256, 384, 512, 768)
+PULLIN_STRETCHES = (128, 256, 512, 768, 1024, 1152)
 
 _profile = {}
 
@@ -72,13 +75,19 @@ def uc3(args):
     return 1 if failed else 0
 
 
+def zone_frequency(ppm, rng, count):
+    """The zone word of an earlier read: the true drift in codes per word, off by the tracking
+    noise of that read."""
+    drift = ppm * 1e-6 * signal_model.LANES * signal_model.CODES_PER_BIT
+    return drift + rng.normal(0.0, ZONE_NOISE, count)
+
+
 def lock_chunk(job):
-    """Lock losses of one chunk of sectors: cold reads from random phases, 2% jitter."""
-    device, snr_db, ppm, first, count, seed, shifts = job
+    """Lock losses of one chunk of sectors from random phases with 2% jitter, cold or with the
+    zone frequency known."""
+    device, snr_db, ppm, first, count, seed, warm = job
     profile = default_profile()
-    if shifts:
-        profile = replace(profile, **shifts)
-    rng = np.random.default_rng([seed, first, int(ppm)])
+    rng = np.random.default_rng([seed, first, int(ppm) + 100000])
     records = np.array([signal_model.sector_record(seed=seed * 100003 + first + index)
                         for index in range(count)])
     config = plant.PlantConfig(jitter_pct=JITTER_PCT, awgn_on=1, snr_db=snr_db)
@@ -86,10 +95,13 @@ def lock_chunk(job):
     sampler = signal_model.Sampler(records, config=config, start_phase=rng.uniform(-0.5, 0.5, count),
                                    freq_ppm=np.full(count, float(ppm)), cycles=cycles,
                                    seeds=rng.integers(1, 1 << 31, count))
-    result = signal_model.run_loop(sampler, profile, device=device)
+    zone = zone_frequency(ppm, rng, count) if warm else None
+    result = signal_model.run_loop(sampler, profile, device=device, zone_frequency=zone)
     lost, worst, slip = result.lock_lost()
     tracked = result.rms(signal_model.PREAMBLE_BITS, signal_model.SECTOR_BITS - 1)
-    return job, lost, worst, slip, tracked
+    drift = ppm * 1e-6 * signal_model.LANES * signal_model.CODES_PER_BIT
+    frequency_error = result.integrator[:, -1] + drift
+    return job, lost, worst, slip, tracked, frequency_error, result.stayed
 
 
 def lock(args):
@@ -100,27 +112,36 @@ def lock(args):
             for ppm in OFFSETS_PPM:
                 for first in range(0, args.sectors, CHUNK):
                     jobs.append((device, snr_db, ppm, first, min(CHUNK, args.sectors - first), args.seed,
-                                 None))
+                                 args.warm))
     start = time.monotonic()
     totals = {}
     with ProcessPoolExecutor(args.jobs) as pool:
-        for job, lost, worst, slip, tracked in pool.map(lock_chunk, jobs):
-            key = job[:3]
+        for job, lost, worst, slip, tracked, frequency_error, stayed in pool.map(lock_chunk, jobs):
+            key = (job[0] + (" warm" if job[6] else " cold"),) + job[1:3]
             entry = totals.setdefault(key, {"sectors": 0, "lost": 0, "slips": 0, "worst": [],
                                             "tracked": []})
             entry["sectors"] += len(lost)
             entry["lost"] += int(np.count_nonzero(lost))
             entry["slips"] += int(np.count_nonzero(slip > signal_model.SLIP_LIMIT))
+            entry.setdefault("stayed", []).extend(stayed.tolist())
+            entry.setdefault("lost_flags", []).extend(lost.tolist())
+            entry.setdefault("frequency", []).extend(frequency_error[~lost].tolist())
             entry["worst"].extend(worst.tolist())
             entry["tracked"].extend(tracked.tolist())
-            print(f"{job[0]:<14} {job[1]:5.1f} dB {job[2]:+6.0f} ppm sectors {job[3]}-{job[3] + job[4] - 1}: "
+            print(f"{key[0]:<19} {job[1]:5.1f} dB {job[2]:+6.0f} ppm sectors {job[3]}-{job[3] + job[4] - 1}: "
                   f"{int(np.count_nonzero(lost))} lost ({time.monotonic() - start:.0f} s)", flush=True)
-    print(f"\n{'device':<14} {'SNR dB':>6} {'ppm':>6} {'sectors':>7} {'lost':>5} {'slips':>5} "
-          f"{'median RMS':>10} {'worst window':>12}")
+    print(f"\n{'device':<19} {'SNR dB':>6} {'ppm':>6} {'sectors':>7} {'lost':>5} {'slips':>5} "
+          f"{'median RMS':>10} {'worst window':>12} {'monitor missed':>14} {'false':>5} {'end freq RMS':>12}")
     for (device, snr_db, ppm), entry in sorted(totals.items()):
-        print(f"{device:<14} {snr_db:6.1f} {ppm:+6.0f} {entry['sectors']:7d} {entry['lost']:5d} "
+        stayed = np.array(entry["stayed"])
+        lost = np.array(entry["lost_flags"])
+        frequency = np.array(entry["frequency"]) if entry["frequency"] else np.zeros(1)
+        print(f"{device:<19} {snr_db:6.1f} {ppm:+6.0f} {entry['sectors']:7d} {entry['lost']:5d} "
               f"{entry['slips']:5d} {100 * np.median(entry['tracked']):9.2f}% "
-              f"{100 * max(entry['worst']):11.1f}%")
+              f"{100 * max(entry['worst']):11.1f}% {np.count_nonzero(stayed & lost):14d} "
+              f"{np.count_nonzero(~stayed & ~lost):5d} {np.sqrt(np.mean(frequency ** 2)):12.3f}")
+    print("monitor missed: lost by the rule but judged in lock by the unit's monitor; false: the "
+          "reverse; end freq RMS: integrator error at the end of the reads in lock, codes per word")
     return 0
 
 
@@ -128,7 +149,7 @@ def pullin_chunk(job):
     """Asperity over the preamble and SM1 up to `stretch` bits before SM2, zone frequency known."""
     device, snr_db, ppm, stretch, count, seed = job
     profile = default_profile()
-    rng = np.random.default_rng([seed, stretch, int(ppm)])
+    rng = np.random.default_rng([seed, stretch, int(ppm) + 100000])
     records = np.array([signal_model.sector_record(seed=seed * 7919 + index) for index in range(count)])
     length = SM2_BIT - stretch - PULLIN_FIRST
     config = plant.PlantConfig(jitter_pct=JITTER_PCT, awgn_on=1, snr_db=snr_db, asperity_on=1,
@@ -137,8 +158,7 @@ def pullin_chunk(job):
     sampler = signal_model.Sampler(records, config=config, start_phase=rng.uniform(-0.5, 0.5, count),
                                    freq_ppm=np.full(count, float(ppm)), cycles=cycles,
                                    seeds=rng.integers(1, 1 << 31, count))
-    # The zone register holds the frequency of an earlier read, off by its tracking noise
-    zone = ppm * 1e-6 * signal_model.LANES * signal_model.CODES_PER_BIT + rng.normal(0.0, 0.02, count)
+    zone = zone_frequency(ppm, rng, count)
     result = signal_model.run_loop(sampler, profile, device=device, zone_frequency=zone)
     lost, worst, _ = result.lock_lost(first_bit=SM2_BIT, last_bit=SM2_BIT + 2048)
     return job, lost, worst
@@ -147,7 +167,7 @@ def pullin_chunk(job):
 def pullin(args):
     snr_db = args.snr[0] if args.snr else read_points(args.points)[2][1] + 1.0
     jobs = [(args.devices[0], snr_db, ppm, stretch, args.sectors, args.seed)
-            for stretch in PULLIN_STRETCHES for ppm in OFFSETS_PPM]
+            for stretch in args.stretches for ppm in OFFSETS_PPM]
     print(f"pull-in on data at {snr_db:.1f} dB, asperity from bit {PULLIN_FIRST} to the stretch before SM2 "
           f"(bit {SM2_BIT}), lock judged over bits {SM2_BIT} to {SM2_BIT + 2000}")
     with ProcessPoolExecutor(args.jobs) as pool:
@@ -157,9 +177,84 @@ def pullin(args):
     return 0
 
 
+def decode_chunk(job):
+    """Sectors from the codec model read through the closed loop and at the bit centres (a genie
+    code schedule), with the same noise and jitter; returns the read model's two outcomes."""
+    import kr_model as codec
+    import kr_read_model as read_model
+    import operating_points
+
+    snr_db, ppm, first, count, seed, warm = job
+    tables = codec.load_tables()
+    reader = read_model.ReadModel(tables)
+    profile = default_profile()
+    read_profile = read_model.ReadProfile(signal=profile)
+    rng = np.random.default_rng([seed, first, int(ppm) + 100000])
+    sectors = []
+    for number in range(first, first + count):
+        sector_rng = np.random.default_rng([seed, number, 7])
+        user = sector_rng.integers(0, 256, codec.USER_BYTES, dtype=np.uint8).tobytes()
+        lba = int(sector_rng.integers(0, 1 << 48))
+        bits, codes = codec.write_sector(user, lba, operating_points.KEY, [0] * 16, tables)
+        sectors.append((user, lba, bits, codes))
+    config = plant.PlantConfig(jitter_pct=JITTER_PCT, awgn_on=1, snr_db=snr_db)
+    cycles = read_model.SECTOR_WORDS + 16
+    seeds = rng.integers(1, 1 << 31, count)
+    sampler = signal_model.Sampler(np.array([entry[2] for entry in sectors]),
+                                   np.array([entry[3] for entry in sectors]), config=config,
+                                   start_phase=rng.uniform(-0.5, 0.5, count),
+                                   freq_ppm=np.full(count, float(ppm)), cycles=cycles, seeds=seeds)
+    zone = zone_frequency(ppm, rng, count) if warm else None
+    result = signal_model.run_loop(sampler, profile, zone_frequency=zone)
+    lost, _, slip = result.lock_lost()
+    idle = np.zeros((1, signal_model.LANES))
+
+    # Genie: every word centred on its bits, at the same offset, noise and jitter
+    rate = 1.0 + ppm * 1e-6
+    middle = np.arange(cycles) * signal_model.LANES + 3.5
+    steps = np.round(128.0 * (middle / rate - middle)).astype(np.int64)
+    genie_codes = steps % 128
+    outcomes = []
+    for index, (user, lba, bits, codes) in enumerate(sectors):
+        looped = reader.read(np.concatenate([idle, result.words[index]]), read_profile, lba,
+                             operating_points.KEY)
+        source = plant.Plant(replace(config, seed=int(seeds[index]), freq_ppm=float(ppm),
+                                     start_phase=0.0))
+        source.load(bits, codes)
+        ideal = reader.read(np.concatenate([idle, source.play(cycles, genie_codes).words]),
+                            read_profile, lba, operating_points.KEY)
+        for outcome in (looped, ideal):
+            if outcome.status == read_model.OK and outcome.data != user:
+                raise RuntimeError("the read model delivered wrong data")
+        outcomes.append((looped.status != read_model.OK, ideal.status != read_model.OK,
+                         bool(lost[index]), bool(slip[index] > signal_model.SLIP_LIMIT)))
+    return job, outcomes
+
+
+def decode(args):
+    points = read_points(args.points) if args.snr is None else [(0.0, value) for value in args.snr]
+    jobs = [(snr_db, ppm, first, min(args.chunk, args.sectors - first), args.seed, args.warm)
+            for _, snr_db in points for ppm in OFFSETS_PPM for first in range(0, args.sectors, args.chunk)]
+    totals = {}
+    with ProcessPoolExecutor(args.jobs) as pool:
+        for job, outcomes in pool.map(decode_chunk, jobs):
+            entry = totals.setdefault(job[:2], np.zeros(6, dtype=np.int64))
+            for looped, ideal, lost, slipped in outcomes:
+                entry += [1, looped, ideal, looped and not ideal, lost, lost and looped and not ideal]
+            print(f"{job[0]:5.1f} dB {job[1]:+6.0f} ppm sectors {job[2]}-{job[2] + job[3] - 1} done", flush=True)
+    mode = "zone frequency known" if args.warm else "cold"
+    print(f"\nreads through the loop ({mode}) and at the bit centres, same noise and 2% jitter")
+    print(f"{'SNR dB':>6} {'ppm':>6} {'sectors':>7} {'loop fails':>10} {'centre fails':>12} "
+          f"{'loop only':>9} {'lost lock':>9} {'lost, loop only':>15}")
+    for (snr_db, ppm), entry in sorted(totals.items()):
+        print(f"{snr_db:6.1f} {ppm:+6.0f} {entry[0]:7d} {entry[1]:10d} {entry[2]:12d} {entry[3]:9d} "
+              f"{entry[4]:9d} {entry[5]:15d}")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("study", choices=("uc3", "lock", "pullin"))
+    parser.add_argument("study", choices=("uc3", "lock", "pullin", "decode"))
     parser.add_argument("--devices", nargs="+", default=[signal_model.DEFAULT_DEVICE])
     parser.add_argument("--points", default="build/operating_points.txt",
                         help="output of the operating-point run")
@@ -167,10 +262,14 @@ def main():
     parser.add_argument("--sectors", type=int, default=200)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--warm", action="store_true", help="reads with the zone frequency known")
+    parser.add_argument("--stretches", type=int, nargs="+", default=list(PULLIN_STRETCHES),
+                        help="clean bits before SM2 in the pull-in study")
+    parser.add_argument("--chunk", type=int, default=CHUNK, help="sectors per process in a run")
     parser.add_argument("--verbose", action="store_true")
     args = parser.parse_args()
     args.device = args.devices[0]
-    return {"uc3": uc3, "lock": lock, "pullin": pullin}[args.study](args)
+    return {"uc3": uc3, "lock": lock, "pullin": pullin, "decode": decode}[args.study](args)
 
 
 if __name__ == "__main__":

@@ -365,3 +365,46 @@ def test_lock_rule():
     print("worst window RMS", np.round(worst, 3), "largest 64-sample mean", np.round(slip, 3))
     assert list(lost) == [False, True, True, False]
     assert slip[1] > signal.SLIP_LIMIT
+
+
+# Asperities in acquisition
+def test_asperity_in_the_preamble_ends_the_fit(equalized):
+    """The fit keeps the clean words before the asperity and takes none after its first hot word."""
+    profile, _ = equalized
+    start_bit = 100
+    config = plant.PlantConfig(asperity_on=1, asperity_start=start_bit, asperity_length=1000,
+                               asperity_amp=1.0)
+    result, _, _ = signal.sweep(profile, [0.1, -0.3], OFFSETS_PPM, config=config, cycles=40)
+    # The specification's hot rule on the raw words; the first hot word is at most one word past
+    # the word that holds the asperity's first sample
+    sums = np.abs(result.words.sum(axis=2))
+    hot = sums > 2 * profile.ta_threshold
+    first_hot = np.argmax(hot, axis=1)
+    asperity_word = (config.gate_offset + start_bit) // signal.LANES
+    assert np.all((first_hot >= asperity_word) & (first_hot <= asperity_word + 1))
+
+    # Words s + 1 up to the one before the word before the first hot word are fitted, because a
+    # word is fitted only when its next word is not hot
+    expected = first_hot - 1 - (result.start_word + 1)
+    assert np.all(result.start_word == config.gate_offset // signal.LANES)
+    assert np.array_equal(result.fitted, expected)
+    assert not np.any(result.fallback)
+
+
+def test_preamble_lost_falls_back_to_the_zone_frequency(equalized):
+    """With the preamble under an asperity the loop keeps the zone's frequency and pulls in on
+    data after it."""
+    profile, _ = equalized
+    config = plant.PlantConfig(asperity_on=1, asperity_start=-32, asperity_length=400,
+                               asperity_amp=1.0)
+    phases, offsets = [0.1, -0.2], [2000, -2000]
+    zone = np.array(offsets) * 1e-6 * signal.LANES * signal.CODES_PER_BIT
+    record = signal.sector_record()[:6000]
+    sampler = signal.Sampler(record, config=config, start_phase=phases, freq_ppm=offsets,
+                             cycles=600)
+    result = signal.run_loop(sampler, profile, zone_frequency=zone)
+    assert np.all(result.fallback) and np.all(result.start_word == signal.START_LIMIT)
+    assert np.allclose(result.integrator[:, signal.START_LIMIT + 2], -zone)
+    rms = result.rms(2400, 4700)
+    print("RMS over bits 2,400 to 4,700 after the pull-in", np.round(100 * rms, 2), "% T")
+    assert np.all(rms < TRACKING_RMS)
