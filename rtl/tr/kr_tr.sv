@@ -220,6 +220,7 @@ module kr_tr
       .acq_bits       (seq_rx_start ? seq_rx_profile.acq_bits : timing_q.acq_bits),
       .fallback_bits  (timing_q.fallback_bits),
       .angle_hot      (angle_hot),
+      .error_used     (use_mm && mm_valid && !mm_flag),
       .angle_valid    (angle_valid),
       .angle          (angle),
       .code_effective (code_acq_effective),

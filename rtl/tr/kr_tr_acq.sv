@@ -6,8 +6,9 @@
 // first word it reaches and loads the frequency into the integrator. The loop
 // then runs on the angles up to the acquisition length, with gains that start
 // high and fall as the angles add up. The first hot raw word ends the
-// estimate: the loop coasts on what it has, or with no estimate yet falls back
-// to the zone's frequency and pulls in on data after the acquisition length.
+// estimate: with 8 or more fitted words the loop coasts on them, with fewer it
+// keeps their phase, takes the zone's frequency when it is known, and pulls in
+// on data after the acquisition length.
 module kr_tr_acq
   import kr_pkg::*;
 (
@@ -19,6 +20,7 @@ module kr_tr_acq
     input  logic        [11:0] acq_bits,
     input  logic        [11:0] fallback_bits,
     input  logic               angle_hot,
+    input  logic               error_used,
     input  logic               angle_valid,
     input  logic        [10:0] angle,
     input  logic        [ 8:0] code_effective,
@@ -64,6 +66,7 @@ module kr_tr_acq
   localparam logic [COUNT_W-1:0] WORD_THIRD = 9;
   localparam logic [10:0] CENTRE_ANGLE = 11'd256;
   localparam logic [COUNT_W-1:0] ANGLE_LATENCY = 4;
+  localparam logic [COUNT_W-1:0] FIT_KEEP_WORDS = 8;
 
   state_e state_q;
   state_e state_d;
@@ -78,6 +81,7 @@ module kr_tr_acq
   logic acq_over;
   logic loop_over;
   logic [COUNT_W-1:0] angle_count;
+  logic fit_seen_q;
   logic signed [QUARTER_W-1:0] media_phase;
   logic signed [QUARTER_W-1:0] relative_phase;
   logic signed [QUARTER_W-1:0] first_phase_q;
@@ -90,7 +94,7 @@ module kr_tr_acq
   assign acq_over        = gate_count_q >= acq_cycles;
   assign loop_over       = gate_count_q >= acq_cycles + ANGLE_LATENCY - 1;
 
-  // Word counters from the gate and from the last estimate restart
+  // Word counters
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gate_q           <= 1'b0;
@@ -106,7 +110,7 @@ module kr_tr_acq
       if (!loop_track) mm_count_q <= '0;
       else if (mm_count_q != '1) mm_count_q <= mm_count_q + 1'b1;
       if (state_q != ST_FALLBACK) fallback_count_q <= '0;
-      else if (fallback_count_q != '1) fallback_count_q <= fallback_count_q + 1'b1;
+      else if (error_used && fallback_count_q != '1) fallback_count_q <= fallback_count_q + 1'b1;
     end
   end
 
@@ -144,7 +148,7 @@ module kr_tr_acq
         integ_value = -(18'(relative_phase) <<< 9);
       end
     end
-    if (state_q != ST_FALLBACK && state_d == ST_FALLBACK) begin
+    if (state_q != ST_FALLBACK && state_d == ST_FALLBACK && (zone_known || !fit_seen_q)) begin
       integ_load  = 1'b1;
       integ_value = zone_known ? zone_integ : '0;
     end
@@ -161,7 +165,8 @@ module kr_tr_acq
       end
       ST_LOOP: begin
         if (loop_over) state_d = ST_TRACK;
-        else if (angle_valid && angle_hot) state_d = ST_COAST;
+        else if (angle_valid && angle_hot)
+          state_d = angle_count > FIT_KEEP_WORDS ? ST_COAST : ST_LOST;
       end
       ST_COAST: begin
         if (loop_over) state_d = ST_TRACK;
@@ -184,8 +189,11 @@ module kr_tr_acq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= ST_IDLE;
+      fit_seen_q <= 1'b0;
     end else begin
       state_q <= state_d;
+      if (state_d == ST_LOOP) fit_seen_q <= 1'b1;
+      else if (state_d == ST_IDLE || state_d == ST_ESTIMATE) fit_seen_q <= 1'b0;
     end
   end
 

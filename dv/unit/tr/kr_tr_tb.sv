@@ -265,6 +265,8 @@ module kr_tr_tb #(
   int fallback_first;
   int track_first;
   int flagged_loads;
+  int fallback_jumps;
+  int integ_last;
 
   always @(posedge clk) begin
     if (watch) begin
@@ -273,9 +275,11 @@ module kr_tr_tb #(
         flag_last = watch_cycle;
         if (dut.integ_load || dut.step_valid) flagged_loads++;
       end
-      if (dut.loop_track && !dut.use_track_gains) begin
-        if (fallback_first < 0) fallback_first = watch_cycle;
+      if (dut.loop_track && !dut.use_track_gains && fallback_first < 0) begin
+        fallback_first = watch_cycle;
+        if (int'(dut.integrator) != integ_last) fallback_jumps++;
       end
+      integ_last = int'(dut.integrator);
       if (dut.use_track_gains && track_first < 0) track_first = watch_cycle;
       watch_cycle++;
     end
@@ -309,6 +313,7 @@ module kr_tr_tb #(
     flag_first            = -1;
     flag_last             = -1;
     fallback_first        = -1;
+    fallback_jumps        = 0;
     track_first           = -1;
     flagged_loads         = 0;
     watch_cycle           = 0;
@@ -338,9 +343,11 @@ module kr_tr_tb #(
       errors++;
       $error("%0d steps or frequency loads while the flag was set", flagged_loads);
     end
-    if (fallback_first >= 0) begin
+    // Fewer than 8 fitted words: the loop falls back, keeping the fit's phase
+    // and, with no zone frequency known, the fit's frequency
+    if (fallback_first < 0 || fallback_jumps != 0) begin
       errors++;
-      $error("the estimate from the clean preamble words was dropped for a fallback");
+      $error("no fallback from the three-word fit, or its frequency was not kept");
     end
     if (rms_data < 0.0 || rms_data >= SECTOR_TARGET) begin
       errors++;
