@@ -159,3 +159,25 @@ UC6_PASSES ?= 6
 .PHONY: uc6
 uc6:
 	$(PYTHON) dv/tests/adapt/adapt_case.py uc6 --snr $(UC6_SNR) --passes $(UC6_PASSES) --build $(BUILD)/uc6
+
+# Timing-recovery figures on the floating-point model, outside CI. The
+# operating points (SNRs where about 30%, 10% and 1% of 200 sectors fail with
+# the samples at the bit centres) feed the lock and pull-in studies.
+FIGURE_JOBS ?= 4
+TR_DEVICES ?= viterbi:8,8 slicer
+
+.PHONY: operating-points tr-uc3 tr-lock tr-pullin
+operating-points:
+	$(PYTHON) dv/model/operating_points.py --jobs $(FIGURE_JOBS) --out $(BUILD)/operating_points.txt
+
+tr-uc3:
+	$(PYTHON) dv/model/timing_study.py uc3
+
+tr-lock:
+	@test -s $(BUILD)/operating_points.txt || { echo "tr-lock: run make operating-points first"; exit 1; }
+	$(PYTHON) dv/model/timing_study.py lock --devices $(TR_DEVICES) \
+	  --points $(BUILD)/operating_points.txt --jobs $(FIGURE_JOBS)
+
+tr-pullin:
+	@test -s $(BUILD)/operating_points.txt || { echo "tr-pullin: run make operating-points first"; exit 1; }
+	$(PYTHON) dv/model/timing_study.py pullin --points $(BUILD)/operating_points.txt --jobs $(FIGURE_JOBS)

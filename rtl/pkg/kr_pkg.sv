@@ -74,6 +74,12 @@ package kr_pkg;
   // Write timing: first NRZ bit on the port this many cycles after the
   // first clock edge that samples the write gate high
   localparam int unsigned WRITE_LATENCY = 6;
+  // Phase interpolator: cycles from the edge that samples a code to the edge
+  // that launches the word it moves. The channel core stays in reset this
+  // many cycles plus two after the raw reset is released, so the short cycle
+  // that the PI takes after the reset's code jump falls inside the reset.
+  localparam int unsigned PI_CODE_LATENCY = 6;
+  localparam int unsigned CH_RESET_HOLD = PI_CODE_LATENCY + 2;
 
   // Scrambler
   localparam int unsigned LFSR_W = 32;
@@ -234,6 +240,8 @@ package kr_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_FLUSHED = 12'h118;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_EPOCH_DROP = 12'h11C;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_SECTORS = 12'h120;
+  localparam logic [APB_ADDR_W-1:0] REG_ZONE_FREQ = 12'h140;
+  localparam logic [APB_ADDR_W-1:0] REG_ZONE_FREQ_END = REG_ZONE_FREQ + APB_ADDR_W'(4 * ZONES);
 
   localparam logic [APB_ADDR_W-1:0] PROFILE_BASE = 12'h400;
   localparam int unsigned PROFILE_STRIDE = 'h80;
@@ -296,12 +304,21 @@ package kr_pkg;
   typedef struct packed {
     logic [CMD_TAG_W-1:0] tag;
     logic [SLOT_W-1:0]    slot;
+    logic [ZONE_W-1:0]    zone;
     logic [47:0]          lba;
     logic [LFSR_W-1:0]    seed;
     logic                 capture;
     logic                 replay;
   } rx_cmd_t;
 
+  // Timing loop frequency of a zone, as the loop integrator holds it, in
+  // 1/4096 PI codes per cycle
+  localparam int unsigned ZONE_FREQ_W = 18;
+  localparam int unsigned ZONE_FREQ_KNOWN_BIT = 31;
+  typedef struct packed {
+    logic                   known;
+    logic [ZONE_FREQ_W-1:0] value;
+  } zone_freq_t;
   // Read completion from the scheduler
   typedef struct packed {
     logic [CMD_TAG_W-1:0] tag;

@@ -13,26 +13,37 @@ module kr_tr
     parameter int unsigned FREQ_LIMIT = 10240,
     parameter int DOUBT_LIMIT = 24
 ) (
-    input  logic                            clk,
-    input  logic                            rst_n,
-    input  logic     [LANES-1:0][ADC_W-1:0] adc_sample,
-    input  logic                            read_gate,
-    input  logic                            seq_rx_start,
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic     [      LANES-1:0][ADC_W-1:0] adc_sample,
+    input  logic                                  read_gate,
+    input  logic                                  seq_rx_start,
     // verilator lint_off UNUSEDSIGNAL
     // Only the replay flag, the target and the timing fields are ours
-    input  rx_cmd_t                         seq_rx_cmd,
-    input  profile_t                        seq_rx_profile,
+    input  rx_cmd_t                               seq_rx_cmd,
+    input  profile_t                              seq_rx_profile,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                            fe_eq_valid,
-    input  logic     [LANES-1:0][ EQ_W-1:0] fe_eq_sample,
-    input  logic                            fe_ta_flag,
-    output logic     [ PI_W-1:0]            pi_code,
-    output logic                            tr_adapt_valid,
-    output logic     [LANES-1:0]            tr_adapt_decision,
-    output logic     [LANES-1:0][ EQ_W-1:0] tr_adapt_error
+    input  logic     [ZONE_FREQ_W-1:0]            seq_rx_freq,
+    input  logic                                  seq_rx_freq_known,
+    input  logic                                  fe_eq_valid,
+    input  logic     [      LANES-1:0][ EQ_W-1:0] fe_eq_sample,
+    input  logic                                  fe_ta_flag,
+    output logic     [       PI_W-1:0]            pi_code,
+    output logic                                  tr_seq_freq_valid,
+    output logic     [ZONE_FREQ_W-1:0]            tr_seq_freq,
+    output logic                                  tr_adapt_valid,
+    output logic     [      LANES-1:0]            tr_adapt_decision,
+    output logic     [      LANES-1:0][ EQ_W-1:0] tr_adapt_error
 );
 
   localparam int unsigned IQ_W = ADC_W + 3;
+  localparam int unsigned RAW_SUM_W = ADC_W + 4;
+  localparam int unsigned HOT_DEPTH = 3;
+  localparam int unsigned BLOCK_WORDS_W = 6;
+  localparam int unsigned LANE_COUNT_W = $clog2(LANES + 1);
+  localparam int unsigned BLOCK_COUNT_W = BLOCK_WORDS_W + LANE_COUNT_W;
+  localparam int unsigned LOCK_LIMIT = 64;
+  localparam logic signed [EQ_W-1:0] LARGE_ERROR = 32;
   localparam int unsigned PD_W = 10;
   localparam int unsigned PD_LATENCY = 6;
   localparam int unsigned ACQ_DELAY = PI_LATENCY + 5;
@@ -49,8 +60,16 @@ module kr_tr
   } timing_profile_t;
 
   timing_profile_t timing_q;
-  logic signed [IQ_W-1:0] in_phase_q;
-  logic signed [IQ_W-1:0] quadrature_q;
+  logic signed [RAW_SUM_W-1:0] raw_sum;
+  logic signed [RAW_SUM_W-1:0] raw_sum_q;
+  logic [HOT_DEPTH-1:0] hot_q;
+  logic hot_check_q;
+  logic signed [RAW_SUM_W-1:0] hot_threshold_q;
+  logic read_gate_q;
+  logic read_gate_rise;
+  logic angle_hot;
+  logic signed [IQ_W-1:0] in_phase;
+  logic signed [IQ_W-1:0] quadrature;
   logic angle_valid;
   logic [10:0] angle;
   logic loop_sync;
@@ -75,6 +94,8 @@ module kr_tr
   logic dfe_valid;
   logic dfe_flag;
   logic slicer_doubt;
+  logic [LANES-1:0] dfe_decision;
+  logic [LANES-1:0][EQ_W-1:0] dfe_error;
   logic signed [LANES-1:0][EQ_W-1:0] ideal_sample;
   logic signed [LANES-1:0][EQ_W-1:0] delayed_sample;
   logic mm_valid;
@@ -82,6 +103,19 @@ module kr_tr
   logic signed [PD_W-1:0] mm_error;
   logic pd_valid;
   logic signed [PD_W-1:0] pd_error;
+  logic zone_known_q;
+  logic signed [ZONE_FREQ_W-1:0] zone_integ_q;
+  logic signed [ZONE_FREQ_W-1:0] integrator;
+  logic integ_at_limit;
+  logic track_end;
+  logic estimate_lost;
+  logic [LANE_COUNT_W-1:0] large_errors;
+  logic monitor_word;
+  logic [BLOCK_WORDS_W-1:0] monitor_words_q;
+  logic [BLOCK_COUNT_W-1:0] monitor_count_q;
+  logic monitor_tripped_q;
+  logic lock_broken;
+  logic lock_held_q;
 
   // Profile fields for this sector
   always_ff @(posedge clk or negedge rst_n) begin
@@ -97,13 +131,71 @@ module kr_tr
     end
   end
 
-  // Correlation with the period-4 preamble
-  always_ff @(posedge clk) begin
-    in_phase_q <= IQ_W'(signed'(adc_sample[0])) - IQ_W'(signed'(adc_sample[2])) +
-        IQ_W'(signed'(adc_sample[4])) - IQ_W'(signed'(adc_sample[6]));
-    quadrature_q <= IQ_W'(signed'(adc_sample[1])) - IQ_W'(signed'(adc_sample[3])) +
-        IQ_W'(signed'(adc_sample[5])) - IQ_W'(signed'(adc_sample[7]));
+  // Zone frequency for this read, the fallback's start when the preamble
+  // estimate is lost. A replay neither takes it nor writes it back.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      zone_known_q <= 1'b0;
+      zone_integ_q <= '0;
+    end else if (seq_rx_start) begin
+      zone_known_q <= seq_rx_freq_known && !seq_rx_cmd.replay;
+      zone_integ_q <= signed'(seq_rx_freq);
+    end
   end
+
+  // Hot raw words. The preamble sums to about zero over a word and an
+  // asperity adds a large offset. The front end's flag comes too late for
+  // acquisition, so we check the raw words here and hold back the angle of a
+  // word until the next word is known to be cool as well.
+  always_comb begin
+    raw_sum = '0;
+    for (int unsigned i = 0; i < LANES; i++) raw_sum = raw_sum + RAW_SUM_W'(signed'(adc_sample[i]));
+  end
+
+  always_ff @(posedge clk) begin
+    raw_sum_q <= raw_sum;
+  end
+
+  // Until this read's profile arrives no word counts as hot, because the
+  // threshold of the last read may not be this zone's. A zero threshold
+  // turns the check off.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hot_q <= '0;
+      hot_check_q <= 1'b0;
+      hot_threshold_q <= '0;
+    end else begin
+      hot_q <= {
+        hot_q[HOT_DEPTH-2:0],
+        hot_check_q && (raw_sum_q > hot_threshold_q || raw_sum_q < -hot_threshold_q)
+      };
+      if (seq_rx_start) begin
+        hot_check_q <= seq_rx_profile.ta_threshold != '0;
+        hot_threshold_q <= RAW_SUM_W'({seq_rx_profile.ta_threshold, 1'b0});
+      end else if (read_gate_rise) begin
+        hot_check_q <= 1'b0;
+      end
+    end
+  end
+
+  assign angle_hot = hot_q[HOT_DEPTH-1] | hot_q[HOT_DEPTH-2];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_gate_q <= 1'b0;
+    end else begin
+      read_gate_q <= read_gate;
+    end
+  end
+
+  assign read_gate_rise = read_gate && !read_gate_q;
+
+  // Correlation with the period-4 preamble, registered in the CORDIC's first
+  // stage together with the pre-rotation
+  assign in_phase = IQ_W'(signed'(adc_sample[0])) - IQ_W'(signed'(adc_sample[2])) +
+      IQ_W'(signed'(adc_sample[4])) - IQ_W'(signed'(adc_sample[6]));
+  assign quadrature = IQ_W'(signed'(adc_sample[3])) - IQ_W'(signed'(adc_sample[1])) +
+      IQ_W'(signed'(adc_sample[7])) - IQ_W'(signed'(adc_sample[5]));
 
   kr_tr_cordic #(
       .IN_W(IQ_W)
@@ -111,8 +203,8 @@ module kr_tr
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (1'b1),
-      .in_x     (in_phase_q),
-      .in_y     (-quadrature_q),
+      .in_x     (in_phase),
+      .in_y     (quadrature),
       .out_valid(angle_valid),
       .out_angle(angle)
   );
@@ -127,11 +219,14 @@ module kr_tr
       .seq_rx_replay  (seq_rx_cmd.replay),
       .acq_bits       (seq_rx_start ? seq_rx_profile.acq_bits : timing_q.acq_bits),
       .fallback_bits  (timing_q.fallback_bits),
-      .fe_ta_flag     (fe_ta_flag),
+      .angle_hot      (angle_hot),
+      .error_used     (use_mm && mm_valid && !mm_flag),
       .angle_valid    (angle_valid),
       .angle          (angle),
       .code_effective (code_acq_effective),
       .mm_warmup      (6'(FE_LATENCY + PD_LATENCY - 2)),
+      .zone_known     (zone_known_q),
+      .zone_integ     (zone_integ_q),
       .loop_sync      (loop_sync),
       .loop_freeze    (loop_freeze),
       .loop_run       (loop_run),
@@ -147,7 +242,9 @@ module kr_tr
       .receiving      (receiving),
       .gain_boost     (gain_boost),
       .boost_kp_shift (boost_kp_shift),
-      .boost_ki_shift (boost_ki_shift)
+      .boost_ki_shift (boost_ki_shift),
+      .track_end      (track_end),
+      .estimate_lost  (estimate_lost)
   );
 
   // Loop gains, never below the schedule's while the estimate builds up
@@ -168,8 +265,8 @@ module kr_tr
       .in_sample     (fe_eq_sample),
       .out_valid     (dfe_valid),
       .out_flag      (dfe_flag),
-      .out_decision  (tr_adapt_decision),
-      .out_error     (tr_adapt_error),
+      .out_decision  (dfe_decision),
+      .out_error     (dfe_error),
       .ideal_sample  (ideal_sample),
       .delayed_sample(delayed_sample)
   );
@@ -179,7 +276,7 @@ module kr_tr
   always_comb begin
     slicer_doubt = 1'b0;
     for (int unsigned i = 0; i < LANES; i++) begin
-      if (signed'(tr_adapt_error[i]) >= DOUBT || signed'(tr_adapt_error[i]) <= -DOUBT) begin
+      if (signed'(dfe_error[i]) >= DOUBT || signed'(dfe_error[i]) <= -DOUBT) begin
         slicer_doubt = 1'b1;
       end
     end
@@ -224,9 +321,66 @@ module kr_tr
       .step_target       (step_target),
       .integ_load        (integ_load),
       .integ_value       (integ_value),
+      .integrator        (integrator),
+      .integ_at_limit    (integ_at_limit),
       .code_acq_effective(code_acq_effective),
       .pi_code           (pi_code)
   );
+
+  // Lock monitor. Once tracking uses the Mueller-Muller error we count, in
+  // blocks of 64 words, the samples whose decision error is 32 or more, and
+  // a block with more than 64 of them trips the monitor for the read.
+  always_comb begin
+    large_errors = '0;
+    for (int unsigned i = 0; i < LANES; i++) begin
+      if (signed'(dfe_error[i]) >= LARGE_ERROR || signed'(dfe_error[i]) <= -LARGE_ERROR) begin
+        large_errors = large_errors + 1'b1;
+      end
+    end
+  end
+
+  assign monitor_word = use_mm && dfe_valid && !dfe_flag;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      monitor_words_q   <= '0;
+      monitor_count_q   <= '0;
+      monitor_tripped_q <= 1'b0;
+    end else if (loop_sync) begin
+      monitor_words_q   <= '0;
+      monitor_count_q   <= '0;
+      monitor_tripped_q <= 1'b0;
+    end else if (monitor_word) begin
+      monitor_words_q <= monitor_words_q + 1'b1;
+      if (monitor_words_q == '1) begin
+        monitor_count_q <= '0;
+        if (monitor_count_q + BLOCK_COUNT_W'(large_errors) > BLOCK_COUNT_W'(LOCK_LIMIT)) begin
+          monitor_tripped_q <= 1'b1;
+        end
+      end else begin
+        monitor_count_q <= monitor_count_q + BLOCK_COUNT_W'(large_errors);
+      end
+    end
+  end
+
+  // Frequency write-back. A read stays in lock when its estimate was never
+  // lost to an asperity and its integrator never sat at the limit while it
+  // tracked; at the end of its tracking the integrator goes to the zone's
+  // register.
+  assign lock_broken = estimate_lost || (use_track_gains && integ_at_limit) || monitor_tripped_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_held_q <= 1'b0;
+      tr_seq_freq_valid <= 1'b0;
+      tr_seq_freq <= '0;
+    end else begin
+      if (loop_sync) lock_held_q <= 1'b1;
+      else if (lock_broken || track_end) lock_held_q <= 1'b0;
+      tr_seq_freq_valid <= track_end && lock_held_q && !lock_broken;
+      if (track_end) tr_seq_freq <= integrator;
+    end
+  end
 
   // Adaptation outputs, held off while an asperity is flagged
   always_ff @(posedge clk or negedge rst_n) begin
@@ -234,6 +388,13 @@ module kr_tr
       tr_adapt_valid <= 1'b0;
     end else begin
       tr_adapt_valid <= dfe_valid & !dfe_flag & receiving;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dfe_valid) begin
+      tr_adapt_decision <= dfe_decision;
+      tr_adapt_error    <= dfe_error;
     end
   end
 

@@ -29,6 +29,8 @@ module kr_tr_loop
     input  logic        [    20:0] step_target,
     input  logic                   integ_load,
     input  logic signed [    17:0] integ_value,
+    output logic signed [    17:0] integrator,
+    output logic                   integ_at_limit,
     output logic        [PI_W+1:0] code_acq_effective,
     output logic        [PI_W-1:0] pi_code
 );
@@ -63,7 +65,6 @@ module kr_tr_loop
   logic [DELAY_W-1:0] delay;
   stage_t stage_d;
   stage_t stage_b_q;
-  stage_t stage_c_q;
   logic stage_d_valid;
   logic stage_b_valid_q;
   logic stage_c_valid_q;
@@ -71,8 +72,7 @@ module kr_tr_loop
   logic signed [ERROR_W-1:0] proportional_b;
   logic signed [ERROR_W-1:0] integral_b;
   logic signed [ERROR_W-1:0] pending_b;
-  logic signed [ERROR_W-1:0] proportional_c;
-  logic signed [ERROR_W-1:0] integral_c;
+  logic signed [ERROR_W-1:0] pending_c_q;
   logic signed [ERROR_W-1:0] pending_c;
   // verilator lint_off UNUSEDSIGNAL
   // The terms are applied modulo the accumulator and integrator widths
@@ -102,9 +102,16 @@ module kr_tr_loop
   assign proportional_b = scaled(stage_b_q.error, stage_b_q.kp_shift);
   assign integral_b = scaled(stage_b_q.error, stage_b_q.ki_shift);
   assign pending_b = stage_b_valid_q ? proportional_b + integral_b : '0;
-  assign proportional_c = scaled(stage_c_q.error, stage_c_q.kp_shift);
-  assign integral_c = scaled(stage_c_q.error, stage_c_q.ki_shift);
-  assign pending_c = stage_c_valid_q ? proportional_c + (integral_c <<< 1) : '0;
+  // The older one is formed a cycle ahead, off the critical error sum
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_c_q <= '0;
+    end else begin
+      pending_c_q <= stage_b_valid_q && !pipeline_clear ? proportional_b + (integral_b <<< 1) : '0;
+    end
+  end
+
+  assign pending_c = pending_c_q;
 
   // Error now
   always_comb begin
@@ -134,7 +141,6 @@ module kr_tr_loop
 
   always_ff @(posedge clk) begin
     stage_b_q <= stage_d;
-    stage_c_q <= stage_b_q;
     delay_b_q <= delay;
   end
 
@@ -201,5 +207,7 @@ module kr_tr_loop
   end
 
   assign pi_code = code_q[PI_W-1:0];
+  assign integrator = integ_q;
+  assign integ_at_limit = integ_q == INTEG_MAX || integ_q == INTEG_MIN;
 
 endmodule
