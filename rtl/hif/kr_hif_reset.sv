@@ -36,11 +36,24 @@ module kr_hif_reset (
   // channel this way.
   logic ch_reset_req_q;
   logic ch_core_seen;
+  logic ch_raw_released;
+
+  // The release is seen through its own synchronizer, because the port reset
+  // itself is only ever used as an asynchronous reset
+  kr_cdc_sync #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_ch_release_sync (
+      .clk  (clk_ch),
+      .rst_n(rst_ch_n),
+      .d    (1'b1),
+      .q    (ch_raw_released)
+  );
 
   always_ff @(posedge clk_ch or negedge rst_ch_n) begin
     if (!rst_ch_n) begin
       ch_reset_req_q <= 1'b1;
-    end else if (ch_core_seen && ch_port_rst_n) begin
+    end else if (ch_core_seen && ch_raw_released) begin
       ch_reset_req_q <= 1'b0;
     end
   end
