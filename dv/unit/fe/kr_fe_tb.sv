@@ -618,8 +618,14 @@ module kr_fe_tb;
     $display("reset_mid: reset %0d cycles after the start, ta_flag %b, fe_eq_valid %b", RESET_AT,
              ta_flag[1], eq_valid[1]);
     if (ta_flag[1] !== 1'b1) fail("the reset does not fall inside the flagged span");
+    // The plant keeps playing the cut sector through the reset. Its word at
+    // the next gate edge would reach the detector's 16-sample window and
+    // could flag the first words, so we hold the ADC quiet, as before the
+    // fresh read, until that edge.
     rst_n = 1'b0;
     read_gate = 1'b0;
+    direct_sample = '0;
+    direct_on = 1'b1;
     busy = 0;
     #1;
     if (!outputs_idle()) busy++;
@@ -632,7 +638,14 @@ module kr_fe_tb;
     // Gate in the first cycle after the reset, start as the sequencer gives it
     rst_n = 1'b1;
     release_edge = edge_count;
-    read_sector(cycles);
+    fork
+      read_sector(cycles);
+      begin
+        @(posedge clk);
+        @(negedge clk);
+        direct_on = 1'b0;
+      end
+    join
     again_gate = gate_edge;
 
     // Nothing leaves for the words taken from the reset to the gate
