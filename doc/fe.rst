@@ -126,9 +126,24 @@ AGC
 The AGC holds the RMS of ``a`` at ``T = agc_amplitude``. It works in two
 phases after each start.
 
-**Preset.** At the start, ``G = agc_gain_init * 2^12``. The first 4 words
-that update the loops are skipped, because the gate may open before the
-preamble. The next 4 such words are measured:
+**Preset.** At the start, ``G = agc_gain_init * 2^12``. The preset then
+measures four words of the preamble. The read gate may rise up to
+``READ_LEAD_MAX_BITS`` (64) bits before the first preamble bit, and the read
+record allows ``SM1_SEARCH_BITS`` (16) more, so the preamble can begin as late
+as record bit 80, in record word 10. Record words are counted from the first
+valid word after a word that was not valid, which is the word taken at the
+first edge that samples ``read_gate`` high, or the first replayed word. The
+preset measures the first 4 words that update the loops from record word 12
+on. The two words past record word 10 keep the measurement clear of the ramp of
+the first preamble transition.
+
+We count record words rather than words after the start because a read starts
+two words after its first word and a replay four edges before it. A read and
+its REDECODE therefore measure the same record words. For example, with the
+preamble starting at record bit 8 the measured words hold preamble bits 88 to
+119, and with a gate lead of 64 bits on top they hold bits 24 to 55.
+
+The measured words give
 
 .. code-block:: text
 
@@ -136,7 +151,7 @@ preamble. The next 4 such words are measured:
    M = min(P >> 5, 16383)                  (mean square, 14 bits)
 
 If a word in the measurement is held by an asperity, the measurement starts
-again with the next updating word. When it is complete and ``M`` is not 0,
+again with the next updating word at or after record word 12. When it is complete and ``M`` is not 0,
 the gain is set to ``T / sqrt(M)`` through a table:
 
 .. code-block:: text
@@ -152,7 +167,9 @@ at its initial value. For example, the plant's preamble at its default scale
 has an RMS of about 19.5, ``M`` is about 380, ``j = 2``, ``i = 23``,
 ``R = 845``, and ``g = 845`` (3.30) for ``T = 64``, where the exact gain is
 3.28. With continuous valid words and no asperity, the measurement ends with
-word 7 and the preset gain is applied to ``a`` from word 13 on.
+record word 15 and the preset gain is applied to ``a`` from record word 21 on.
+At a gate lead of 0 the preamble lasts to record word 24, so the preset gain is
+in place before SM1 at every lead.
 
 **Tracking.** From the first word that was scaled by the preset gain, every
 word that updates the loops moves the gain:
@@ -317,15 +334,27 @@ Test             What it checks
                  flat with threshold 100, then decaying over 1,500 T with
                  threshold 80: every word inside flagged, guard spans, no flag
                  elsewhere, gain held
+``fe_preset``    Reads at gate leads 0, 16 and 64 bits with white noise at
+                 24 dB, each followed by a replay of its record: the measured
+                 words inside the preamble (from the plant's sample
+                 positions), the AGC output on either side of the preset
+                 against the table arithmetic above computed in the testbench
+                 from ``b``, and the same restored words and gain in the read
+                 and the replay
+``fe_reset_mid`` A reset inside a flagged asperity, then the same sector from
+                 the first cycle after the reset, with the ADC quiet up to its
+                 gate as before the fresh read: every output, flag, ``b``,
+                 ``a`` and gain equal to the fresh read's
 ===============  ===============================================================
 
 Results
 -------
 
-Measured by ``make test`` (unit tests ``fe_fir``, ``fe_agc``, ``fe_baseline``
-and ``fe_asperity``, seed 1). The limits are the testbench's own. The
-requirements set none for the front end alone, and use case 5 is judged at the
-top level.
+Measured by ``make test`` (unit tests ``fe_fir``, ``fe_agc``, ``fe_baseline``,
+``fe_asperity`` and ``fe_preset``, seed 1). The limits are the testbench's own.
+The requirements set none for the front end alone, and use case 5 is judged at
+the top level. The AGC and preset words are record words, and the asperity
+words count from the start.
 
 =====================================  ==================================  ==========
 Figure                                 Result                              Limit
@@ -333,22 +362,24 @@ Figure                                 Result                              Limit
 Latency, ``adc_sample`` to output      12 cycles, 3,010 words per size     exact
                                        bit-exact
 Preset gain error, amplitude 0.5       -1.00%                              2%
-Preset gain error, amplitude 1.0       -0.84%                              2%
+Preset gain error, amplitude 1.0       -0.25%                              2%
 Preset gain error, amplitude 1.6       -0.40%                              2%
-RMS of ``a``, words 13 to 22           63.0, 66.7, 64.0                    5% of 64
-RMS of ``a``, words 300 to 480         61.3, 63.9, 64.1                    5% of 64
-Gain within 2% of its final value      from bit 1,784, 1,384, 1,592        none
-Gain RMS deviation on data             0.61%, 0.42%, 0.49%                 none
-Baseline wander left                   7.72 LSB RMS in, 1.45 out (0.19)    0.35
+RMS of ``a``, words 21 to 27           62.0, 63.1, 62.9                    5% of 64
+RMS of ``a``, words 300 to 484         62.3, 64.5, 64.6                    5% of 64
+Gain within 2% of its final value      from bit 1,536, 1,336, 1,136        none
+Gain RMS deviation on data             0.38%, 0.26%, 0.50%                 none
+Preset at gate leads 0, 16, 64 bits    media bits 88.5 to 119.5,           preamble
+                                       72.5 to 103.5, 24.5 to 55.5
+Preset gain code, read and replay      811, 811, 796, equal in both        equal
+Baseline wander left                   7.71 LSB RMS in, 1.44 out (0.19)    0.35
 Asperity words, flat                   151 to 275 after the start
-Flagged words, flat                    143 to 284 (8 before, 9 after),     every word
+Flagged words, flat                    143 to 283 (8 before, 8 after),     every word
                                        none missed, none stray             inside
 Flagged words, decaying                143 to 283 (8 before, 8 after),     every word
                                        none missed, none stray             inside
-Gain across the asperity               3.309 to 3.302 (flat),              2%
-                                       3.400 to 3.406 (decaying)
+Gain across the asperity               3.301 to 3.309 (flat),              2%
+                                       3.239 to 3.244 (decaying)
 =====================================  ==================================  ==========
 
-The 66.7 at amplitude 1.0 comes from the white noise on the 32 measured
-samples, which moves their mean square by a few percent. The settling figures show the preamble-to-data level change
-described under AGC rather than the preset.
+The settling figures show the preamble-to-data level change described under
+AGC rather than the preset.

@@ -79,6 +79,36 @@ module kr_fe
 
   assign in_valid = read_gate || adapt_fe_replay_valid;
 
+  // Record word count for the AGC preset. We count from the first valid word
+  // rather than from the start, because a read starts two words after its
+  // first word and a replay before its first word, and both must measure the
+  // same record words.
+  localparam int unsigned PRESET_SKIP_WORDS = (READ_LEAD_MAX_BITS + SM1_SEARCH_BITS) / LANES + 2;
+  localparam int unsigned RECORD_COUNT_W = $clog2(PRESET_SKIP_WORDS + 1);
+
+  logic [RECORD_COUNT_W-1:0] record_count_q;
+  logic [3:0] preset_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_count_q <= '0;
+    end else if (!in_valid) begin
+      record_count_q <= '0;
+    end else if (record_count_q != RECORD_COUNT_W'(PRESET_SKIP_WORDS)) begin
+      record_count_q <= record_count_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      preset_q <= '0;
+    end else begin
+      preset_q <= {
+        preset_q[2:0], in_valid && (record_count_q == RECORD_COUNT_W'(PRESET_SKIP_WORDS))
+      };
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q  <= '0;
@@ -130,6 +160,7 @@ module kr_fe
       .base_agc_sample_s1(base_agc_sample_s1),
       .loop_update_s3    (loop_update_s3),
       .loop_held_s3      (loop_held_s3),
+      .preset_word_s3    (preset_q[3]),
       .agc_fir_sample_s3 (agc_fir_sample_s3)
   );
 

@@ -1,8 +1,8 @@
 // Digital AGC: scale the baseline-restored samples by an unsigned gain.
-// After a start the gain is preset from the mean square of four preamble words
-// through a reciprocal square-root table, then a tracking loop drives the
-// mean square of the output toward the target amplitude squared. Only words
-// that were scaled by the preset gain update the tracking loop.
+// After a start the gain is preset from the mean square of four preamble words,
+// the first that lie past the largest gate lead, through a reciprocal
+// square-root table. A tracking loop then drives the mean square of the output
+// toward the target amplitude squared, on words scaled by the preset gain.
 module kr_fe_agc
   import kr_pkg::*;
 (
@@ -17,6 +17,7 @@ module kr_fe_agc
     input logic [LANES-1:0][ADC_W:0] base_agc_sample_s1,
     input logic                      loop_update_s3,
     input logic                      loop_held_s3,
+    input logic                      preset_word_s3,
 
     output logic [LANES-1:0][ADC_W+1:0] agc_fir_sample_s3
 );
@@ -37,13 +38,11 @@ module kr_fe_agc
   localparam int unsigned STEP_W = ERROR_W + 8;
   localparam int unsigned TABLE_W = 10;
   localparam int unsigned SCALE_W = 7 + TABLE_W;
-  localparam int unsigned SKIP_WORDS = 4;
   localparam int unsigned MEASURE_WORDS = 4;
   localparam logic [ACC_W-1:0] GAIN_RESET = ACC_W'(12'h100) << ACC_EXTRA;
 
   typedef enum logic [2:0] {
     AGC_IDLE,
-    AGC_SKIP,
     AGC_MEASURE,
     AGC_NORMALIZE,
     AGC_SCALE,
@@ -214,26 +213,18 @@ module kr_fe_agc
       gain_q <= GAIN_RESET;
       tracking_q <= 1'b0;
     end else if (start) begin
-      state_q <= AGC_SKIP;
+      state_q <= AGC_MEASURE;
       count_q <= '0;
       energy_q <= '0;
       gain_q <= ACC_W'(gain_init) << ACC_EXTRA;
       tracking_q <= 1'b0;
     end else begin
       unique case (state_q)
-        AGC_SKIP: begin
-          if (loop_update_s3) begin
-            count_q <= count_q + 2'd1;
-            if (count_q == 2'(SKIP_WORDS - 1)) begin
-              state_q <= AGC_MEASURE;
-            end
-          end
-        end
         AGC_MEASURE: begin
           if (loop_held_s3) begin
             count_q  <= '0;
             energy_q <= '0;
-          end else if (loop_update_s3) begin
+          end else if (loop_update_s3 && preset_word_s3) begin
             count_q  <= count_q + 2'd1;
             energy_q <= energy_q + ENERGY_W'(square_sum_s3_q);
             if (count_q == 2'(MEASURE_WORDS - 1)) begin

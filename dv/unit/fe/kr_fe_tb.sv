@@ -9,7 +9,12 @@ module kr_fe_tb;
   localparam int LATENCY = 12;
   localparam int DUTS = 3;
   localparam int TAPS[DUTS] = '{8, 12, 16};
-  localparam int PRESET_WORD = 13;
+  // AGC preset, in record words from the first valid word: four measured
+  // words past the largest gate lead and the search margin plus two, and the
+  // preset gain from six words after the last of them
+  localparam int MEASURE_FIRST = (READ_LEAD_MAX_BITS + SM1_SEARCH_BITS) / LANES + 2;
+  localparam int MEASURE_WORDS = 4;
+  localparam int PRESET_WORD = MEASURE_FIRST + MEASURE_WORDS - 1 + 6;
 
   logic clk;
   logic rst_n;
@@ -363,17 +368,17 @@ module kr_fe_tb;
       plant.awgn_on = run == 1;
       plant.snr_db = 24.0;
       read_sector(cycles);
-      first = start_edge;
+      first = gate_edge;
       target = real'(profile.agc_amplitude);
 
       // preset gain from the words measured, against the exact T / RMS
-      raw_rms = rms_of(first + 4, first + 7, 1'b0);
+      raw_rms = rms_of(first + MEASURE_FIRST, first + MEASURE_FIRST + MEASURE_WORDS - 1, 1'b0);
       exact_gain = target / raw_rms;
       preset_gain = gain_word[first+PRESET_WORD];
-      preamble_rms = rms_of(first + PRESET_WORD, first + 22, 1'b1);
+      preamble_rms = rms_of(first + PRESET_WORD, first + PRESET_WORD + 6, 1'b1);
       data_rms = rms_of(first + 300, first + cycles - 40, 1'b1);
 
-      // word 12 still has the initial gain and word 13 the preset gain
+      // the word before PRESET_WORD still has the initial gain
       for (int word = PRESET_WORD - 1; word <= PRESET_WORD; word++) begin
         int gain_code;
         gain_code = word < PRESET_WORD ? int'(profile.agc_gain_init) : int'(preset_gain * 256.0);
@@ -553,6 +558,148 @@ module kr_fe_tb;
   endtask
 
   //--------------------------------------------------------------------------
+  // preset: the AGC preset at gate leads 0, 16 and 64 bits, in a read and in
+  // a replay of its record, against the table arithmetic of the specification
+  //--------------------------------------------------------------------------
+
+  // Preset gain code from the restored samples of the measured words
+  function automatic int expected_preset(input int first, input int amplitude, input int init);
+    longint energy;
+    int mean;
+    int scaled;
+    int shift;
+    int index;
+    int root;
+    int gain;
+    energy = 0;
+    for (int word = first + MEASURE_FIRST; word < first + MEASURE_FIRST + MEASURE_WORDS; word++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        energy += longint'(b_word[word][lane]) * longint'(b_word[word][lane]);
+      end
+    end
+    mean = int'(energy >> 5);
+    if (mean > 16383) mean = 16383;
+    if (mean == 0) return init;
+    shift = 0;
+    scaled = mean;
+    while (scaled < 4096 && shift < 6) begin
+      shift++;
+      scaled = scaled * 4;
+    end
+    index = scaled >>> 8;
+    root = int'($floor(4096.0 / $sqrt(real'(index) + 0.5) + 0.5));
+    gain = (amplitude * root * (1 << shift)) >>> 8;
+    return gain > 4095 ? 4095 : gain;
+  endfunction
+
+  // AGC output of the words on either side of the preset against the gain codes
+  task automatic check_preset_words(input string run, input int first, input int init,
+                                    input int gain);
+    for (int word = PRESET_WORD - 1; word <= PRESET_WORD; word++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        int code;
+        int expected;
+        code = word < PRESET_WORD ? init : gain;
+        expected = (b_word[first+word][lane] * code + 128) >>> 8;
+        if (expected > 255) expected = 255;
+        if (expected < -256) expected = -256;
+        if (a_word[first+word][lane] != expected) begin
+          fail($sformatf(
+               "%s: record word %0d lane %0d: AGC output %0d, expected %0d with gain %0d",
+               run,
+               word,
+               lane,
+               a_word[first+word][lane],
+               expected,
+               code
+               ));
+        end
+      end
+    end
+  endtask
+
+  task automatic test_preset();
+    int leads[3] = '{0, 16, 64};
+    int data_bits = 512;
+    int cycles;
+    int amplitude;
+    int init;
+    logic [LANES-1:0][ADC_W-1:0] record[];
+    profile = default_profile();
+    check_input_is_agc = 1'b0;
+    amplitude = int'(profile.agc_amplitude);
+    init = int'(profile.agc_gain_init);
+    plant.awgn_on = 1'b1;
+    plant.snr_db = 24.0;
+    write_sector(data_bits);
+    foreach (leads[run]) begin
+      int read_first;
+      int replay_first;
+      int read_gain;
+      int replay_gain;
+      real lowest;
+      real highest;
+      plant.gate_offset = leads[run];
+      cycles = (leads[run] + int'(PREAMBLE_BITS) + data_bits) / LANES;
+
+      // Read
+      read_sector(cycles);
+      read_first = gate_edge;
+      record = new[cycles];
+      foreach (record[word]) record[word] = word_in[read_first+word];
+
+      // The measured samples must lie in the preamble. Record word w holds
+      // the plant's samples 8 (w - 1) to 8 w - 1, because the word taken at
+      // the gate edge is still the plant's output from before the gate.
+      lowest = plant.sample_position(LANES * (MEASURE_FIRST - 1));
+      highest = plant.sample_position(LANES * (MEASURE_FIRST + MEASURE_WORDS - 1) - 1);
+      if (lowest < 0.0 || highest >= real'(PREAMBLE_BITS))
+        fail($sformatf("lead %0d: measured media positions %0.1f to %0.1f leave the preamble",
+                       leads[run], lowest, highest));
+      read_gain = expected_preset(read_first, amplitude, init);
+      check_preset_words($sformatf("lead %0d read", leads[run]), read_first, init, read_gain);
+
+      // Replay of the same record, words from the fourth edge after the start
+      seq_rx_start = 1'b1;
+      @(negedge clk);
+      seq_rx_start = 1'b0;
+      tick(3);
+      replay_valid = 1'b1;
+      foreach (record[word]) begin
+        replay_sample = record[word];
+        if (word == 0) begin
+          @(posedge clk);
+          replay_first = edge_count;
+          @(negedge clk);
+        end else begin
+          tick(1);
+        end
+      end
+      replay_valid  = 1'b0;
+      replay_sample = '0;
+      tick(LATENCY + 4);
+      replay_gain = expected_preset(replay_first, amplitude, init);
+      check_preset_words($sformatf("lead %0d replay", leads[run]), replay_first, init, replay_gain);
+      for (int word = MEASURE_FIRST; word < MEASURE_FIRST + MEASURE_WORDS; word++) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (b_word[read_first+word][lane] != b_word[replay_first+word][lane])
+            fail($sformatf("lead %0d: record word %0d lane %0d restored as %0d in the read, %0d in the replay",
+                           leads[run], word, lane, b_word[read_first+word][lane],
+                           b_word[replay_first+word][lane]));
+        end
+      end
+      if (read_gain != replay_gain)
+        fail($sformatf("lead %0d: preset gain %0d in the read, %0d in the replay", leads[run],
+                       read_gain, replay_gain));
+      $display("preset: lead %0d bits: record words %0d to %0d at media bits %0.1f to %0.1f, gain %0d read, %0d replay",
+               leads[run], MEASURE_FIRST, MEASURE_FIRST + MEASURE_WORDS - 1, lowest, highest,
+               read_gain, replay_gain);
+    end
+    plant.awgn_on = 1'b0;
+    plant.gate_offset = 16;
+  endtask
+
+  //--------------------------------------------------------------------------
   // reset_mid: a reset inside an asperity, then a sector from the first cycle
   // after it, against the same sector read by the fresh unit
   //--------------------------------------------------------------------------
@@ -712,6 +859,7 @@ module kr_fe_tb;
       "agc": test_agc();
       "baseline": test_baseline();
       "reset_mid": test_reset_mid();
+      "preset": test_preset();
       "asperity": begin
         test_asperity(0.0, 100);
         test_asperity(1500.0, 80);
