@@ -93,9 +93,10 @@ Value             Bits   Definition
 ================  =====  ==========================================================
 
 Tap 0 applies to the newest sample. With a single tap of 0x100 at index
-``k`` the output is ``a[n-k]`` saturated to 8 bits. The reset taps (0x100 at
-``FIR_TAPS/2``) therefore delay the signal by ``FIR_TAPS/2`` samples on top of
-the 12 cycles. ``y`` is ``fe_eq_sample``.
+``k`` the output is ``a[n-k]`` saturated to 8 bits. The reset taps, the
+nominal equalizer, have their largest tap at ``FIR_TAPS/2`` and therefore
+delay the signal by ``FIR_TAPS/2`` samples on top of the 12 cycles. ``y`` is
+``fe_eq_sample``.
 
 The AGC output ``a`` is one bit wider than the equalized sample, because the
 AGC regulates the RMS and the data peaks sit about 2.3 times above it. With the
@@ -240,7 +241,8 @@ FIR taps
 --------
 
 The working set holds ``FIR_TAPS`` taps and resets to the profile's reset
-values (0x100 at ``FIR_TAPS/2``, 0 elsewhere). It is loaded from
+values, the nominal equalizer ``FIR_NOMINAL_TAPS`` for ``FIR_TAPS`` taps
+(interface specification, section Zone profiles). It is loaded from
 ``seq_rx_profile.fir_tap`` at a start and from ``adapt_fe_tap`` at an edge
 that samples ``adapt_fe_tap_valid`` high. If both come at the same edge, the
 profile wins. Taps at or above ``FIR_TAPS`` are ignored. A load at edge ``e``
@@ -323,7 +325,8 @@ Test             What it checks
 ``fe_fir``       Random words (full scale included), random gate and replay
                  valid bits and random taps loaded through ``adapt_fe_tap``,
                  with no start, so the loops are idle and the AGC output must be
-                 the input word: latency, saturation, replay select, tap loads
+                 the input word: latency, saturation, replay select, the
+                 reset taps up to the first load, tap loads
 ``fe_agc``       A preamble and 4,000 random bits at amplitudes 0.5, 1.0 (with
                  white noise at 24 dB) and 1.6: the preset gain against the
                  exact ``T / RMS`` of the measured words, the word at which the

@@ -31,7 +31,6 @@ module kr_fe_fir
   localparam int unsigned SUM_W = PART_W + 1;
   localparam int unsigned PAIRS = FIR_TAPS_MAX / 2;
   localparam int unsigned WINDOW = 3 * LANES;
-  localparam logic [FIR_COEF_W-1:0] TAP_ONE = FIR_COEF_W'(12'h100);
 
   logic signed [FIR_TAPS-1:0][FIR_COEF_W-1:0] tap_q;
   logic signed [LANES-1:0][IN_W-1:0] history1_q;
@@ -49,9 +48,7 @@ module kr_fe_fir
   // Working taps
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int tap = 0; tap < FIR_TAPS; tap++) begin
-        tap_q[tap] <= (tap == FIR_TAPS / 2) ? TAP_ONE : '0;
-      end
+      tap_q <= FIR_NOMINAL_TAPS[FIR_TAPS-FIR_TAPS_MIN][FIR_TAPS-1:0];
     end else if (start) begin
       tap_q <= profile_tap[FIR_TAPS-1:0];
     end else if (adapt_fe_tap_valid) begin

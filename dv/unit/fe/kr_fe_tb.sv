@@ -133,9 +133,14 @@ module kr_fe_tb;
     int fir_input[MAX_WORDS][LANES];
     logic [LANES-1:0][EQ_W-1:0] expected[MAX_WORDS];
 
-    initial begin
-      for (int k = 0; k < FIR_TAPS_MAX; k++) taps[k] = (k == TAPS[d] / 2) ? 256 : 0;
-    end
+    // The working taps reset to the profile's reset taps, the nominal equalizer
+    function automatic void reset_taps();
+      for (int k = 0; k < FIR_TAPS_MAX; k++) begin
+        taps[k] = k < TAPS[d] ? int'($signed(FIR_NOMINAL_TAPS[TAPS[d]-FIR_TAPS_MIN][k])) : 0;
+      end
+    endfunction
+
+    initial reset_taps();
 
     always @(posedge clk) begin
       int word;
@@ -182,7 +187,7 @@ module kr_fe_tb;
 
       // Loads sampled at this edge apply from the word taken three edges earlier
       if (!rst_n) begin
-        for (int k = 0; k < FIR_TAPS_MAX; k++) taps[k] = (k == TAPS[d] / 2) ? 256 : 0;
+        reset_taps();
       end else if (seq_rx_start) begin
         for (int k = 0; k < FIR_TAPS_MAX; k++) taps[k] = int'($signed(profile.fir_tap[k]));
       end else if (tap_valid) begin
