@@ -367,7 +367,7 @@ Latency, ``adc_sample`` to output      12 cycles, 3,010 words per size     exact
 Preset gain error, amplitude 0.5       -1.00%                              2%
 Preset gain error, amplitude 1.0       -0.25%                              2%
 Preset gain error, amplitude 1.6       -0.40%                              2%
-RMS of ``a``, words 21 to 27           62.0, 63.1, 62.9                    5% of 64
+RMS of ``a``, words 21 to 25           63.0, 65.1, 64.0                    5% of 64
 RMS of ``a``, words 300 to 484         62.3, 64.5, 64.6                    5% of 64
 Gain within 2% of its final value      from bit 1,536, 1,336, 1,136        none
 Gain RMS deviation on data             0.38%, 0.26%, 0.50%                 none

@@ -380,7 +380,9 @@ module kr_fe_tb;
       raw_rms = rms_of(first + MEASURE_FIRST, first + MEASURE_FIRST + MEASURE_WORDS - 1, 1'b0);
       exact_gain = target / raw_rms;
       preset_gain = gain_word[first+PRESET_WORD];
-      preamble_rms = rms_of(first + PRESET_WORD, first + PRESET_WORD + 6, 1'b1);
+      // record words 21 to 25 hold preamble samples only, at media bits 144 to
+      // 184 with the plant's default gate offset of 16 bits
+      preamble_rms = rms_of(first + PRESET_WORD, first + PRESET_WORD + 4, 1'b1);
       data_rms = rms_of(first + 300, first + cycles - 40, 1'b1);
 
       // the word before PRESET_WORD still has the initial gain
