@@ -29,3 +29,14 @@ bind kr_wrf kr_wrf_checker u_kr_wrf_checker (
     .start_take        (start_take),
     .out_valid         (out_valid)
 );
+
+bind kr_wrf_encode kr_wrf_encode_checker #(
+    .ADDR_W(ADDR_W)
+) u_kr_wrf_encode_checker (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .reading  (state_q == ENC_READ),
+    .pair     (pair_q),
+    .pair_low (pair_low_q),
+    .pair_high(pair_high_q)
+);

@@ -113,9 +113,19 @@ module kr_wrf_encode
     return (value >> amount) | (value << (CIRC_BITS - amount));
   endfunction
 
+  // The edge lookup is selected by a one-hot copy of the pair count, split
+  // into low and high digits, because a lookup addressed by the binary count
+  // did not fit the cycle behind the count's fan-out.
+  localparam int unsigned HOT_LOW = 8;
+  localparam int unsigned HOT_HIGH = 2 ** ADDR_W / HOT_LOW;
+
   enc_state_e state_q;
   logic [ADDR_W-1:0] pair_q;
+  logic [HOT_LOW-1:0] pair_low_q;
+  logic [HOT_HIGH-1:0] pair_high_q;
   logic [STEP_W-1:0] step_q;
+
+  edge_t [EDGE_SLOTS-1:0] edge_lookup;
 
   logic s1_valid_q;
   logic s1_odd_zero_q;
@@ -177,6 +187,34 @@ module kr_wrf_encode
 
   assign busy = (state_q != ENC_IDLE);
 
+  // One-hot pair count
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_low_q  <= HOT_LOW'(1);
+      pair_high_q <= HOT_HIGH'(1);
+    end else if (state_q == ENC_IDLE && start) begin
+      pair_low_q  <= HOT_LOW'(1);
+      pair_high_q <= HOT_HIGH'(1);
+    end else if (state_q == ENC_READ) begin
+      pair_low_q <= {pair_low_q[HOT_LOW-2:0], pair_low_q[HOT_LOW-1]};
+      if (pair_low_q[HOT_LOW-1]) begin
+        pair_high_q <= {pair_high_q[HOT_HIGH-2:0], pair_high_q[HOT_HIGH-1]};
+      end
+    end
+  end
+
+  // Edge lookup
+  always_comb begin
+    edge_lookup = '0;
+    for (int pair = 0; pair < int'(PAIRS); pair++) begin
+      if (pair_high_q[pair/HOT_LOW] && pair_low_q[pair%HOT_LOW]) begin
+        for (int slot = 0; slot < int'(EDGE_SLOTS); slot++) begin
+          edge_lookup[slot] |= EDGES[2*pair+slot/WEIGHT][slot%WEIGHT];
+        end
+      end
+    end
+  end
+
   // Stage 1: edge lookup beside the RAM read
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -192,9 +230,7 @@ module kr_wrf_encode
 
   always_ff @(posedge clk) begin
     if (state_q == ENC_READ) begin
-      for (int slot = 0; slot < int'(EDGE_SLOTS); slot++) begin
-        s1_edges_q[slot] <= EDGES[{pair_q, 1'(slot/WEIGHT)}][slot%WEIGHT];
-      end
+      s1_edges_q <= edge_lookup;
       s1_odd_zero_q <= (pair_q == ADDR_W'(SHORT_CIRC / 2));
     end
   end
