@@ -579,7 +579,9 @@ module kr_fe_tb;
     int root;
     int gain;
     energy = 0;
-    for (int word = first + MEASURE_FIRST; word < first + MEASURE_FIRST + MEASURE_WORDS; word++) begin
+    for (
+        int word = first + MEASURE_FIRST; word < first + MEASURE_FIRST + MEASURE_WORDS; word++
+    ) begin
       for (int lane = 0; lane < LANES; lane++) begin
         energy += longint'(b_word[word][lane]) * longint'(b_word[word][lane]);
       end
@@ -587,15 +589,15 @@ module kr_fe_tb;
     mean = int'(energy >> 5);
     if (mean > 16383) mean = 16383;
     if (mean == 0) return init;
-    shift = 0;
+    shift  = 0;
     scaled = mean;
     while (scaled < 4096 && shift < 6) begin
       shift++;
       scaled = scaled * 4;
     end
     index = scaled >>> 8;
-    root = int'($floor(4096.0 / $sqrt(real'(index) + 0.5) + 0.5));
-    gain = (amplitude * root * (1 << shift)) >>> 8;
+    root  = int'($floor(4096.0 / $sqrt(real'(index) + 0.5) + 0.5));
+    gain  = (amplitude * root * (1 << shift)) >>> 8;
     return gain > 4095 ? 4095 : gain;
   endfunction
 
@@ -640,10 +642,10 @@ module kr_fe_tb;
     plant.snr_db = 24.0;
     write_sector(data_bits);
     foreach (leads[run]) begin
-      int read_first;
-      int replay_first;
-      int read_gain;
-      int replay_gain;
+      int  read_first;
+      int  replay_first;
+      int  read_gain;
+      int  replay_gain;
       real lowest;
       real highest;
       plant.gate_offset = leads[run];
@@ -658,11 +660,15 @@ module kr_fe_tb;
       // The measured samples must lie in the preamble. Record word w holds
       // the plant's samples 8 (w - 1) to 8 w - 1, because the word taken at
       // the gate edge is still the plant's output from before the gate.
-      lowest = plant.sample_position(LANES * (MEASURE_FIRST - 1));
+      lowest  = plant.sample_position(LANES * (MEASURE_FIRST - 1));
       highest = plant.sample_position(LANES * (MEASURE_FIRST + MEASURE_WORDS - 1) - 1);
       if (lowest < 0.0 || highest >= real'(PREAMBLE_BITS))
-        fail($sformatf("lead %0d: measured media positions %0.1f to %0.1f leave the preamble",
-                       leads[run], lowest, highest));
+        fail($sformatf(
+             "lead %0d: measured media positions %0.1f to %0.1f leave the preamble",
+             leads[run],
+             lowest,
+             highest
+             ));
       read_gain = expected_preset(read_first, amplitude, init);
       check_preset_words($sformatf("lead %0d read", leads[run]), read_first, init, read_gain);
 
@@ -690,17 +696,27 @@ module kr_fe_tb;
       for (int word = MEASURE_FIRST; word < MEASURE_FIRST + MEASURE_WORDS; word++) begin
         for (int lane = 0; lane < LANES; lane++) begin
           if (b_word[read_first+word][lane] != b_word[replay_first+word][lane])
-            fail($sformatf("lead %0d: record word %0d lane %0d restored as %0d in the read, %0d in the replay",
-                           leads[run], word, lane, b_word[read_first+word][lane],
-                           b_word[replay_first+word][lane]));
+            fail($sformatf(
+                 "lead %0d: record word %0d lane %0d restored as %0d in the read, %0d in the replay",
+                 leads[run],
+                 word,
+                 lane,
+                 b_word[read_first+word][lane],
+                 b_word[replay_first+word][lane]
+                 ));
         end
       end
       if (read_gain != replay_gain)
-        fail($sformatf("lead %0d: preset gain %0d in the read, %0d in the replay", leads[run],
-                       read_gain, replay_gain));
-      $display("preset: lead %0d bits: record words %0d to %0d at media bits %0.1f to %0.1f, gain %0d read, %0d replay",
-               leads[run], MEASURE_FIRST, MEASURE_FIRST + MEASURE_WORDS - 1, lowest, highest,
-               read_gain, replay_gain);
+        fail($sformatf(
+             "lead %0d: preset gain %0d in the read, %0d in the replay",
+             leads[run],
+             read_gain,
+             replay_gain
+             ));
+      $display(
+          "preset: lead %0d bits: record words %0d to %0d at media bits %0.1f to %0.1f, gain %0d read, %0d replay",
+          leads[run], MEASURE_FIRST, MEASURE_FIRST + MEASURE_WORDS - 1, lowest, highest, read_gain,
+          replay_gain);
     end
     plant.awgn_on = 1'b0;
     plant.gate_offset = 16;
