@@ -109,6 +109,7 @@ module kr_seq_queue (
   logic   [CMD_TAG_W-1:0] start_ptr_q;
   logic   [CMD_TAG_W-1:0] retire_ptr_q;
   logic   [  CMD_TAG_W:0] count_q;
+  logic   [  CMD_TAG_W:0] unstarted_q;
 
   logic                   head_exists;
   logic                   head_marked;
@@ -130,6 +131,7 @@ module kr_seq_queue (
       start_ptr_q <= '0;
       retire_ptr_q <= '0;
       count_q <= '0;
+      unstarted_q <= '0;
     end else begin
       if (alloc_valid) begin
         alloc_ptr_q <= alloc_ptr_q + 1'b1;
@@ -141,11 +143,15 @@ module kr_seq_queue (
         retire_ptr_q <= retire_ptr_q + 1'b1;
       end
       count_q <= count_q + (CMD_TAG_W + 1)'(alloc_valid) - (CMD_TAG_W + 1)'(retire_ack);
+      unstarted_q <= unstarted_q + (CMD_TAG_W + 1)'(alloc_valid) -
+          (CMD_TAG_W + 1)'(head_start || head_close);
     end
   end
 
   // Head of the unstarted commands
-  assign head_exists = (start_ptr_q != alloc_ptr_q);
+  // The pointers alone cannot tell a full queue of unstarted commands from an
+  // empty one, so the unstarted entries are counted
+  assign head_exists = (unstarted_q != '0);
   assign head_marked = bad_q[start_ptr_q] || flush_q[start_ptr_q];
   assign head_valid = head_exists && !head_marked && seed_ok_q[start_ptr_q];
   assign head_tag = start_ptr_q;
