@@ -142,9 +142,22 @@ clean:
 # read model on the ADC words that the block took
 UC1_SECTORS ?= 200
 UC1_SEED ?= 1
+# Model reads run in parallel in the check steps of the long runs
+MODEL_JOBS ?= 2
 
 .PHONY: uc1
 uc1:
 	@test -n "$(UC1_SNR)" || { echo 'uc1: give three SNR points, as in make uc1 UC1_SNR="16.5 17 17.5"'; exit 1; }
 	$(PYTHON) dv/tests/read/model_compare.py sweep --snr $(UC1_SNR) --sectors $(UC1_SECTORS) \
-	  --seed $(UC1_SEED) --build $(BUILD)/uc1
+	  --seed $(UC1_SEED) --build $(BUILD)/uc1 --jobs $(MODEL_JOBS)
+
+# Use case 4 outside CI: UC4_SECTORS reads with a sector pulse every 4,736
+# cycles at the 1% point UC4_SNR, random completion backpressure, each read
+# compared with the read model. CI runs eight of them (top/sys_full_rate).
+UC4_SECTORS ?= 64
+UC4_SNR ?= 19
+
+.PHONY: uc4
+uc4:
+	$(PYTHON) dv/tests/system/system_case.py run sys_full_rate_long --snr $(UC4_SNR) \
+	  --sectors $(UC4_SECTORS) --build $(BUILD)/uc4 --jobs $(MODEL_JOBS)

@@ -2,6 +2,7 @@
 """Reads through the plant, compared with the floating-point read model on the same ADC words."""
 
 import argparse
+import concurrent.futures
 import json
 import os
 import shlex
@@ -26,7 +27,8 @@ import kr_signal_model as signal  # noqa: E402
 import read_case  # noqa: E402
 import write_case  # noqa: E402
 
-write_case.OPS.update({"read_log": 0x23})
+# The phase record is an operation of the system tests' interpreter
+write_case.OPS.update({"read_log": 0x23, "phase_log": 0x43})
 
 # Status beat fields
 STATUS_LSB = 20
@@ -41,6 +43,14 @@ EXTRA_FAILS_MAX = 2
 # after its gate, so each read gets that much time before its completion
 READ_CPL_TIMEOUT = 40000
 SECTOR_CYCLES_MAX = 30000
+
+# A read has lost lock when a 1,024-bit window of its tracking span has an RMS
+# sampling error above this share of T, or when the sampling slips by a bit
+LOCK_WINDOW_RMS_MAX = 0.10
+
+# Failure classes of the run's summary
+CLASSES = ("lock lost", "DECODE_FAIL", "DEADLINE", "other")
+DEADLINE = 5
 
 # CI comparison: sectors at an SNR where both decode (given to the generate
 # step), then one where the model fails
@@ -64,20 +74,31 @@ class CompareCase(read_case.ReadCase):
         self.taps = read_case.wiener_taps(self.fir_taps)
         self.set_profile(0, self.taps)
 
-    def read_one(self, snr_db):
-        """One sector written by the codec model, played at snr_db and read with its completion logged."""
+    def read_one(self, snr_db, wrong_lba=False, phase_log=False):
+        """One sector written by the codec model, played at snr_db and read with its completion logged.
+
+        With wrong_lba the read asks for another LBA than the one written. With
+        phase_log the testbench records the true sampling phase of the read,
+        which only the system tests' interpreter can do.
+        """
         lba = int(self.rng.integers(0, 1 << 48))
         user = self.rng.integers(0, 256, model.USER_BYTES, dtype=np.uint8).tobytes()
         bits, codes = self.writer.write_sector(user, lba, self.key, [0] * 16)
         capture = len(self.captures)
         self.captures.append((bits, codes))
         self.plant_load(capture, snr_db, int(self.rng.integers(1, 1 << 31)))
-        command = self.push_read(0, lba)
+        read_lba = (lba + 1 + int(self.rng.integers(0, 1 << 20))) % (1 << 48) if wrong_lba else lba
+        command = self.push_read(0, read_lba)
         self.cmd_idle()
         self.wait_ch(100)
         self.read_sector()
+        if phase_log:
+            self.op("phase_log")
         self.op("read_log", 0, READ_CPL_TIMEOUT)
-        self.sectors.append({"id": command["id"], "lba": lba, "snr_db": snr_db, "user": user.hex()})
+        sector = {"id": command["id"], "lba": read_lba, "snr_db": snr_db, "user": user.hex()}
+        if wrong_lba:
+            sector.update(written_lba=lba, rule="wrong_lba")
+        self.sectors.append(sector)
 
     def write(self, case_dir):
         super().write(case_dir)
@@ -103,6 +124,10 @@ def generate(name, case_dir, fir_taps, snr_db, sectors):
         for _ in range(COMPARE_GOOD_SECTORS):
             case.read_one(snr_db)
         case.read_one(COMPARE_SNR_BAD)
+    elif name == "sys_uc1":
+        for _ in range(sectors):
+            case.read_one(snr_db, phase_log=True)
+        case.read_one(snr_db, wrong_lba=True, phase_log=True)
     else:
         for _ in range(sectors):
             case.read_one(snr_db)
@@ -141,38 +166,92 @@ def is_fail(status):
     return status != read_model.OK
 
 
-def check(case_dir):
-    """Per-sector table, failure counts and the verdict; returns the number of violations."""
+def read_phase_log(path):
+    """Sampling-phase record of each playback, from the system tests' phase_log.txt."""
+    phases = {}
+    if not path.exists():
+        return phases
+    for line in path.read_text().splitlines():
+        words = line.split()
+        if not words or words[0] != "phase":
+            continue
+        playback, samples = int(words[1]), int(words[2])
+        phases[playback] = {"samples": samples, "acq_rms": float(words[3]), "track_rms": float(words[4]),
+                            "worst_window_rms": float(words[5]), "worst_window_bit": int(words[6]),
+                            "slip_bits": int(words[7])}
+    return phases
+
+
+def lock_lost(phase):
+    return phase is not None and (phase["worst_window_rms"] > LOCK_WINDOW_RMS_MAX or phase["slip_bits"] != 0)
+
+
+def failure_class(status, phase):
+    """Class of a failed read for the summary: lock lost first, then by status."""
+    if lock_lost(phase):
+        return "lock lost"
+    if status == read_model.DECODE_FAIL:
+        return "DECODE_FAIL"
+    if status == DEADLINE:
+        return "DEADLINE"
+    return "other"
+
+
+def model_read(work):
+    """The read model on one sample file; a separate process per read."""
+    path, fir_tap, fir_taps, lba, key = work
+    profile = read_model.ReadProfile(signal=signal.Profile(fir_tap=tuple(fir_tap)), fir_taps=fir_taps)
+    result = read_model.ReadModel().read(plant.read_samples(path), profile, lba, key)
+    return result
+
+
+def compare(case_dir, sector_limit=EXTRA_FAILS_MAX, jobs=1):
+    """Every read against the model on its own ADC words.
+
+    Prints one line per read and a summary per SNR point, writes the counts to
+    compare.txt and the rows to compare_rows.json, and returns the rows and the
+    violations of the rules that hold for every read: data only when correct,
+    completions in command order, and per SNR point at most sector_limit more
+    block failures than model failures.
+    """
     case_dir = Path(case_dir)
     spec = json.loads((case_dir / "compare.json").read_text())
-    profile = read_model.ReadProfile(signal=signal.Profile(fir_tap=tuple(spec["fir_tap"])),
-                                     fir_taps=spec["fir_taps"])
-    reader = read_model.ReadModel()
     log_path = case_dir / "read_log.txt"
     completions = read_log(log_path) if log_path.exists() else []
+    phases = read_phase_log(case_dir / "phase_log.txt")
     problems = []
     if len(completions) != len(spec["sectors"]):
         problems.append(f"{len(completions)} completions logged for {len(spec['sectors'])} reads")
 
-    counts = {}
+    # The model reads run first, in parallel
+    paths = [case_dir / f"rcap_{index}.hex" for index in range(min(len(completions), len(spec["sectors"])))]
+    work = [(str(path), spec["fir_tap"], spec["fir_taps"], sector["lba"], spec["key"])
+            for path, sector in zip(paths, spec["sectors"]) if path.exists()]
+    with concurrent.futures.ProcessPoolExecutor(max_workers=max(1, jobs)) as pool:
+        results = dict(zip([index for index, path in enumerate(paths) if path.exists()],
+                           pool.map(model_read, work)))
+
+    counts, rows = {}, []
     tables = model.load_tables()
     writer = model.WriteModel(tables)
-    print(f"{'read':>4} {'SNR':>5} {'raw BER':>8} {'model':<12} {'rounds':<9} {'block':<12} {'rounds':<7} note")
+    print(f"{'read':>4} {'SNR':>5} {'raw BER':>8} {'track %T':>8} {'model':<12} {'rounds':<9} "
+          f"{'block':<12} {'rounds':<7} note")
     for index, (sector, completion) in enumerate(zip(spec["sectors"], completions)):
         path = case_dir / f"rcap_{index}.hex"
         if not path.exists():
             problems.append(f"read {index}: no sample file {path.name}")
             continue
-        words = plant.read_samples(path)
-        result = reader.read(words, profile, sector["lba"], spec["key"])
+        result = results[index]
         beat = completion["status_beat"]
         status = (beat >> STATUS_LSB) & 0xF
-        rounds = f"{(beat >> GLOBAL_LSB) & 3}/{(beat >> LOCAL_LSB) & 0xF}"
+        block_global, block_local = (beat >> GLOBAL_LSB) & 3, (beat >> LOCAL_LSB) & 0xF
+        phase = phases.get(index)
         note = ""
         if (beat & 0xFFFF) != sector["id"] or ((beat >> 64) & ((1 << 48) - 1)) != sector["lba"]:
             problems.append(f"read {index}: completion of another command, beat {beat:032x}")
         user = bytes.fromhex(sector["user"])
-        error_rate = raw_error_rate(result, writer.sector(user, sector["lba"], spec["key"]))
+        written_lba = sector.get("written_lba", sector["lba"])
+        error_rate = raw_error_rate(result, writer.sector(user, written_lba, spec["key"]))
         if status == read_model.OK:
             seen = model.beats_to_bytes(completion["data"])
             if completion["beats"] != 1 + model.USER_BEATS or seen != user:
@@ -190,22 +269,75 @@ def check(case_dir):
                 note = note or "block decodes, model fails"
             else:
                 note = note or "different failure"
-        point = counts.setdefault(sector["snr_db"], {"reads": 0, "model": 0, "block": 0, "both": 0})
+        if status == DEADLINE and not is_fail(result.status):
+            problems.append(f"read {index}: DEADLINE on a sector that the model decodes")
+        block_class = failure_class(status, phase) if is_fail(status) else ""
+        model_class = failure_class(result.status, phase) if is_fail(result.status) else ""
+        rows.append({"index": index, "snr_db": sector["snr_db"], "status": status, "mark": (beat >> MARK_LSB) & 3,
+                     "erased": (beat >> 32) & 0xFFFF, "global_iters": block_global, "local_iters": block_local,
+                     "model_status": result.status, "model_mark": result.mark,
+                     "model_global_iters": result.global_iters, "model_rounds": result.rounds,
+                     "model_erased": result.erasures, "phase": phase, "block_class": block_class,
+                     "model_class": model_class})
+        model_rounds = f"{result.global_iters}/{result.local_iters}"
+        track = f"{100 * phase['track_rms']:.2f}" if phase else "-"
+        print(f"{index:>4} {sector['snr_db']:>5.1f} {error_rate:>8.4f} {track:>8} {result.name:<12} "
+              f"{model_rounds:<9} {read_model.STATUS_NAMES.get(status, str(status)):<12} "
+              f"{block_global}/{block_local:<5} {note}{' (' + block_class + ')' if block_class else ''}")
+
+        # Reads at a wrong LBA are checked by their rule and stay out of the counts
+        if sector.get("rule") == "wrong_lba":
+            continue
+        point = counts.setdefault(str(float(sector["snr_db"])), {
+            "reads": 0, "model": 0, "block": 0, "both": 0,
+            "block_classes": dict.fromkeys(CLASSES, 0), "model_classes": dict.fromkeys(CLASSES, 0)})
         point["reads"] += 1
         point["model"] += is_fail(result.status)
         point["block"] += is_fail(status)
         point["both"] += is_fail(result.status) and is_fail(status)
-        model_rounds = f"{result.global_iters}/{result.local_iters}"
-        print(f"{index:>4} {sector['snr_db']:>5.1f} {error_rate:>8.4f} {result.name:<12} {model_rounds:<9} "
-              f"{read_model.STATUS_NAMES.get(status, str(status)):<12} {rounds:<7} {note}")
+        if block_class:
+            point["block_classes"][block_class] += 1
+        if model_class:
+            point["model_classes"][model_class] += 1
 
-    print(f"\n{'SNR dB':>6} {'reads':>5} {'model fails':>11} {'block fails':>11} {'both':>5}")
-    for snr_db, point in sorted(counts.items()):
-        print(f"{snr_db:>6.1f} {point['reads']:>5} {point['model']:>11} {point['block']:>11} {point['both']:>5}")
-        if point["block"] > point["model"] + EXTRA_FAILS_MAX:
+    print(f"\n{'SNR dB':>6} {'reads':>5} {'model fails':>11} {'block fails':>11} {'both':>5}  "
+          f"block: {', '.join(CLASSES)}; model: the same")
+    for snr_db, point in sorted(counts.items(), key=lambda item: float(item[0])):
+        block_split = " ".join(str(point["block_classes"][name]) for name in CLASSES)
+        model_split = " ".join(str(point["model_classes"][name]) for name in CLASSES)
+        print(f"{float(snr_db):>6.1f} {point['reads']:>5} {point['model']:>11} {point['block']:>11} "
+              f"{point['both']:>5}  block {block_split}; model {model_split}")
+        if point["block"] > point["model"] + sector_limit:
             problems.append(f"{snr_db} dB: the block fails {point['block']} reads, the model "
-                            f"{point['model']}, more than {EXTRA_FAILS_MAX} apart")
+                            f"{point['model']}, more than {sector_limit} apart")
     (case_dir / "compare.txt").write_text(json.dumps(counts, indent=1) + "\n")
+    (case_dir / "compare_rows.json").write_text(json.dumps(rows, indent=1) + "\n")
+    return rows, problems
+
+
+def check_rules(rows, spec):
+    """Rules that a case sets on single reads in compare.json."""
+    problems = []
+    for row, sector in zip(rows, spec["sectors"]):
+        index, status = row["index"], row["status"]
+        rule = sector.get("rule", "")
+        if rule == "wrong_lba" and (status == read_model.OK or row["model_status"] == read_model.OK):
+            problems.append(f"read {index} at a wrong LBA: block status {status}, model status "
+                            f"{row['model_status']}, both must reject it")
+        # The timing loop must hold at the operating points, or the comparison says nothing about the code
+        if lock_lost(row["phase"]):
+            problems.append(f"read {index}: timing lock lost")
+    return problems
+
+
+def check(case_dir, jobs=1):
+    """Per-sector table, failure counts and the verdict; returns the violations."""
+    for name in ("compare.txt", "compare_rows.json"):
+        if (Path(case_dir) / name).exists():
+            (Path(case_dir) / name).unlink()
+    rows, problems = compare(case_dir, jobs=jobs)
+    spec = json.loads((Path(case_dir) / "compare.json").read_text())
+    problems += check_rules(rows, spec)
     for problem in problems:
         print(f"FAIL: {problem}")
     return problems
@@ -231,7 +363,7 @@ def check_compare(case_dir):
     return problems
 
 
-def simulate(case_dir, build_dir, seed, sectors, params):
+def simulate(case_dir, build_dir, seed, sectors, params, test="sys_uc1", extra=()):
     """One simulation of a generated case through the simulator templates of the make include."""
     import run_tests
 
@@ -243,8 +375,8 @@ def simulate(case_dir, build_dir, seed, sectors, params):
         param_words += run_tests.expand(os.environ["SIM_PARAM"], {"name": name, "value": value}, {})
     fields = {"files": str(files), "top": run_tests.TOP_MODULE, "cache": str(build_dir / "cache"),
               "seed": str(seed), "dir": str(case_dir)}
-    args = ["+test=read_model_sweep", f"+case_dir={case_dir}",
-            f"+max_cycles={100000 + SECTOR_CYCLES_MAX * sectors}"]
+    args = [f"+test={test}", f"+case_dir={case_dir}",
+            f"+max_cycles={100000 + SECTOR_CYCLES_MAX * (sectors + 1)}"] + list(extra)
     command = run_tests.expand(os.environ["SIM_RUN"], fields, {"params": param_words, "args": args})
     log = case_dir / "sim.log"
     with open(log, "w") as out:
@@ -267,23 +399,26 @@ def sweep(args):
     for number, snr_db in enumerate(args.snr):
         case_dir = build_dir / f"snr_{snr_db:g}"
         case_dir.mkdir(parents=True, exist_ok=True)
-        generate("read_model_sweep", case_dir, args.taps, snr_db, args.sectors)
+        generate("sys_uc1", case_dir, args.taps, snr_db, args.sectors)
         start = time.monotonic()
         if not simulate(case_dir, build_dir, args.seed + number, args.sectors, args.params):
             failed = True
             summary.append(f"{snr_db:>6g} simulation failed")
             continue
         simulated = time.monotonic() - start
-        problems = check(case_dir)
+        problems = check(case_dir, jobs=args.jobs)
         modelled = time.monotonic() - start - simulated
         counts = json.loads((case_dir / "compare.txt").read_text()).get(str(float(snr_db)), {})
         failed |= bool(problems)
+        split = "  ".join(
+            "/".join(str(counts.get(side, {}).get(name, 0)) for name in CLASSES)
+            for side in ("block_classes", "model_classes"))
         summary.append(f"{snr_db:>6g} {counts.get('reads', 0):>5} {counts.get('model', 0):>11} "
                        f"{counts.get('block', 0):>11} {simulated / max(1, args.sectors):>10.1f}"
-                       f" {modelled / max(1, args.sectors):>12.1f}"
+                       f" {modelled / max(1, args.sectors):>12.1f}  {split}"
                        f"  {'ok' if not problems else 'FAIL'}")
     print(f"\n{'SNR dB':>6} {'reads':>5} {'model fails':>11} {'block fails':>11} {'sim s/read':>10}"
-          f" {'model s/read':>12}")
+          f" {'model s/read':>12}  block and model fails by class ({', '.join(CLASSES)})")
     print("\n".join(summary))
     return 1 if failed else 0
 
@@ -292,7 +427,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     sub = parser.add_subparsers(dest="step", required=True)
     make = sub.add_parser("generate")
-    make.add_argument("name", choices=("read_model_compare", "read_model_sweep"))
+    make.add_argument("name", choices=("read_model_compare", "read_model_sweep", "sys_uc1"))
     make.add_argument("case_dir")
     make.add_argument("--taps", type=int, default=signal.FIR_TAPS, help="FIR_TAPS of the build")
     make.add_argument("--snr", type=float, default=COMPARE_SNR_GOOD)
@@ -306,6 +441,7 @@ def main():
     run.add_argument("--seed", type=int, default=1)
     run.add_argument("--taps", type=int, default=signal.FIR_TAPS)
     run.add_argument("--params", nargs="*", default=[], help="NAME=VALUE parameters of the build")
+    run.add_argument("--jobs", type=int, default=1, help="model reads in parallel")
     args = parser.parse_args()
 
     if args.step == "generate":

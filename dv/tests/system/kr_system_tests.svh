@@ -1,0 +1,203 @@
+// System tests, included inside kr_tb
+
+// A system test runs the operation list of system_case.py. It adds plant
+// knobs, a completion logger that runs beside the gates, and a record of the
+// true sampling phase of every read, and hands all other codes to the read
+// and write interpreters.
+localparam logic [7:0] SOP_PLANT_SET = 8'h40;
+localparam logic [7:0] SOP_LOG_START = 8'h41;
+localparam logic [7:0] SOP_LOG_WAIT = 8'h42;
+localparam logic [7:0] SOP_PHASE_LOG = 8'h43;
+
+// Plant knobs of SOP_PLANT_SET, each an integer in the unit named
+localparam int KNOB_JITTER = 1;  // 0.001% of T
+localparam int KNOB_FREQ = 2;  // ppm
+localparam int KNOB_PHASE = 3;  // 0.0001 T
+localparam int KNOB_ASPERITY_START = 4;  // record bits
+localparam int KNOB_ASPERITY_LENGTH = 5;  // bits
+localparam int KNOB_ASPERITY_AMP = 6;  // 0.001 of the amplitude, 0 for none
+
+// Phase record: preamble window, tracking span and the window of the lock check
+localparam int PHASE_ACQ_FIRST = 128;
+localparam int PHASE_ACQ_LAST = 191;
+localparam int PHASE_TRACK_FIRST = 192;
+localparam int PHASE_TRACK_LAST = 37711;
+localparam int PHASE_WINDOW_BITS = 1024;
+localparam int PHASE_WINDOWS = PHASE_TRACK_LAST / PHASE_WINDOW_BITS + 1;
+
+// The loop coasts through an asperity by design, so the span of the asperity
+// and the bits after it in which the front end recovers are left out
+localparam int PHASE_ASPERITY_SETTLE = 128;
+
+int system_log_fd;
+int system_phase_fd;
+bit system_log_busy;
+int system_log_taken;
+
+function automatic bit system_test_exists(input string name);
+  return name.substr(0, 3) == "sys_";
+endfunction
+
+task automatic system_plant_set(input int knob, input int value);
+  case (knob)
+    KNOB_JITTER: plant.jitter_pct = real'(value) / 1000.0;
+    KNOB_FREQ: plant.freq_ppm = real'(value);
+    KNOB_PHASE: plant.start_phase = real'(value) / 10000.0;
+    KNOB_ASPERITY_START: plant.asperity_start = value;
+    KNOB_ASPERITY_LENGTH: plant.asperity_length = value;
+    KNOB_ASPERITY_AMP: begin
+      plant.asperity_amp = real'(value) / 1000.0;
+      plant.asperity_on  = value != 0;
+    end
+    default: $fatal(1, "system test: unknown plant knob %0d", knob);
+  endcase
+  $display("kr_tb: plant knob %0d set to %0d", knob, value);
+endtask
+
+// Completions taken as they come, beside the gates, and written to
+// read_log.txt for the check step
+task automatic system_log_start(input int packets, input int timeout_cycles);
+  system_log_busy  = 1'b1;
+  system_log_taken = 0;
+  fork
+    begin
+      for (int packet = 0; packet < packets; packet++) begin
+        read_log_cpl(timeout_cycles);
+        system_log_taken++;
+      end
+      system_log_busy = 1'b0;
+    end
+  join_none
+endtask
+
+// True sampling phase of the last playback, from the plant's record. A line
+// holds the playback, the RMS error over the preamble window and over the
+// tracking span, the worst RMS of a 1,024-bit window of the span with its
+// first bit, and the bits slipped between the first and last sample of the
+// span. A sample of bit b in lock has its position near b + 0.5, so a slip
+// shows as a whole-bit change of position minus sample number. Samples under
+// the asperity and PHASE_ASPERITY_SETTLE bits after it are not counted.
+task automatic system_phase_log();
+  real acq_sum;
+  real track_sum;
+  real window_sum[PHASE_WINDOWS];
+  int window_count[PHASE_WINDOWS];
+  int acq_count;
+  int track_count;
+  real worst;
+  int worst_bit;
+  real first_offset;
+  real last_offset;
+  bit first_seen;
+  int samples;
+
+  acq_sum = 0.0;
+  track_sum = 0.0;
+  acq_count = 0;
+  track_count = 0;
+  first_seen = 1'b0;
+  first_offset = 0.0;
+  last_offset = 0.0;
+  for (int window = 0; window < PHASE_WINDOWS; window++) begin
+    window_sum[window]   = 0.0;
+    window_count[window] = 0;
+  end
+
+  samples = plant.recorded_samples();
+  for (int sample = 0; sample < samples; sample ++) begin
+    real position;
+    real error;
+    int  bit_index;
+    position = plant.sample_position(sample);
+    bit_index = int'($floor(position));
+    error = plant.phase_error(sample);
+    if (plant.taken_asperity_on && position >= plant.taken_asperity_start &&
+        position < plant.taken_asperity_end + real'(PHASE_ASPERITY_SETTLE))
+      continue;
+    if (bit_index >= PHASE_ACQ_FIRST && bit_index <= PHASE_ACQ_LAST) begin
+      acq_sum += error * error;
+      acq_count++;
+    end
+    if (bit_index >= PHASE_TRACK_FIRST && bit_index <= PHASE_TRACK_LAST) begin
+      track_sum += error * error;
+      track_count++;
+      window_sum[bit_index/PHASE_WINDOW_BITS] += error * error;
+      window_count[bit_index/PHASE_WINDOW_BITS]++;
+      if (!first_seen) first_offset = position - real'(sample);
+      first_seen  = 1'b1;
+      last_offset = position - real'(sample);
+    end
+  end
+
+  worst = 0.0;
+  worst_bit = 0;
+  for (int window = 0; window < PHASE_WINDOWS; window++) begin
+    if (window_count[window] >= PHASE_WINDOW_BITS / 2) begin
+      real rms;
+      rms = $sqrt(window_sum[window] / real'(window_count[window]));
+      if (rms > worst) begin
+        worst = rms;
+        worst_bit = window * PHASE_WINDOW_BITS;
+      end
+    end
+  end
+
+  if (system_phase_fd == 0) begin
+    system_phase_fd = $fopen({case_dir, "/phase_log.txt"}, "w");
+    if (system_phase_fd == 0) $fatal(1, "cannot open %s/phase_log.txt", case_dir);
+  end
+  $fwrite(system_phase_fd, "phase %0d %0d %0.6f %0.6f %0.6f %0d %0d\n", plant.playbacks() - 1,
+          samples, acq_count == 0 ? -1.0 : $sqrt(acq_sum / real'(acq_count)),
+          track_count == 0 ? -1.0 : $sqrt(track_sum / real'(track_count)), worst, worst_bit,
+          int'($floor(last_offset - first_offset + 0.5)));
+  $fflush(system_phase_fd);
+  $display(
+      "kr_tb: playback %0d, RMS phase error %0.2f%% T over the preamble window, %0.2f%% T tracking",
+      plant.playbacks() - 1, acq_count == 0 ? -1.0 : 100.0 * $sqrt(acq_sum / real'(acq_count)),
+      track_count == 0 ? -1.0 : 100.0 * $sqrt(track_sum / real'(track_count)));
+endtask
+
+task automatic system_run_op(input int index, input write_op_t op, output bit done);
+  done = 1'b0;
+  case (op.code)
+    // Knob a, value b
+    SOP_PLANT_SET: system_plant_set(int'(op.a), int'(op.b));
+    // b packets, each within c cycles
+    SOP_LOG_START: system_log_start(int'(op.b), int'(op.c));
+    SOP_LOG_WAIT: begin
+      wait (system_log_busy == 1'b0);
+      $display("kr_tb: %0d completions logged", system_log_taken);
+    end
+    SOP_PHASE_LOG: system_phase_log();
+    default: read_run_op(index, op, done);
+  endcase
+endtask
+
+task automatic run_system_test(input string name);
+  write_op_t op;
+  bit done;
+  if (!capture_on) $fatal(1, "system test %s needs +case_dir=DIR with the generated files", name);
+  $readmemh({case_dir, "/ops.hex"}, write_ops);
+  $readmemh({case_dir, "/beats.hex"}, write_beats);
+  $readmemh({case_dir, "/cpls.hex"}, write_cpls);
+  $readmemh({case_dir, "/read_data.hex"}, read_data);
+  write_events_fd = $fopen({case_dir, "/events.txt"}, "w");
+  if (write_events_fd == 0) $fatal(1, "cannot open %s/events.txt", case_dir);
+
+  done = 1'b0;
+  for (int index = 0; index < WRITE_OPS_MAX && !done; index++) begin
+    op = write_op_t'(write_ops[index]);
+    if ($isunknown(op)) $fatal(1, "ops.hex ends at line %0d without an end operation", index);
+    system_run_op(index, op, done);
+  end
+  if (!done) $fatal(1, "ops.hex has no end operation");
+
+  $fclose(write_events_fd);
+  if (read_log_fd != 0) $fclose(read_log_fd);
+  if (system_phase_fd != 0) $fclose(system_phase_fd);
+  if (write_errors != 0 || read_errors != 0) begin
+    $error("%s: %0d checks failed", name, write_errors + read_errors);
+    $finish;
+  end
+  pass();
+endtask

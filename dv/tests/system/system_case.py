@@ -1,0 +1,422 @@
+#!/usr/bin/env python3
+"""System cases: reads at full rate, hard sectors, deadlines, asperities, lost marks and tracking."""
+
+import argparse
+import json
+import os
+import sys
+import zlib
+from pathlib import Path
+
+import numpy as np
+
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parents[2]
+sys.path.insert(0, str(ROOT / "dv" / "tests" / "read"))
+sys.path.insert(0, str(ROOT / "dv" / "tests" / "write"))
+sys.path.insert(0, str(ROOT / "dv" / "model"))
+
+import kr_model as model  # noqa: E402
+import kr_read_model as read_model  # noqa: E402
+import kr_signal_model as signal  # noqa: E402
+import model_compare  # noqa: E402
+import read_case  # noqa: E402
+import write_case  # noqa: E402
+
+write_case.OPS.update({"plant_set": 0x40, "log_start": 0x41, "log_wait": 0x42, "phase_log": 0x43})
+
+KNOBS = {"jitter": 1, "freq": 2, "phase": 3, "asperity_start": 4, "asperity_length": 5, "asperity_amp": 6}
+
+# Operating points in dB SNR where the read model with ideal timing fails
+# about 30%, 10% and 1% of sectors. The Makefile passes the measured ones.
+SNR_30 = 17.75
+SNR_10 = 18.0
+SNR_1 = 19.0
+SNR_EASY = 30.0
+
+# Registers
+CNT_GATE_IGNORED = 0x114
+DECODE = 0x68
+
+# A sector pulse and a full read gate take 3 + READ_GATE edges of each period
+FULL_RATE_GAP = model.FULL_RATE_CYCLES - 3 - read_case.READ_GATE
+CPL_TIMEOUT = 60000
+
+# Written data bits inverted to make a sector that no round decodes, so that it
+# needs every global iteration whatever the timing loop does
+HARD_FLIPS = 300
+
+# Deadline of the zone used for the overrun, in sector pulses
+SHORT_DEADLINE = 2
+
+# Asperities: flat, at the full read-back amplitude, 1,000 bits long
+ASPERITY_AMP = 1.0
+ASPERITY_BITS = 1000
+ASPERITY_DATA_START = 5000
+ASPERITY_SM1_START = 150
+
+# Clean bits left before SM2 by an asperity over the preamble and SM1, at the
+# bound of the timing-recovery specification and at half of it
+CLEAN_BEFORE_SM2 = 256
+
+# Tracking with the offset at its limit: the worst starting phases of the
+# acquisition sweep and 2% RMS jitter
+TRACK_JITTER_PCT = 2.0
+TRACK_CASES = {"sys_track_pos": (2000, 0.375), "sys_track_neg": (-2000, -0.5)}
+TRACK_RMS_MAX = 0.05
+
+
+class SystemCase(model_compare.CompareCase):
+    def __init__(self, name, seed, fir_taps):
+        super().__init__(name, seed, fir_taps)
+        self.queued = []
+
+    def set_decode(self, zone, global_iters=3, local_iters=4, deadline=4):
+        base = write_case.PROFILE_BASE + write_case.PROFILE_STRIDE * zone
+        self.apb_write(base + DECODE, global_iters | local_iters << 4 | (deadline & 7) << 8)
+
+    def knobs(self, jitter_pct=0.0, freq_ppm=0, phase=0.0, asperity=None):
+        """Every knob of the plant, so that nothing carries over from the last read."""
+        start, length = asperity if asperity else (0, 0)
+        values = {"jitter": int(round(jitter_pct * 1000)), "freq": int(freq_ppm), "phase": int(round(phase * 10000)),
+                  "asperity_start": start, "asperity_length": length,
+                  "asperity_amp": int(round(ASPERITY_AMP * 1000)) if asperity else 0}
+        for name, value in values.items():
+            self.op("plant_set", KNOBS[name], value & 0xFFFFFFFF)
+
+    def queue_read(self, snr_db, zone=0, flips=0, sm1_errors=0, rule="compare", **plant):
+        """A sector written by the codec model and its READ descriptor; played later by play()."""
+        lba = int(self.rng.integers(0, 1 << 48))
+        user = self.rng.integers(0, 256, model.USER_BYTES, dtype=np.uint8).tobytes()
+        bits, codes = self.writer.write_sector(user, lba, self.key, [0] * 16)
+        bits = bits.copy()
+        if flips:
+            positions = self.rng.choice(np.arange(model.BLOCK1_START, model.POSTAMBLE_START), flips, replace=False)
+            bits[positions] ^= 1
+        if sm1_errors:
+            corrupt_sm1(self, bits, sm1_errors)
+        capture = len(self.captures)
+        self.captures.append((bits, codes))
+        command = self.push_read(zone, lba)
+        sector = {"id": command["id"], "lba": lba, "snr_db": snr_db, "user": user.hex(), "rule": rule,
+                  "zone": zone, "flips": flips, "sm1_errors": sm1_errors, "plant": plant}
+        self.sectors.append(sector)
+        self.queued.append((capture, sector, int(self.rng.integers(1, 1 << 31))))
+        return sector
+
+    def play(self):
+        """Plant settings, pulse and read gate of the oldest queued read, then its phase record."""
+        capture, sector, seed = self.queued.pop(0)
+        self.knobs(**sector["plant"])
+        self.plant_load(capture, sector["snr_db"], seed)
+        self.pulse()
+        self.op("read_gate", 0, read_case.READ_GATE)
+        self.op("phase_log")
+
+    def start(self, reads):
+        """Program the key and zone 0, and start the completion logger."""
+        self.setup()
+        self.op("log_start", 0, reads, CPL_TIMEOUT)
+
+    def finish(self):
+        self.op("log_wait")
+        self.apb_expect(write_case.ERR_STATUS, 0, write_case.ERR_ALL)
+        self.apb_expect(CNT_GATE_IGNORED, 0)
+        self.cpl_none()
+        self.end()
+
+    def one_by_one(self):
+        """Each queued read with its descriptor in the block before its gate."""
+        self.cmd_idle()
+        self.wait_ch(100)
+        while self.queued:
+            self.play()
+            self.wait_ch(100)
+
+    def full_rate(self, ahead):
+        """One sector pulse every 4,736 cycles, once the first descriptors are in."""
+        self.op("wait_beats", 0, min(ahead, len(self.queued)))
+        self.wait_ch(100)
+        while self.queued:
+            self.play()
+            self.wait_ch(FULL_RATE_GAP)
+
+    def write(self, case_dir):
+        super().write(case_dir)
+        with open(os.path.join(case_dir, "compare.json")) as handle:
+            spec = json.load(handle)
+        spec["name"] = self.name
+        with open(os.path.join(case_dir, "compare.json"), "w") as out:
+            json.dump(spec, out, indent=1)
+
+
+def corrupt_sm1(case, bits, errors):
+    """Invert errors bits of SM1 so that the framing rule, on error-free decisions, frames on SM2."""
+    tables = model.load_tables()
+    for _ in range(1000):
+        flipped = bits.copy()
+        offsets = case.rng.choice(model.MARK_BITS, errors, replace=False)
+        flipped[model.MARK1_START + offsets] ^= 1
+        mark, first_bit, _ = read_case.spec_framing(flipped, tables)
+        if mark == read_case.MARK_SM2 and first_bit == model.BLOCK0_START:
+            bits[:] = flipped
+            return
+    raise RuntimeError(f"no draw of {errors} SM1 errors frames on SM2")
+
+
+# Cases
+def case_full_rate(case, args, reads=8):
+    case.start(reads)
+    for _ in range(reads):
+        case.queue_read(args.snr)
+    case.full_rate(ahead=8)
+    case.finish()
+
+
+def case_full_rate_long(case, args):
+    case_full_rate(case, args, reads=args.sectors)
+
+
+def case_hard_sector(case, args):
+    reads = 6
+    case.start(reads)
+    for index in range(reads):
+        if index == 2:
+            case.queue_read(SNR_EASY, flips=HARD_FLIPS, rule="hard")
+        else:
+            case.queue_read(SNR_EASY, rule="decode")
+    case.full_rate(ahead=reads)
+    case.finish()
+
+
+def case_deadline(case, args):
+    reads = 5
+    case.start(reads)
+    case.set_profile(1, case.taps)
+    case.set_decode(1, deadline=SHORT_DEADLINE)
+    for index in range(reads):
+        if index == 1:
+            case.queue_read(SNR_EASY, zone=1, flips=HARD_FLIPS, rule="deadline")
+        else:
+            case.queue_read(SNR_EASY, rule="decode")
+    case.full_rate(ahead=reads)
+    case.finish()
+
+
+def case_asperity_data(case, args):
+    case.start(1)
+    case.queue_read(args.snr + 1.0, rule="decode", asperity=(ASPERITY_DATA_START, ASPERITY_BITS))
+    case.sectors[-1]["mark"] = read_case.MARK_SM1
+    case.sectors[-1]["erased"] = read_case.asperity_erased_range(ASPERITY_DATA_START, ASPERITY_BITS)[:2]
+    case.one_by_one()
+    case.finish()
+
+
+def case_sm1_lost(case, args):
+    case.start(1)
+    case.queue_read(args.snr, sm1_errors=3, rule="decode")
+    case.sectors[-1]["mark"] = read_case.MARK_SM2
+    case.one_by_one()
+    case.finish()
+
+
+def case_asperity_sm1_long(case, args):
+    case.start(1)
+    case.queue_read(args.snr + 1.0, rule="decode", asperity=(ASPERITY_SM1_START, ASPERITY_BITS))
+    case.sectors[-1]["mark"] = read_case.MARK_SM2
+    case.sectors[-1]["erased"] = read_case.asperity_erased_range(ASPERITY_SM1_START, ASPERITY_BITS)[:2]
+    case.one_by_one()
+    case.finish()
+
+
+def asperity_preamble(case, args, clean, rule):
+    """A clean read of the zone at the offset limit, then one whose preamble and SM1 are lost.
+
+    The asperity starts before the gate and leaves clean bits before SM2.
+    """
+    case.start(2)
+    case.queue_read(args.snr + 1.0, freq_ppm=2000)
+    first = -read_case.GATE_OFFSET
+    length = model.MARK2_START - clean - first
+    case.queue_read(args.snr + 1.0, rule=rule, freq_ppm=2000, asperity=(first, length))
+    if rule == "decode":
+        case.sectors[-1]["mark"] = read_case.MARK_SM2
+    print(f"asperity over record bits {first} to {first + length - 1}, {clean} clean bits before SM2")
+    case.one_by_one()
+    case.finish()
+
+
+def case_asperity_preamble(case, args):
+    asperity_preamble(case, args, args.clean, "decode")
+
+
+def case_asperity_preamble_short(case, args):
+    asperity_preamble(case, args, args.clean // 2, "no_data")
+
+
+def case_track(case, args):
+    freq_ppm, phase = TRACK_CASES[case.name]
+    case.start(1)
+    case.queue_read(args.snr, rule="track", jitter_pct=TRACK_JITTER_PCT, freq_ppm=freq_ppm, phase=phase)
+    case.one_by_one()
+    case.finish()
+
+
+def case_zero_seed_read(case, args):
+    """The LBA whose seed would be zero, written by the block and read back through the plant."""
+    case.setup()
+    case.set_precomp(0, [0] * 16)
+    lba_high = int(case.rng.integers(0, 1 << 16))
+    lba = lba_high << 32 | write_case.zero_seed_low_lba(lba_high, case.key)
+    written = case.push_write(0, lba)
+    write_case.encoded_wait(case)
+    case.sector(written)
+    case.expect_cpl(written, write_case.ST_OK)
+    case.wait_ch(2 * write_case.CAPTURE_TAIL)
+    case.op("log_start", 0, 1, CPL_TIMEOUT)
+    command = case.push_read(0, lba)
+    case.sectors.append({"id": command["id"], "lba": lba, "snr_db": SNR_EASY, "user": written["user"],
+                         "rule": "decode", "plant": {}})
+    case.knobs()
+    case.plant_load(0, SNR_EASY, int(case.rng.integers(1, 1 << 31)))
+    case.cmd_idle()
+    case.wait_ch(100)
+    case.pulse()
+    case.op("read_gate", 0, read_case.READ_GATE)
+    case.op("phase_log")
+    case.finish()
+
+
+CASES = {
+    "sys_full_rate": case_full_rate,
+    "sys_full_rate_long": case_full_rate_long,
+    "sys_hard_sector": case_hard_sector,
+    "sys_deadline": case_deadline,
+    "sys_asperity_data": case_asperity_data,
+    "sys_sm1_lost": case_sm1_lost,
+    "sys_asperity_sm1_long": case_asperity_sm1_long,
+    "sys_asperity_preamble": case_asperity_preamble,
+    "sys_asperity_preamble_short": case_asperity_preamble_short,
+    "sys_track_pos": case_track,
+    "sys_track_neg": case_track,
+    "sys_zero_seed_read": case_zero_seed_read,
+}
+
+
+# Checks
+def check_rules(rows, spec):
+    """The rule of each read: decode, hard, deadline, no_data, track or compare."""
+    problems = []
+    names = read_model.STATUS_NAMES
+    for row, sector in zip(rows, spec["sectors"]):
+        index, status, rule = row["index"], row["status"], sector.get("rule", "compare")
+        label = f"read {index} ({rule})"
+        if rule != "no_data" and model_compare.lock_lost(row["phase"]):
+            problems.append(f"{label}: timing lock lost (worst 1,024-bit window {100 * row['phase']['worst_window_rms']:.1f}% T "
+                            f"from bit {row['phase']['worst_window_bit']}, {row['phase']['slip_bits']} bits slipped)")
+        if rule == "decode" and status != read_model.OK:
+            problems.append(f"{label}: status {names.get(status, status)}, the sector must decode")
+        if "mark" in sector and row["mark"] != sector["mark"]:
+            problems.append(f"{label}: framed on mark {row['mark']}, expected {sector['mark']}")
+        if "erased" in sector and not sector["erased"][0] <= row["erased"] <= sector["erased"][1]:
+            problems.append(f"{label}: {row['erased']} erased samples, expected {sector['erased'][0]} "
+                            f"to {sector['erased'][1]}")
+        if rule == "hard":
+            if row["model_global_iters"] != 3:
+                problems.append(f"{label}: the model used {row['model_global_iters']} global iterations, "
+                                "so the case does not test a sector that needs all three")
+            if row["global_iters"] != row["model_global_iters"] or status != row["model_status"]:
+                problems.append(f"{label}: block {names.get(status, status)} after {row['global_iters']} "
+                                f"global iterations, model {names.get(row['model_status'])} after "
+                                f"{row['model_global_iters']}")
+        if rule == "deadline":
+            if row["model_status"] == read_model.OK and row["model_global_iters"] == 1:
+                problems.append(f"{label}: the model decodes in its first round, so no deadline is tested")
+            if status != model_compare.DEADLINE:
+                problems.append(f"{label}: status {names.get(status, status)}, expected DEADLINE")
+        if rule == "no_data" and status not in (read_model.SYNC_LOST, read_model.DECODE_FAIL):
+            problems.append(f"{label}: status {names.get(status, status)}, expected SYNC_LOST or DECODE_FAIL")
+        if rule == "track":
+            phase = row["phase"]
+            if phase is None:
+                problems.append(f"{label}: no phase record")
+            elif not 0.0 <= phase["track_rms"] < TRACK_RMS_MAX:
+                problems.append(f"{label}: RMS timing error {100 * phase['track_rms']:.2f}% T through the "
+                                f"sector, limit {100 * TRACK_RMS_MAX:.0f}% T")
+    return problems
+
+
+def check(case_dir, jobs):
+    spec = json.loads((Path(case_dir) / "compare.json").read_text())
+    for name in ("compare.txt", "compare_rows.json"):
+        if (Path(case_dir) / name).exists():
+            (Path(case_dir) / name).unlink()
+    rows, problems = model_compare.compare(case_dir, jobs=jobs)
+    if len(rows) != len(spec["sectors"]):
+        problems.append(f"{len(rows)} of {len(spec['sectors'])} reads compared")
+    problems += check_rules(rows, spec)
+    for problem in problems:
+        print(f"FAIL: {problem}")
+    print(f"{spec['name']}: {len(rows)} reads compared, {len(problems)} problems")
+    return problems
+
+
+def generate(args):
+    case = SystemCase(args.name, zlib.crc32(args.name.encode()) ^ args.seed, args.taps)
+    CASES[args.name](case, args)
+    case.write(args.case_dir)
+    print(f"{args.name}: {len(case.sectors)} reads, {len(case.ops)} operations in {args.case_dir}")
+
+
+def run(args):
+    """Generate, simulate and check one case outside the test runner, for the long runs."""
+    build_dir = Path(args.build).resolve()
+    case_dir = build_dir / args.name
+    case_dir.mkdir(parents=True, exist_ok=True)
+    args.case_dir = str(case_dir)
+    generate(args)
+    spec = json.loads((case_dir / "compare.json").read_text())
+    extra = [f"+cpl_ready_pct={args.cpl_ready_pct}"]
+    if not model_compare.simulate(case_dir, build_dir, args.sim_seed, len(spec["sectors"]), args.params,
+                                  test=args.name, extra=extra):
+        return 1
+    return 1 if check(case_dir, args.jobs) else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    sub = parser.add_subparsers(dest="step", required=True)
+    make = sub.add_parser("generate")
+    make.add_argument("name", choices=sorted(CASES))
+    make.add_argument("case_dir")
+    make.add_argument("--taps", type=int, default=signal.FIR_TAPS, help="FIR_TAPS of the build")
+    make.add_argument("--snr", type=float, default=SNR_1, help="the 1%% operating point in dB")
+    make.add_argument("--sectors", type=int, default=64, help="reads of sys_full_rate_long")
+    make.add_argument("--clean", type=int, default=CLEAN_BEFORE_SM2, help="clean bits before SM2")
+    make.add_argument("--seed", type=int, default=0, help="varies the data, LBAs and noise")
+    test = sub.add_parser("check")
+    test.add_argument("case_dir")
+    test.add_argument("--jobs", type=int, default=1, help="model reads in parallel")
+    long_run = sub.add_parser("run")
+    long_run.add_argument("name", choices=sorted(CASES))
+    long_run.add_argument("--build", required=True)
+    long_run.add_argument("--taps", type=int, default=signal.FIR_TAPS)
+    long_run.add_argument("--snr", type=float, default=SNR_1)
+    long_run.add_argument("--sectors", type=int, default=64)
+    long_run.add_argument("--clean", type=int, default=CLEAN_BEFORE_SM2)
+    long_run.add_argument("--seed", type=int, default=0)
+    long_run.add_argument("--sim-seed", type=int, default=1)
+    long_run.add_argument("--cpl-ready-pct", type=int, default=40)
+    long_run.add_argument("--params", nargs="*", default=[])
+    long_run.add_argument("--jobs", type=int, default=1)
+    args = parser.parse_args()
+    if args.step == "generate":
+        generate(args)
+        return 0
+    if args.step == "run":
+        return run(args)
+    return 1 if check(args.case_dir, args.jobs) else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
