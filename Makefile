@@ -155,7 +155,7 @@ uc1:
 # cycles at the 1% point UC4_SNR, random completion backpressure, each read
 # compared with the read model. CI runs eight of them (top/sys_full_rate).
 UC4_SECTORS ?= 64
-UC4_SNR ?= 19
+UC4_SNR ?= 18.5
 
 .PHONY: uc4
 uc4:

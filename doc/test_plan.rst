@@ -309,3 +309,91 @@ Adaptation         100.0% (40/40)     100.0% (56/56)
 Top level          no points          no points          instances and wiring only
 Total              86.6% (746/861)    95.5% (1066/1116)  measured units only
 =================  =================  =================  ==============================================
+
+System tests
+------------
+
+The system tests read sectors the way a drive does: many in a row, at full
+rate, under completion backpressure, with hard sectors, deadlines,
+asperities and lost marks. ``dv/tests/system/system_case.py`` writes each
+sector with the codec model, sets the plant's knobs for it, and generates the
+operation list. The testbench plays the list, takes completions as they come
+in a process beside the gates, and records the true sampling phase of every
+read from the plant. The check step then runs the floating-point read model
+on the ADC words that the block took and applies the rules below.
+
+Every read must keep these rules:
+
+* Data comes only with status OK, and it equals the written bytes.
+* Completions come in command order, with the command's ID and LBA.
+* Per SNR point the block fails at most two reads more than the model.
+* DEADLINE appears only on a sector that the model also fails.
+* At the end ERR_STATUS is clear (so no OVERFLOW) and CNT_GATE_IGNORED is 0.
+* The timing loop holds lock, except on a read that is expected to fail.
+
+Lock is judged on the plant's record over record bits 192 to 37,711. A read
+has lost lock when a 1,024-bit window has an RMS sampling error above 10% of
+T, or when the sampling slips by a bit (position minus sample number changes
+by a whole bit over the span). The span of an asperity and the 128 bits after
+it are left out, because the loop coasts there on purpose. In the run's
+summary each failing read is put in one class, for block and model alike:
+lock lost first, then DECODE_FAIL, DEADLINE, or other (SYNC_LOST, CRC_FAIL,
+TAG_MISMATCH). The model reads the same samples, so a lost lock fails both.
+
+The SNR points are preliminary: 17.6, 17.7 and 18.5 dB for the 30%, 10% and
+1% points. They will be replaced by the figures of the timing-recovery
+specification once its model run is complete, and every generate step and
+long run takes the 1% point as a parameter (``--snr``). The clean stretch
+before SM2 in the preamble asperity tests (256 bits, and half of it) is
+likewise our own choice until that specification states the bound
+(``--clean``).
+
+================================  ==========================================================  ==============================
+Test                              What it checks                                              Covers
+================================  ==========================================================  ==============================
+``sys_full_rate``                 Eight reads at the 1% point with a sector pulse every       Use case 4 (short); design
+                                  4,736 cycles and ``tready`` random at 40%, each against     review R4
+                                  the model
+``sys_hard_sector``               Six reads at 30 dB at full rate. The third has 300 data     Design review R1
+                                  bits inverted on the media, so no round decodes it. It
+                                  must end DECODE_FAIL after three global iterations, as
+                                  the model does, and the others decode.
+``sys_deadline``                  Five reads at full rate. The second is such a sector in a   Design review R11; corner
+                                  zone whose deadline is two sector pulses: DEADLINE, the     case of a decode that
+                                  status beat alone, and the reads after it, whose gates      overruns its deadline
+                                  follow the deadline pulse, decode
+``sys_asperity_data``             A 1,000-bit asperity over record bits 5,000 to 5,999 at     Use case 5
+                                  1 dB above the 1% point: decodes on SM1, with 1,120 to
+                                  1,136 erased samples
+``sys_sm1_lost``                  SM1 with three bit errors at the 1% point: framed on SM2,   Use case 5
+                                  decodes
+``sys_asperity_sm1_long``         A 1,000-bit asperity from preamble bit 150 over SM1 into    Corner case of an asperity
+                                  data block 0, 1 dB above the 1% point: framed on SM2,       over the sync mark; timing
+                                  decodes, 1,112 to 1,144 erased samples                      review T1
+``sys_asperity_preamble``         A clean read at +0.2% offset gives the zone its             Design review R10; timing
+                                  frequency. Then an asperity from the gate over the          review T1
+                                  preamble and SM1 leaves 256 clean bits before SM2:
+                                  framed on SM2, decodes
+``sys_asperity_preamble_short``   The same with 128 clean bits: SYNC_LOST or DECODE_FAIL,     Design review R10; timing
+                                  the status beat alone                                       review T1
+``sys_track_pos``,                2% jitter at the 1% point, +0.2% offset from start phase    Use case 3; corner case of
+``sys_track_neg``                 +0.375 T and -0.2% from -0.5 T: RMS sampling error below    the offset at its limit with
+                                  5% of T over record bits 192 to 37,711                      the worst phase; timing
+                                                                                              review T2
+``sys_zero_seed_read``            The LBA whose seed would be zero, written by the block and  Corner case of the zero seed
+                                  read back at 30 dB: data correct
+================================  ==========================================================  ==============================
+
+Two long runs stay outside ``make test``. ``make uc1`` reads ``UC1_SECTORS``
+sectors (200 by default) at each of the three points in ``UC1_SNR``, plus one
+read per point at a wrong LBA that block and model must both reject, and
+prints the failure counts and classes for block and model. ``make uc4`` reads
+``UC4_SECTORS`` sectors (64 by default) at full rate at ``UC4_SNR`` under the
+rules above. Both run the model reads ``MODEL_JOBS`` at a time.
+
+Saturated LLRs at the shortened positions are not visible at the block's
+ports, because a completion carries neither the syndrome nor the decisions of
+circulant 171. The top level therefore sees only that sectors decode. The
+decoder's own testbench (``unit/ldpc``) feeds random LLRs into circulant 171,
+which the decoder must replace with saturated zeros, and checks that the hard
+decisions there stay zero.

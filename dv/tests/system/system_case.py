@@ -29,9 +29,9 @@ KNOBS = {"jitter": 1, "freq": 2, "phase": 3, "asperity_start": 4, "asperity_leng
 
 # Operating points in dB SNR where the read model with ideal timing fails
 # about 30%, 10% and 1% of sectors. The Makefile passes the measured ones.
-SNR_30 = 17.75
-SNR_10 = 18.0
-SNR_1 = 19.0
+SNR_30 = 17.6
+SNR_10 = 17.7
+SNR_1 = 18.5
 SNR_EASY = 30.0
 
 # Registers
