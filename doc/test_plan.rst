@@ -351,13 +351,20 @@ likewise our own choice until that specification states the bound
 ================================  ==========================================================  ==============================
 Test                              What it checks                                              Covers
 ================================  ==========================================================  ==============================
-``sys_full_rate``                 Eight reads at the 1% point with a sector pulse every       Use case 4 (short); design
-                                  4,736 cycles and ``tready`` random at 40%, each against     review R4
+``sys_full_rate``                 Eight reads at the 1% point with a sector pulse every       Use case 4 (short)
+                                  4,736 cycles and ``tready`` random at 40%, each against
                                   the model
 ``sys_hard_sector``               Six reads at 30 dB at full rate. The third has 300 data     Design review R1
                                   bits inverted on the media, so no round decodes it. It
                                   must end DECODE_FAIL after three global iterations, as
                                   the model does, and the others decode.
+``sys_late_converge``             Eight reads at full rate with ``tready`` random at 15%.     Design review R4
+                                  The third is played at the 30% point and drawn so that
+                                  the model, on the plant's samples at ideal timing,
+                                  decodes it only in its third global iteration. The block
+                                  must decode it after as many global iterations as the
+                                  model on the block's own samples, and no OVERFLOW may
+                                  occur.
 ``sys_deadline``                  Five reads at full rate. The second is such a sector in a   Design review R11; corner
                                   zone whose deadline is two sector pulses: DEADLINE, the     case of a decode that
                                   status beat alone, and the reads after it, whose gates      overruns its deadline

@@ -17,6 +17,7 @@ sys.path.insert(0, str(ROOT / "dv" / "tests" / "write"))
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 
 import kr_model as model  # noqa: E402
+import kr_plant_model as plant_model  # noqa: E402
 import kr_read_model as read_model  # noqa: E402
 import kr_signal_model as signal  # noqa: E402
 import model_compare  # noqa: E402
@@ -45,6 +46,11 @@ CPL_TIMEOUT = 60000
 # Written data bits inverted to make a sector that no round decodes, so that it
 # needs every global iteration whatever the timing loop does
 HARD_FLIPS = 300
+
+# A sector that converges only in its third global iteration, found among at
+# most LATE_TRIES draws at the 30% point, as the third read of the run
+LATE_TRIES = 16
+LATE_INDEX = 2
 
 # Deadline of the zone used for the overrun, in sector pulses
 SHORT_DEADLINE = 2
@@ -84,10 +90,15 @@ class SystemCase(model_compare.CompareCase):
         for name, value in values.items():
             self.op("plant_set", KNOBS[name], value & 0xFFFFFFFF)
 
-    def queue_read(self, snr_db, zone=0, flips=0, sm1_errors=0, rule="compare", **plant):
-        """A sector written by the codec model and its READ descriptor; played later by play()."""
+    def draw_sector(self):
+        """LBA, user data and plant seed of a new sector."""
         lba = int(self.rng.integers(0, 1 << 48))
         user = self.rng.integers(0, 256, model.USER_BYTES, dtype=np.uint8).tobytes()
+        return lba, user, int(self.rng.integers(1, 1 << 31))
+
+    def queue_read(self, snr_db, zone=0, flips=0, sm1_errors=0, rule="compare", draw=None, **plant):
+        """A sector written by the codec model and its READ descriptor; played later by play()."""
+        lba, user, seed = draw if draw else self.draw_sector()
         bits, codes = self.writer.write_sector(user, lba, self.key, [0] * 16)
         bits = bits.copy()
         if flips:
@@ -101,7 +112,7 @@ class SystemCase(model_compare.CompareCase):
         sector = {"id": command["id"], "lba": lba, "snr_db": snr_db, "user": user.hex(), "rule": rule,
                   "zone": zone, "flips": flips, "sm1_errors": sm1_errors, "plant": plant}
         self.sectors.append(sector)
-        self.queued.append((capture, sector, int(self.rng.integers(1, 1 << 31))))
+        self.queued.append((capture, sector, seed))
         return sector
 
     def play(self):
@@ -183,6 +194,41 @@ def case_hard_sector(case, args):
     for index in range(reads):
         if index == 2:
             case.queue_read(SNR_EASY, flips=HARD_FLIPS, rule="hard")
+        else:
+            case.queue_read(SNR_EASY, rule="decode")
+    case.full_rate(ahead=reads)
+    case.finish()
+
+
+def find_late_sector(case, snr_db, playback, tries=LATE_TRIES):
+    """A sector that the read model, on the plant's samples at ideal timing, decodes only in round 3.
+
+    The plant keys its noise by the playback number, so the search plays the
+    sector as the playback it will be in the test.
+    """
+    profile = read_model.ReadProfile(signal=signal.Profile(fir_tap=tuple(case.taps)), fir_taps=case.fir_taps)
+    reader = read_model.ReadModel(case.tables)
+    for attempt in range(tries):
+        draw = case.draw_sector()
+        lba, user, seed = draw
+        bits, codes = case.writer.write_sector(user, lba, case.key, [0] * 16)
+        player = plant_model.Plant(plant_model.PlantConfig(awgn_on=1, snr_db=snr_db, seed=seed))
+        player.load(bits, codes)
+        words = player.play(read_case.READ_GATE, playback=playback).words
+        result = reader.read(words, profile, lba, case.key)
+        print(f"late sector search {attempt}: {result.name} after rounds {result.rounds}")
+        if result.status == read_model.OK and result.global_iters == 3:
+            return draw
+    raise RuntimeError(f"no sector in {tries} draws at {snr_db} dB decodes only in round 3")
+
+
+def case_late_converge(case, args):
+    reads = 8
+    case.start(reads)
+    for index in range(reads):
+        if index == LATE_INDEX:
+            draw = find_late_sector(case, args.snr_30, index)
+            case.queue_read(args.snr_30, rule="late", draw=draw)
         else:
             case.queue_read(SNR_EASY, rule="decode")
     case.full_rate(ahead=reads)
@@ -291,6 +337,7 @@ CASES = {
     "sys_full_rate": case_full_rate,
     "sys_full_rate_long": case_full_rate_long,
     "sys_hard_sector": case_hard_sector,
+    "sys_late_converge": case_late_converge,
     "sys_deadline": case_deadline,
     "sys_asperity_data": case_asperity_data,
     "sys_sm1_lost": case_sm1_lost,
@@ -326,6 +373,15 @@ def check_rules(rows, spec):
                 problems.append(f"{label}: the model used {row['model_global_iters']} global iterations, "
                                 "so the case does not test a sector that needs all three")
             if row["global_iters"] != row["model_global_iters"] or status != row["model_status"]:
+                problems.append(f"{label}: block {names.get(status, status)} after {row['global_iters']} "
+                                f"global iterations, model {names.get(row['model_status'])} after "
+                                f"{row['model_global_iters']}")
+        if rule == "late":
+            if row["model_status"] != read_model.OK or row["model_global_iters"] != 3:
+                problems.append(f"{label}: the model gave {names.get(row['model_status'])} after "
+                                f"{row['model_global_iters']} global iterations on the block's samples, so the "
+                                "case does not test a sector that converges in its third")
+            if status != row["model_status"] or row["global_iters"] != row["model_global_iters"]:
                 problems.append(f"{label}: block {names.get(status, status)} after {row['global_iters']} "
                                 f"global iterations, model {names.get(row['model_status'])} after "
                                 f"{row['model_global_iters']}")
@@ -392,6 +448,7 @@ def main():
     make.add_argument("--taps", type=int, default=signal.FIR_TAPS, help="FIR_TAPS of the build")
     make.add_argument("--snr", type=float, default=SNR_1, help="the 1%% operating point in dB")
     make.add_argument("--sectors", type=int, default=64, help="reads of sys_full_rate_long")
+    make.add_argument("--snr-30", type=float, default=SNR_30, help="the 30%% operating point in dB")
     make.add_argument("--clean", type=int, default=CLEAN_BEFORE_SM2, help="clean bits before SM2")
     make.add_argument("--seed", type=int, default=0, help="varies the data, LBAs and noise")
     test = sub.add_parser("check")
@@ -403,6 +460,7 @@ def main():
     long_run.add_argument("--taps", type=int, default=signal.FIR_TAPS)
     long_run.add_argument("--snr", type=float, default=SNR_1)
     long_run.add_argument("--sectors", type=int, default=64)
+    long_run.add_argument("--snr-30", type=float, default=SNR_30, help="the 30%% operating point in dB")
     long_run.add_argument("--clean", type=int, default=CLEAN_BEFORE_SM2)
     long_run.add_argument("--seed", type=int, default=0)
     long_run.add_argument("--sim-seed", type=int, default=1)
