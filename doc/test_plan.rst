@@ -354,6 +354,9 @@ Test                              What it checks                                
 ``sys_full_rate``                 Eight reads at the 1% point with a sector pulse every       Use case 4 (short)
                                   4,736 cycles and ``tready`` random at 40%, each against
                                   the model
+``sys_queue_full``                Sixteen READs fill the descriptor queue before the first    Interface: Commands, Gates
+                                  gate, then all are read at full rate at 30 dB and must      and the sector pulse; use
+                                  decode                                                      case 4
 ``sys_hard_sector``               Six reads at 30 dB at full rate. The third has 300 data     Design review R1
                                   bits inverted on the media, so no round decodes it. It
                                   must end DECODE_FAIL after three global iterations, as

@@ -35,6 +35,9 @@ SNR_10 = 17.7
 SNR_1 = 18.5
 SNR_EASY = 30.0
 
+# Descriptor queue entries
+QUEUE_ENTRIES = 16
+
 # Registers
 CNT_GATE_IGNORED = 0x114
 DECODE = 0x68
@@ -188,6 +191,15 @@ def case_full_rate_long(case, args):
     case_full_rate(case, args, reads=args.sectors)
 
 
+def case_queue_full(case, args):
+    """A full descriptor queue of READs at the first gate, then every one read at full rate."""
+    case.start(QUEUE_ENTRIES)
+    for _ in range(QUEUE_ENTRIES):
+        case.queue_read(SNR_EASY, rule="decode")
+    case.full_rate(ahead=QUEUE_ENTRIES)
+    case.finish()
+
+
 def case_hard_sector(case, args):
     reads = 6
     case.start(reads)
@@ -336,6 +348,7 @@ def case_zero_seed_read(case, args):
 CASES = {
     "sys_full_rate": case_full_rate,
     "sys_full_rate_long": case_full_rate_long,
+    "sys_queue_full": case_queue_full,
     "sys_hard_sector": case_hard_sector,
     "sys_late_converge": case_late_converge,
     "sys_deadline": case_deadline,
