@@ -35,6 +35,9 @@ SNR_10 = 17.7
 SNR_1 = 18.5
 SNR_EASY = 30.0
 
+# READs queued ahead of the gates in the full-rate runs
+FULL_RATE_AHEAD = 8
+
 # Descriptor queue entries
 QUEUE_ENTRIES = 16
 
@@ -79,6 +82,7 @@ class SystemCase(model_compare.CompareCase):
     def __init__(self, name, seed, fir_taps):
         super().__init__(name, seed, fir_taps)
         self.queued = []
+        self.held_descriptors = 0
 
     def set_decode(self, zone, global_iters=3, local_iters=4, deadline=4):
         base = write_case.PROFILE_BASE + write_case.PROFILE_STRIDE * zone
@@ -99,8 +103,12 @@ class SystemCase(model_compare.CompareCase):
         user = self.rng.integers(0, 256, model.USER_BYTES, dtype=np.uint8).tobytes()
         return lba, user, int(self.rng.integers(1, 1 << 31))
 
-    def queue_read(self, snr_db, zone=0, flips=0, sm1_errors=0, rule="compare", draw=None, **plant):
-        """A sector written by the codec model and its READ descriptor; played later by play()."""
+    def queue_read(self, snr_db, zone=0, flips=0, sm1_errors=0, rule="compare", draw=None, hold=False, **plant):
+        """A sector written by the codec model and its READ descriptor; played later by play().
+
+        With hold the descriptor is not sent yet, and full_rate() sends it
+        when the reads ahead of it leave room.
+        """
         lba, user, seed = draw if draw else self.draw_sector()
         bits, codes = self.writer.write_sector(user, lba, self.key, [0] * 16)
         bits = bits.copy()
@@ -112,6 +120,9 @@ class SystemCase(model_compare.CompareCase):
         capture = len(self.captures)
         self.captures.append((bits, codes))
         command = self.push_read(zone, lba)
+        if hold:
+            assert self.ops.pop()[0] == write_case.OPS["push"]
+            self.held_descriptors += 1
         sector = {"id": command["id"], "lba": lba, "snr_db": snr_db, "user": user.hex(), "rule": rule,
                   "zone": zone, "flips": flips, "sm1_errors": sm1_errors, "plant": plant}
         self.sectors.append(sector)
@@ -148,11 +159,23 @@ class SystemCase(model_compare.CompareCase):
             self.wait_ch(100)
 
     def full_rate(self, ahead):
-        """One sector pulse every 4,736 cycles, once the first descriptors are in."""
-        self.op("wait_beats", 0, min(ahead, len(self.queued)))
+        """One sector pulse every 4,736 cycles, once the first descriptors are in.
+
+        Held descriptors are sent so that ahead of them stay queued, one more
+        after each gate.
+        """
+        sent = len(self.queued) - self.held_descriptors
+        while self.held_descriptors and sent < ahead:
+            self.op("push", 0, 1)
+            self.held_descriptors -= 1
+            sent += 1
+        self.op("wait_beats", 0, min(ahead, sent))
         self.wait_ch(100)
         while self.queued:
             self.play()
+            if self.held_descriptors:
+                self.op("push", 0, 1)
+                self.held_descriptors -= 1
             self.wait_ch(FULL_RATE_GAP)
 
     def write(self, case_dir):
@@ -182,8 +205,8 @@ def corrupt_sm1(case, bits, errors):
 def case_full_rate(case, args, reads=8):
     case.start(reads)
     for _ in range(reads):
-        case.queue_read(args.snr)
-    case.full_rate(ahead=8)
+        case.queue_read(args.snr, hold=True)
+    case.full_rate(ahead=FULL_RATE_AHEAD)
     case.finish()
 
 
