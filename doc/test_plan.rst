@@ -398,8 +398,8 @@ Two long runs stay outside ``make test``. ``make uc1`` reads ``UC1_SECTORS``
 sectors (200 by default) at each of the three points in ``UC1_SNR``, plus one
 read per point at a wrong LBA that block and model must both reject, and
 prints the failure counts and classes for block and model. ``make uc4`` reads
-``UC4_SECTORS`` sectors (64 by default) at full rate at ``UC4_SNR`` under the
-rules above. Both run the model reads ``MODEL_JOBS`` at a time.
+``UC4_SECTORS`` sectors (64 by default) at full rate at ``UC4_SNR``, with eight
+READs queued ahead of the gates, under the rules above. Both run the model reads ``MODEL_JOBS`` at a time.
 
 Saturated LLRs at the shortened positions are not visible at the block's
 ports, because a completion carries neither the syndrome nor the decisions of
