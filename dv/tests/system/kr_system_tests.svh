@@ -29,7 +29,6 @@ localparam int PHASE_WINDOWS = PHASE_TRACK_LAST / PHASE_WINDOW_BITS + 1;
 // and the bits after it in which the front end recovers are left out
 localparam int PHASE_ASPERITY_SETTLE = 128;
 
-int system_log_fd;
 int system_phase_fd;
 bit system_log_busy;
 int system_log_taken;
