@@ -368,10 +368,10 @@ Test                              What it checks                                
                                   must decode it after as many global iterations as the
                                   model on the block's own samples, and no OVERFLOW may
                                   occur.
-``sys_deadline``                  Five reads at full rate. The second is such a sector in a   Design review R11; corner
-                                  zone whose deadline is two sector pulses: DEADLINE, the     case of a decode that
-                                  status beat alone, and the reads after it, whose gates      overruns its deadline
-                                  follow the deadline pulse, decode
+``sys_deadline``                  Five reads at full rate. The second has 300 inverted data   Design review R11; corner
+                                  bits and sits in a zone whose deadline is two sector        case of a decode that
+                                  pulses: DEADLINE, the status beat alone, and the reads      overruns its deadline
+                                  after it, whose gates follow the deadline pulse, decode
 ``sys_asperity_data``             A 1,000-bit asperity over record bits 5,000 to 5,999 at     Use case 5
                                   1 dB above the 1% point: decodes on SM1, with 1,120 to
                                   1,136 erased samples
