@@ -387,7 +387,7 @@ Test                              What it checks                                
 ``sys_asperity_preamble_short``   The same with 128 clean bits: SYNC_LOST or DECODE_FAIL,     Design review R10; timing
                                   the status beat alone                                       review T1
 ``sys_track_pos``,                2% jitter at the 1% point, +0.2% offset from start phase    Use case 3; corner case of
-``sys_track_neg``                 +0.375 T and -0.2% from -0.5 T: RMS sampling error below    the offset at its limit with
+``sys_track_neg``                 -0.495 T and -0.2% from 0.495 T: RMS sampling error below   the offset at its limit with
                                   5% of T over record bits 192 to 37,711                      the worst phase; timing
                                                                                               review T2
 ``sys_zero_seed_read``            The LBA whose seed would be zero, written by the block and  Corner case of the zero seed

@@ -71,10 +71,11 @@ ASPERITY_SM1_START = 150
 # bound of the timing-recovery specification and at half of it
 CLEAN_BEFORE_SM2 = 256
 
-# Tracking with the offset at its limit: the worst starting phases of the
-# acquisition sweep and 2% RMS jitter
+# Tracking with the offset at its limit and 2% RMS jitter, from a start just
+# short of half a bit on the side that the drift moves away from, the worst
+# case of the acquisition sweep
 TRACK_JITTER_PCT = 2.0
-TRACK_CASES = {"sys_track_pos": (2000, 0.375), "sys_track_neg": (-2000, -0.5)}
+TRACK_CASES = {"sys_track_pos": (2000, -0.495), "sys_track_neg": (-2000, 0.495)}
 TRACK_RMS_MAX = 0.05
 
 
