@@ -401,6 +401,19 @@ prints the failure counts and classes for block and model. ``make uc4`` reads
 ``UC4_SECTORS`` sectors (64 by default) at full rate at ``UC4_SNR``, with eight
 READs queued ahead of the gates, under the rules above. Both run the model reads ``MODEL_JOBS`` at a time.
 
+The long runs were made on the RTL whose timing loop still loses lock below
+about 27 dB, so they show the rules working rather than the code's margin.
+
+=====================================  ================================  ===========================================  =============================================================
+Figure                                 Target                            Result                                       Measured by
+=====================================  ================================  ===========================================  =============================================================
+Use case 1, fails of 10 reads at       block at most 2 above the model   10 and 10 at every point, all lock lost;     ``make uc1 UC1_SNR="17.6 17.7 18.5" UC1_SECTORS=10``
+17.6, 17.7 and 18.5 dB                                                   the wrong-LBA reads rejected by both
+Use case 4, 64 reads at full rate at   no OVERFLOW, DEADLINE only where  64 and 64 fail, all lock lost, 44 DEADLINE   ``make uc4``
+18.5 dB                                the model fails                   (the model fails each), no OVERFLOW, no
+                                                                         ignored gate, completions in order
+=====================================  ================================  ===========================================  =============================================================
+
 Saturated LLRs at the shortened positions are not visible at the block's
 ports, because a completion carries neither the syndrome nor the decisions of
 circulant 171. The top level therefore sees only that sectors decode. The
