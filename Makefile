@@ -161,3 +161,36 @@ UC4_SNR ?= 18.5
 uc4:
 	$(PYTHON) dv/tests/system/system_case.py run sys_full_rate_long --snr $(UC4_SNR) \
 	  --sectors $(UC4_SECTORS) --build $(BUILD)/uc4 --jobs $(MODEL_JOBS)
+
+# Use case 6 outside CI: the LMS from the default taps over a live read and
+# UC6_PASSES replays of its capture at each point of UC6_SNR (the 1% point of use
+# case 1 and a high SNR), then one point on a PW50/T 2.8 plant, each against
+# the Wiener solution of the same samples
+UC6_SNR ?= 18.5 30
+UC6_PASSES ?= 6
+
+.PHONY: uc6
+uc6:
+	$(PYTHON) dv/tests/adapt/adapt_case.py uc6 --snr $(UC6_SNR) --passes $(UC6_PASSES) --build $(BUILD)/uc6
+
+# Timing-recovery figures on the floating-point model, outside CI. The
+# operating points (SNRs where about 30%, 10% and 1% of 200 sectors fail with
+# the samples at the bit centres) feed the lock and pull-in studies.
+FIGURE_JOBS ?= 4
+TR_DEVICES ?= viterbi:8,8 slicer
+
+.PHONY: operating-points tr-uc3 tr-lock tr-pullin
+operating-points:
+	$(PYTHON) dv/model/operating_points.py --jobs $(FIGURE_JOBS) --out $(BUILD)/operating_points.txt
+
+tr-uc3:
+	$(PYTHON) dv/model/timing_study.py uc3
+
+tr-lock:
+	@test -s $(BUILD)/operating_points.txt || { echo "tr-lock: run make operating-points first"; exit 1; }
+	$(PYTHON) dv/model/timing_study.py lock --devices $(TR_DEVICES) \
+	  --points $(BUILD)/operating_points.txt --jobs $(FIGURE_JOBS)
+
+tr-pullin:
+	@test -s $(BUILD)/operating_points.txt || { echo "tr-pullin: run make operating-points first"; exit 1; }
+	$(PYTHON) dv/model/timing_study.py pullin --points $(BUILD)/operating_points.txt --jobs $(FIGURE_JOBS)

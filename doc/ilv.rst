@@ -23,8 +23,10 @@ Stream bits and media indices
 -----------------------------
 
 Sample ``n`` of a slot is stream bit ``n`` of the detector bank specification
-(section Stream), and a sector is 37,712 samples, 4,714 front-end words of 8
-or 2,357 detector beats of 16. The framer reports the stream bit ``D0`` of
+(section Stream). A reception holds one read record of 37,792 samples, 4,724
+front-end words of 8 or 2,362 detector beats of 16. That is the 37,712-bit
+sector at the largest read-gate lead of 64 bits, with 16 bits to spare for a
+sector that the framer finds late in its window. The framer reports the stream bit ``D0`` of
 media data index 0 (sync-mark detector and framer specification, section Mark
 search). Media data index ``d`` then sits at stream bit
 
@@ -105,7 +107,7 @@ Scheduler contract
 
 ``sched_ilv_rx_start`` is given in the same cycle as the framer's
 ``seq_rx_start`` and no later than the front end's first word of the sector.
-From then on the next 4,714 words with ``fe_eq_valid`` high are the sector's
+From then on the next 4,724 words with ``fe_eq_valid`` high are the record's
 samples. Words that arrive while no reception is open are dropped. The slot
 must be free, and at most two receptions may be open at once (one whose
 samples are still arriving and one whose LLRs are still arriving), which full
@@ -140,7 +142,7 @@ end, and a new pass may start in that cycle.
 Sample region
 -------------
 
-Each slot has four sample banks of 1,179 words (``kr_ram_1rw``), a word being
+Each slot has four sample banks of 1,181 words (``kr_ram_1rw``), a word being
 one front-end word of 8 samples and 8 flags (72 bits). Front-end word ``w`` is
 at address ``w div 4`` in bank ``w mod 4``. The writer writes one word per
 valid cycle and always wins its bank, so the front end never stalls.
@@ -155,7 +157,7 @@ catches up. The global pass reads a slot with no writer and never waits on
 the banks.
 
 A second copy of the erasure flags, the erasure map, serves erasure
-injection. It has two banks of 2,357 bytes per slot (``kr_ram_1r1w``), word
+injection. It has two banks of 2,362 bytes per slot (``kr_ram_1r1w``), word
 ``w`` at address ``w div 2`` in bank ``w mod 2``. Any 8 consecutive flags lie
 in two consecutive words, one in each bank, so one read per bank gives them.
 The map avoids a third client on the sample banks while the inline bank reads
@@ -216,6 +218,12 @@ The two sides never use the same half, except that the media side may reach
 into both halves for a beat that crosses a group boundary, and then the word
 side is idle because both halves belong to the media side.
 
+The bank ports and the read data are registered. Both sides pass the same
+port register, so a write lands one cycle after it is made, a read returns
+its data three cycles after it is made, and two accesses to one bank reach it
+in the order in which they were made. The half hand-overs above therefore
+need no extra wait.
+
 A group takes 390 cycles on the word side. The inline forward transposer
 takes 8 LLRs per cycle, so a group arrives in at least 585 cycles and the
 word side keeps up with room to spare. With 8 banks by ``d mod 8`` the column
@@ -235,6 +243,9 @@ Inline path
 ~~~~~~~~~~~
 
 A framed beat of index ``8k`` goes to the media side after erasure injection.
+The stream bit of the next beat, which addresses the erasure map, is formed
+one cycle ahead of the beat, so a sector takes framed beats from the second
+cycle after its framing decision and after the end of the previous sector.
 When the last entry of a group (``l = 4679``) has been written, the word side
 drains the half: for ``p`` from 0 to 194 it reads column ``p`` and writes word
 ``(c, (g + ILV_SKEW[c]) mod 8)`` into the receiving slot. The half is free
@@ -245,7 +256,7 @@ whole beats, a framed beat never crosses a group boundary.
 Global pass
 ~~~~~~~~~~~
 
-The pass reads the slot's samples in 2,357 beats of 16 and sends each beat
+The pass reads the slot's samples in 2,362 beats of 16 and sends each beat
 with 16 a-priori LLRs. The a-priori LLR of stream bit ``n`` is:
 
 =============================================  ==============================================
@@ -293,7 +304,8 @@ Step                                                   Cycles
 =====================================================  ============================
 Front-end word written to the inline reader able        1
 to read it
-Framed beat accepted to its transposer write           3
+Framed beat accepted to its transposer write           4
+Transposer read to its data                            3
 Last framed beat accepted to ``ilv_sched_rx_done``     up to about 400 (group 7 drain)
 ``ldpc_ilv_load_req`` rise to the first load beat      2
 Load, ``DEC_CPC = 2`` / ``DEC_CPC = 1``                98 / 196 consecutive beats
@@ -306,22 +318,26 @@ Memories
 =====================================  ========================================  ===============
 Memory                                 Size                                      Wrapper
 =====================================  ========================================  ===============
-Samples, per slot                      4 banks x 1,179 x 72 bits                 ``kr_ram_1rw``
-Erasure map, per slot                  2 banks x 2,357 x 8 bits                  ``kr_ram_1r1w``
+Samples, per slot                      4 banks x 1,181 x 72 bits                 ``kr_ram_1rw``
+Erasure map, per slot                  2 banks x 2,362 x 8 bits                  ``kr_ram_1r1w``
 LLR words, per slot                    16 banks x 98 x 24·LLR_W bits              ``kr_ram_1rw``
 Transposers, three                     2 x 16 banks x 293 x LLR_W bits            ``kr_ram_1rw``
 =====================================  ========================================  ===============
 
-The erasure map adds 37,712 bits per slot to the architecture's sample figure.
+The erasure map adds 37,792 bits per slot to the architecture's sample figure.
 
 Assertions
 ----------
 
-The checker bound to ``kr_ilv`` asserts that the receiver, the decoder and
-the global pass never use one slot at the same time, that a reception or a
-pass starts only on a slot that no other owner holds, that the framed beats
-arrive in index order, that the inline reader never meets the writer in a
-bank, and that a load sends no more than ``196 / DEC_CPC`` beats. The
+The checker bound to ``kr_ilv`` asserts in every cycle that each slot has at
+most one owner, counting every open reception, the global pass and the
+decoder, so two receptions on one slot are caught as well. The decoder counts
+as an owner only while it loads or exports, because the rest of its round is
+not visible at the buffer's ports. The checker also asserts that a reception
+or a pass starts only on a slot that no other owner holds, that the two sides
+of each transposer never meet in a bank, that the framed beats arrive in
+index order, that the inline reader never meets the writer in a bank, and
+that a load sends no more than ``196 / DEC_CPC`` beats. The
 read-before-overwrite order has no assertion of its own yet. The unit
 testbench checks it through the a-priori values of a global pass whose bank
 model answers 40 beats behind its input.

@@ -186,11 +186,19 @@ finishes about 4,130 cycles after that write started, which leaves about 500
 cycles of margin before the next write gate at full rate.
 
 A rising edge of ``read_gate`` starts the oldest queued command if it is a
-READ and a slot and a result buffer are free (see the architecture). A
+READ and a slot and a result buffer are free (see the architecture). The read
+gate may rise up to 64 bits (8 cycles) before the first preamble bit, and the
+slot and the capture buffer hold 4,724 words from the gate, which is the
+sector, that lead and the 16-bit SM1 search half-width. A
 REDECODE starts at the head of the queue with no gate, once the receiver is
 idle, just after the next sector pulse.
 
 ``sector_pulse`` comes before the gate of its sector. It counts deadlines.
+
+A READ takes its read record, 4,724 words, from the first word that
+``read_gate`` admits, and a REDECODE takes the same number of replayed words.
+The read gate must therefore stay high for at least 4,724 cycles. Words after
+the record are not used by the read.
 
 A gate is judged in the cycle after the edge that first samples it high, and
 the start pulse to the formatter or receiver leaves a flop one edge later. The
@@ -308,6 +316,8 @@ Address     Name                  Type  Reset       Fields
 0x118       CNT_FLUSHED           RO    0           Commands completed FLUSHED
 0x11C       CNT_EPOCH_DROP        RO    0           Completions discarded after a host reset
 0x120       CNT_SECTORS           RO    0           Sector pulses seen
+0x140 ..    ZONE_FREQ0 .. 7       RW    0           [17:0] loop frequency, [31] KNOWN, one word per
+                                                    zone, stride 4, described below
 0x400       PROFILE0              RW                Zone profile 0, layout below
 0x480 ..    PROFILE1 .. 7         RW                Zone profiles 1 to 7, stride 0x80
 0x800 ..    ADAPT                                   Adaptation and statistics, below
@@ -328,6 +338,23 @@ Bit   Name             Set when
 7     HALTED           The queue halts
 ====  ===============  ==============================================================
 
+Zone frequencies
+~~~~~~~~~~~~~~~~
+
+Each zone has a word that keeps the timing loop's frequency between reads.
+FREQ (bits 17:0) is the loop integrator in two's complement, in 1/4096 PI
+codes per cycle, and is minus the code's drift: at a +2,000 ppm frequency
+offset the code falls by 2.048 codes a cycle and FREQ reads about -8,389
+(0x3DF3B). KNOWN (bit 31) says that FREQ holds a measured value.
+
+A READ takes its zone's word as it starts and, if the read stayed in lock,
+writes its integrator back into FREQ with KNOWN set one cycle after the timing
+loop sees the read gate fall. Any other read leaves the word as it was. How a
+read uses FREQ and what staying in lock means are given in the timing
+recovery specification (sections Zone frequency and Lock). A REDECODE neither
+reads nor writes the word. Software may write the word at any time, also to
+set a zone's frequency before its first read or to clear KNOWN.
+
 Zone profiles
 ~~~~~~~~~~~~~
 
@@ -337,10 +364,10 @@ Words 0x6C to 0x7C are unmapped.
 =======  ===========  ==================================================================  =============
 Offset   Name         Fields                                                              Reset
 =======  ===========  ==================================================================  =============
-0x00     FIR_TAP0     [9:0] tap 0, signed, 8 fraction bits (taps at or above              0
+0x00     FIR_TAP0     [9:0] tap 0, signed, 8 fraction bits (taps at or above              below
                       ``FIR_TAPS`` are ignored)
 ...      ...          one word per tap
-0x3C     FIR_TAP15    [9:0] tap 15                                                        0
+0x3C     FIR_TAP15    [9:0] tap 15                                                        below
 0x40     TARGET       [7:0] t0, [15:8] t1, [23:16] t2, [31:24] t3, signed                 0xE0002010
 0x44     TARGET4      [7:0] t4, signed                                                    0xF0
 0x48     AGC          [11:0] initial gain, 8 fraction bits, [15:12] loop shift,           0x0040_6100
@@ -357,8 +384,13 @@ Offset   Name         Fields                                                    
                       pulses (0 means 4)
 =======  ===========  ==================================================================  =============
 
-FIR tap reset values are 0 except the tap at index ``FIR_TAPS/2``, which
-resets to 0x100 (1.0), so that a fresh block equalizes nothing. The target
+The FIR taps reset to a nominal equalizer, the Wiener taps from the AGC
+output to the reset target on the nominal channel (PW50/T 2.5, white noise at
+24 dB), one set for each ``FIR_TAPS``. They are the package constant
+``FIR_NOMINAL_TAPS``, which ``scripts/gen_fir_taps.py`` computes, and their
+largest tap sits at index ``FIR_TAPS/2``, so the signal has the same delay as
+through a single unit tap there. For 12 taps they are (tap 0 first) -1, -1,
+-2, -1, -47, 31, 148, 32, -47, -1, -1, -2. The target
 resets to (16, 32, 0, -32, -16), the shape 1, 2, 0, -2, -1. A longitudinal
 read-back signal has no DC content, so a target with DC gain could not be
 reached by any equalizer.
@@ -382,17 +414,29 @@ Adaptation and statistics
 The range 0x800 to 0xFFF belongs to the adaptation and statistics unit. An
 address in it that is not listed below completes with ``apb_pslverr``.
 
-==========  =================  ====  =====  ========================================================
-Address     Name               Type  Reset  Fields
-==========  =================  ====  =====  ========================================================
-0x800       ADAPT_CTRL         WO    0      [0] CAPTURE_ARM, [1] CAPTURE_CLEAR, [4] HIST_CLEAR,
-                                            write 1 to act
-0x804       ADAPT_STATUS       RO    0      [0] capture held, [1] capturing, [2] armed,
-                                            [3] replaying, [4] REPLAY_EMPTY, [28:16] capture length
-                                            in words
-0x900 ..    ERR_HIST0 .. 15    RO    0      Error histogram bin 0 to 15, at ``0x900 + 4 * bin``
+==========  =================  ====  ==========  ========================================================
+Address     Name               Type  Reset       Fields
+==========  =================  ====  ==========  ========================================================
+0x800       ADAPT_CTRL         WO    0           [0] CAPTURE_ARM, [1] CAPTURE_CLEAR, [4] HIST_CLEAR,
+                                                 [5] LLR_HIST_CLEAR, write 1 to act
+0x804       ADAPT_STATUS       RO    0           [0] capture held, [1] capturing, [2] armed,
+                                                 [3] replaying, [4] REPLAY_EMPTY, [28:16] capture
+                                                 length in words
+0x808       LMS_CTRL           RW    0           [0] TAP_EN, [1] TAP_FREEZE, [2] TARGET_EN,
+                                                 [3] TARGET_FREEZE, [4] SIGN_ERROR, [5] CARRY,
+                                                 [10:8] DECIMATION, [19:16] TAP_MU, [27:24] TARGET_MU
+0x80C       LMS_STATUS         RO    0           [0] adapted target applied, [1] sector open,
+                                                 [31:16] windows ended in the current run
+0x810       LLR_HIST_CFG       RW    0           [0] ACCUMULATE
+0x900 ..    ERR_HIST0 .. 15    RO    0           Error histogram bin 0 to 15, at ``0x900 + 4 * bin``
 0x93C
-==========  =================  ====  =====  ========================================================
+0xA00 ..    LMS_TAP0 .. 15     RW    profile     Adapted FIR tap ``k`` at ``0xA00 + 4 * k``, layout of
+0xA3C                                            FIR_TAP0
+0xA40       LMS_TARGET         RW    0xE0002010  Adapted target t0 to t3, layout of TARGET
+0xA44       LMS_TARGET4        RW    0xF0        Adapted t4, layout of TARGET4
+0xB00 ..    LLR_HIST0 .. 63    RO    0           LLR histogram bin 0 to 63, at ``0xB00 + 4 * bin``
+0xBFC
+==========  =================  ====  ==========  ========================================================
 
 A READ with the capture flag, or the first READ after a write of
 CAPTURE_ARM, stores the raw ADC words of its sector from the first word that
@@ -405,9 +449,18 @@ SYNC_LOST, and sets REPLAY_EMPTY until the next replay.
 Histogram bin ``k`` counts the slicer errors (eight per cycle) whose magnitude
 is ``4k`` to ``4k + 3``, and bin 15 those of 60 and above. The counters are
 32 bits and saturate. HIST_CLEAR zeroes all 16 and drops the errors still
-in flight. The LMS adaptation of the taps and target is not built, so the
-front end always runs on the profile taps. The design of the unit is described
-in the adaptation and statistics document.
+in flight.
+
+With TAP_EN set the FIR taps follow the LMS from the start of every read or
+replay, and with TARGET_EN set the adapted target replaces the profile's in
+the detector banks and timing recovery from the next sector start on, never
+within a sector. The LMS registers have the layout and reset values of the
+profile words, so software copies adapted values into a zone profile word for
+word. LLR histogram bin ``m`` counts the inline bank's LLRs of magnitude ``m``
+(bins above ``2^(LLR_W - 1) - 1`` read 0). With ACCUMULATE clear the bins show
+the last complete sector, otherwise the counts since the last LLR_HIST_CLEAR,
+in saturating 32-bit counters. The arithmetic, the timing and the outcome of
+requests that meet are given in the adaptation and statistics document.
 
 Requests that meet
 ------------------
@@ -423,6 +476,10 @@ QUEUE_RESTART and a gate in the same cycle             The gate is seen as halte
 QUEUE_RESTART and a packet accepted in the same cycle  The packet is treated as accepted after the restart
 Both gates rise in the same cycle                      Both ignored, GATE_CONFLICT, the queue halts
 Drive key write and a descriptor accepted together     The descriptor's seed uses the old key
+APB write to a zone's ZONE_FREQ during a read of that  The software value stands. The read runs on the
+ zone, or in the cycle the read starts                 value it started with, and its write-back is dropped
+APB write to a zone's ZONE_FREQ and the write-back of  Both are stored
+ a read of another zone in the same cycle
 Command packet and completion on the same entry        Order is free, the entry is freed only after its
                                                        completion has entered the completion FIFO
 =====================================================  ======================================================
@@ -440,7 +497,9 @@ Channel reset alone
 ~~~~~~~~~~~~~~~~~~~
 
 ``rst_ch_n`` low clears every channel register, the queue, the codeword
-buffers and every sector in flight. The host side samples ``rst_ch_n``
+buffers and every sector in flight. A low pulse of any length, even shorter
+than a ``clk_ch`` cycle, is a full channel reset: the block remembers it until
+the channel logic has been in reset. The host side samples ``rst_ch_n``
 through a synchronizer and closes its ports from its own registers:
 ``cmd_axis_tready`` goes low after the handshake in progress,
 ``cpl_axis_tvalid`` is only lowered once any beat it offers has been taken,
@@ -451,7 +510,11 @@ ports (or while the host domain is itself in reset), so no transfer is taken
 by logic in reset. The write driver outputs are cleared asynchronously by
 ``rst_ch_n`` itself, so the NRZ stops at once. While ``clk_host`` runs, the
 channel logic enters reset within 4 ``clk_host`` cycles of ``rst_ch_n``
-falling.
+falling. ``pi_code`` returns to 0 as the channel logic enters reset. The
+channel logic leaves reset exactly 8 ``clk_ch`` edges after the release
+reaches its reset synchronizer (the PI's latency of 6 cycles plus two), so
+the short cycle that the PI takes after the code jump always falls inside the
+reset.
 
 After a channel reset:
 
@@ -479,3 +542,9 @@ count, including ones already completed (FLUSHED or BAD_COMMAND) and not yet
 sent. The channel keeps its registers, including the profiles and the drive key. New
 commands after the host reset complete normally, even if they reuse command
 IDs.
+
+For up to 10 ``clk_host`` cycles after ``rst_host_n`` rises, the host side
+does not yet know whether the channel is up. An access to a channel register
+in that time is held with ``apb_pready`` low until the state is known, and then
+completes like any other channel access, with ``apb_pslverr`` only if the
+channel is really down.

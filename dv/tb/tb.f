@@ -2,5 +2,6 @@
 +incdir+dv/tests/write
 +incdir+dv/tests/read
 +incdir+dv/tests/system
++incdir+dv/tests/adapt
 -f dv/plant/plant.f
 dv/tb/kr_tb.sv
