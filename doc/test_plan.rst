@@ -401,8 +401,9 @@ prints the failure counts and classes for block and model. ``make uc4`` reads
 ``UC4_SECTORS`` sectors (64 by default) at full rate at ``UC4_SNR``, with eight
 READs queued ahead of the gates, under the rules above. Both run the model reads ``MODEL_JOBS`` at a time.
 
-The long runs were made before the timing loop's rework, on RTL that loses lock below
-about 27 dB, so they show the rules working rather than the code's margin.
+The long runs were made before the timing loop's rework, on RTL that loses
+lock below about 27 dB, so they show the rules working rather than the
+code's margin.
 
 =====================================  ================================  ===========================================  =============================================================
 Figure                                 Target                            Result                                       Measured by
