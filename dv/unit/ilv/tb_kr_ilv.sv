@@ -118,15 +118,21 @@ module tb_kr_ilv;
   int expect_llr  [CODE_CIRCS][CIRC_BITS];
   bit expect_known[CODE_CIRCS][CIRC_BITS];
 
-  // Front end: one word per cycle, never stalls
+  // Front end: one word per cycle, never stalls. Every port gets one
+  // nonblocking write per time step, because Verilator keeps only the first
+  // of several from one process.
   task automatic send_samples();
     for (int w = 0; w < WORDS; w++) begin
+      logic [LANES-1:0][EQ_W-1:0] word;
+      logic [LANES-1:0] flags;
+      for (int i = 0; i < LANES; i++) begin
+        word[i]  = sample_of(8 * w + i);
+        flags[i] = erased(8 * w + i);
+      end
       @(posedge clk);
       fe_eq_valid <= 1'b1;
-      for (int i = 0; i < LANES; i++) begin
-        fe_eq_sample[i]  <= sample_of(8 * w + i);
-        fe_eq_erasure[i] <= erased(8 * w + i);
-      end
+      fe_eq_sample <= word;
+      fe_eq_erasure <= flags;
     end
     @(posedge clk);
     fe_eq_valid <= 1'b0;
@@ -162,6 +168,10 @@ module tb_kr_ilv;
     @(posedge clk);
     sync_ilv_frame_valid <= 1'b0;
     for (int k = 0; k < MEDIA_BITS / LANES; k++) begin
+      logic [LANES-1:0][LLR_W-1:0] beat;
+      for (int i = 0; i < LANES; i++) begin
+        beat[i] = LLR_W'(framed_of(8 * k + i));
+      end
       while ($urandom_range(
           0, 4
       ) == 0) begin
@@ -170,9 +180,7 @@ module tb_kr_ilv;
       end
       sync_ilv_valid <= 1'b1;
       sync_ilv_index <= 16'(8 * k);
-      for (int i = 0; i < LANES; i++) begin
-        sync_ilv_llr[i] <= LLR_W'(framed_of(8 * k + i));
-      end
+      sync_ilv_llr   <= beat;
       @(posedge clk);
       while (!sync_ilv_ready) @(posedge clk);
     end
@@ -229,15 +237,17 @@ module tb_kr_ilv;
 
   task automatic export_all();
     for (int k = 0; k < LOAD_BEATS; k++) begin
-      ldpc_ilv_export_valid <= 1'b1;
-      ldpc_ilv_export_circ  <= 8'(k * DEC_CPC);
+      logic [DEC_CPC-1:0][CIRC_BITS-1:0][LLR_W-1:0] beat;
       for (int e = 0; e < DEC_CPC; e++) begin
         for (int o = 0; o < CIRC_BITS; o++) begin
-          ldpc_ilv_export_llr[e][o] <= LLR_W'(export_of(k * DEC_CPC + e, o));
-          expect_llr[k*DEC_CPC+e][o]   = export_of(k * DEC_CPC + e, o);
+          beat[e][o] = LLR_W'(export_of(k * DEC_CPC + e, o));
+          expect_llr[k*DEC_CPC+e][o] = export_of(k * DEC_CPC + e, o);
           expect_known[k*DEC_CPC+e][o] = 1'b1;
         end
       end
+      ldpc_ilv_export_valid <= 1'b1;
+      ldpc_ilv_export_circ  <= 8'(k * DEC_CPC);
+      ldpc_ilv_export_llr   <= beat;
       @(posedge clk);
       while (!ilv_ldpc_export_ready) @(posedge clk);
     end
@@ -288,24 +298,29 @@ module tb_kr_ilv;
       end
       gdet_in_beats++;
     end
+  end
+
+  // The output count is kept in the process that drives the next beat, so
+  // the beat number does not depend on the order in which the simulator
+  // runs the two processes at an edge
+  always @(posedge clk) begin
+    logic send;
     if (gdet_ilv_valid && gdet_ilv_ready) begin
       gdet_out_beats++;
     end
-  end
-
-  always @(posedge clk) begin
-    logic send;
     send = gdet_running && (gdet_out_beats < PAIRS) &&
         ((gdet_in_beats > gdet_out_beats + LAG) || (gdet_in_beats == PAIRS)) &&
         ($urandom_range(0, 3) != 0);
     if (!(gdet_ilv_valid && !gdet_ilv_ready)) begin
       int m;
-      m = gdet_out_beats + ((gdet_ilv_valid && gdet_ilv_ready) ? 1 : 0);
+      logic [2*LANES-1:0][LLR_W-1:0] beat;
+      m = gdet_out_beats;
+      for (int i = 0; i < 2 * LANES; i++) begin
+        beat[i] = LLR_W'(global_of(16 * m + i));
+      end
       gdet_ilv_valid <= send && (m < PAIRS) &&
           ((gdet_in_beats > m + LAG) || (gdet_in_beats == PAIRS));
-      for (int i = 0; i < 2 * LANES; i++) begin
-        gdet_ilv_llr[i] <= LLR_W'(global_of(16 * m + i));
-      end
+      gdet_ilv_llr <= beat;
     end
   end
 

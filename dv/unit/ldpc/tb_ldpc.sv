@@ -157,25 +157,30 @@ module tb_ldpc;
     end
   endtask
 
-  // Load stream, with random gaps when asked
+  // Load stream, with random gaps when asked. Each signal gets one
+  // nonblocking write per time step, because Verilator keeps only the first
+  // of several from one process.
   task automatic send_load(bit gaps);
+    logic [DEC_CPC-1:0][CIRC_BITS-1:0][LLR_W-1:0] word;
     wait (ldpc_ilv_load_req);
     for (int beat = 0; beat < int'(WORDS); beat++) begin
+      for (int slot = 0; slot < int'(DEC_CPC); slot++) begin
+        for (int offset = 0; offset < int'(CIRC_BITS); offset++) begin
+          word[slot][offset] = LLR_W'(llr[beat*int'(DEC_CPC)+slot][offset]);
+        end
+      end
       while (gaps && $urandom_range(
           3
       ) == 0) begin
+        ilv_ldpc_load_valid <= 1'b0;
         @(posedge clk);
       end
       ilv_ldpc_load_valid <= 1'b1;
       ilv_ldpc_load_circ  <= 8'(beat * int'(DEC_CPC));
-      for (int slot = 0; slot < int'(DEC_CPC); slot++) begin
-        for (int offset = 0; offset < int'(CIRC_BITS); offset++) begin
-          ilv_ldpc_load_llr[slot][offset] <= LLR_W'(llr[beat*int'(DEC_CPC)+slot][offset]);
-        end
-      end
+      ilv_ldpc_load_llr   <= word;
       @(posedge clk);
-      ilv_ldpc_load_valid <= 1'b0;
     end
+    ilv_ldpc_load_valid <= 1'b0;
     load_end_cycle = cycle;
   endtask
 
