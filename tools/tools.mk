@@ -7,7 +7,10 @@
 SIM_BUILD = poppy sim --lint-only -f {files} --top {top} {params}
 SIM_RUN = poppy sim --threads 1 --build-threads 2 --cache {cache} -f {files} --top {top} {params} --seed {seed} {args}
 SIM_PARAM = -G{name}={value}
-export SIM_BUILD SIM_RUN SIM_PARAM
+# A test with init=random runs the block, {dut}, in two states from random
+# values drawn from the test's seed
+SIM_INIT = --two-state=random:{seed} --two-state-module {dut}
+export SIM_BUILD SIM_RUN SIM_PARAM SIM_INIT
 
 # Synthesis reads the whole design and refuses latches, combinational loops,
 # undriven and multiply driven nets. The clock gate is a library cell.
