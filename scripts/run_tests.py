@@ -20,6 +20,7 @@ TOP_GLOB = "dv/tests/*/tests.txt"
 KNOWN_LIST = "dv/tests/known_issues.txt"
 TOP_FILES = ["rtl/kr_rdc.f", "rtl/kr_rdc_sva.f", "dv/tb/tb.f"]
 TOP_MODULE = "kr_tb"
+DUT_MODULE = "kr_rdc"
 # A testbench ends with one of these lines; exit 0 alone is no pass
 PASS_LINE = re.compile(r"(TEST PASSED|PASS)\b")
 FAIL_LINE = re.compile(r"(TEST FAILED|FAIL)\b")
@@ -48,6 +49,7 @@ class Test:
     args: list
     seed: str = "1"
     timeout: int = SIM_TIMEOUT
+    random_init: bool = False
     generate: str = ""
     check: str = ""
     status: str = "fail"
@@ -89,8 +91,8 @@ def read_rows(path, columns):
 
 
 def split_args(path, number, text):
-    """Plusargs go to the simulator; seed=N and timeout=S are ours."""
-    args, seed, timeout = [], "1", SIM_TIMEOUT
+    """Plusargs go to the simulator; seed=N, timeout=S and init=random are ours."""
+    args, seed, timeout, random_init = [], "1", SIM_TIMEOUT, False
     for word in shlex.split(text):
         if word.startswith("+"):
             args.append(word)
@@ -98,9 +100,11 @@ def split_args(path, number, text):
             seed = word[5:]
         elif re.fullmatch(r"timeout=\d+", word):
             timeout = int(word[8:])
+        elif word == "init=random":
+            random_init = True
         else:
             raise ValueError(f"{path}:{number}: cannot read argument {word!r}")
-    return args, seed, timeout
+    return args, seed, timeout, random_init
 
 
 def parse_params(path, number, text):
@@ -124,7 +128,9 @@ def load_tests(root):
         key = ("unit", files, top)
         if key not in groups:
             groups[key] = Group(f"unit-{len(groups)}-{top}", [files], top, [])
-        args, seed, timeout = split_args(path, number, text)
+        args, seed, timeout, random_init = split_args(path, number, text)
+        if random_init:
+            raise ValueError(f"{path}:{number}: init=random is for top-level tests only")
         tests.append(Test(f"unit/{name}", groups[key], args, seed, timeout, check=check))
 
     # Top-level tests: name | parameters | arguments | generate | check
@@ -139,8 +145,8 @@ def load_tests(root):
         if key not in groups:
             label = "-".join(p.replace("=", "") for p in params) or "default"
             groups[key] = Group(f"top-{label}", list(TOP_FILES), TOP_MODULE, params)
-        args, seed, timeout = split_args(path, number, text)
-        tests.append(Test(f"top/{name}", groups[key], args, seed, timeout, generate, check))
+        args, seed, timeout, random_init = split_args(path, number, text)
+        tests.append(Test(f"top/{name}", groups[key], args, seed, timeout, random_init, generate, check))
 
     names = [test.name for test in tests]
     for name in names:
@@ -235,6 +241,13 @@ def run_test(runner, test):
 
         fields = dict(group_fields(runner, group), seed=test.seed, dir=str(test_dir))
         args = [fill(arg, test_dir, runner.root) for arg in test.args]
+
+        # A random start state of the block's flops, drawn from the test's seed
+        if test.random_init:
+            if not runner.templates["SIM_INIT"]:
+                test.note = "init=random asked for, but SIM_INIT is not set"
+                return
+            args = expand(runner.templates["SIM_INIT"], dict(fields, dut=DUT_MODULE), {}) + args
         command = expand(runner.templates["SIM_RUN"], fields,
                          {"params": group.params_words, "args": args})
         mark = log.stat().st_size
@@ -309,8 +322,8 @@ def main():
     root = options.root.resolve()
     build = (options.build if options.build.is_absolute() else Path.cwd() / options.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
-    templates = {name: os.environ.get(name, "") for name in ("SIM_BUILD", "SIM_RUN", "SIM_PARAM")}
-    if not all(templates.values()):
+    templates = {name: os.environ.get(name, "") for name in ("SIM_BUILD", "SIM_RUN", "SIM_PARAM", "SIM_INIT")}
+    if not all(templates[name] for name in ("SIM_BUILD", "SIM_RUN", "SIM_PARAM")):
         sys.exit("run_tests.py: SIM_BUILD, SIM_RUN and SIM_PARAM are not set; run it through make")
 
     # Child processes find the same Python first
