@@ -693,6 +693,14 @@ module kr_tb;
     $display("kr_tb: test %s, LLR_W %0d FIR_TAPS %0d DET_CORES %0d DEC_CPC %0d", test_name, LLR_W,
              FIR_TAPS, DET_CORES, DEC_CPC);
     $display("kr_tb: clk_ch phase %0d ps, clk_host phase %0d ps", ch_phase, host_phase);
+
+    // Both resets fall after time 0, so that every asynchronous reset sees an
+    // edge also when the block starts from random two-state values
+    rst_ch_n   = 1'b1;
+    rst_host_n = 1'b1;
+    #(DRIVE_SKEW);
+    rst_ch_n   = 1'b0;
+    rst_host_n = 1'b0;
     run_clocks();
 
     // Both domains leave reset at random phases
