@@ -23,6 +23,9 @@ module kr_pi_model
   int large_steps = 0;
   // verilator lint_on PROCASSINIT
 
+  // Set by the testbench while a channel reset may return the code to 0 in one step
+  bit reset_step_allowed = 1'b0;
+
   function automatic int code_delta(input logic [PI_W-1:0] code, input logic [PI_W-1:0] last);
     int delta;
     delta = (int'(code) - int'(last) + CODES / 2) % CODES;
@@ -38,7 +41,8 @@ module kr_pi_model
       if (code_seen) begin
         int delta;
         delta = code_delta(pi_code, code_last);
-        if (STEP_LIMIT > 0 && (delta > int'(STEP_LIMIT) || delta < -int'(STEP_LIMIT))) begin
+        if (STEP_LIMIT > 0 && (delta > int'(STEP_LIMIT) || delta < -int'(STEP_LIMIT)) &&
+            !(reset_step_allowed && pi_code == '0)) begin
           large_steps <= large_steps + 1;
           $error("pi_code moved by %0d codes in one cycle (%0d to %0d), more than %0d", delta,
                  code_last, pi_code, STEP_LIMIT);

@@ -643,6 +643,7 @@ module kr_tb;
   `include "kr_host_tests.svh"
   `include "kr_write_tests.svh"
   `include "kr_read_tests.svh"
+  `include "kr_mixed_tests.svh"
 
   task automatic pass();
     $display("kr_tb: %0d clk_ch cycles, %0.1f us", ch_cycle, $realtime / 1.0e6);
@@ -735,6 +736,7 @@ module kr_tb;
     if (host_test_exists(test_name)) run_host_test(test_name);
     else if (write_test_exists(test_name)) run_write_test(test_name);
     else if (read_test_exists(test_name)) run_read_test(test_name);
+    else if (mixed_test_exists(test_name)) run_mixed_test(test_name);
     // Reads compared with the read model by the check step after the run
     else if (test_name == "read_model_compare" || test_name == "read_model_sweep")
       run_read_test(test_name);

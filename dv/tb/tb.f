@@ -1,5 +1,6 @@
 +incdir+dv/tests/host
 +incdir+dv/tests/write
 +incdir+dv/tests/read
++incdir+dv/tests/mixed
 -f dv/plant/plant.f
 dv/tb/kr_tb.sv
