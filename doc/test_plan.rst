@@ -309,3 +309,109 @@ Adaptation         100.0% (40/40)     100.0% (56/56)
 Top level          no points          no points          instances and wiring only
 Total              86.6% (746/861)    95.5% (1066/1116)  measured units only
 =================  =================  =================  ==============================================
+
+Mixed traffic, resets and random starts
+---------------------------------------
+
+The mixed tests run writes, reads and REDECODEs through one block, with a
+reset of one clock domain in the middle of a read. Like the read tests,
+their generate step (``dv/tests/mixed/mixed_case.py``) writes an operation
+list for the testbench and the completions it must see. The expected status
+of every command comes from the interface specification and the sector
+format: a read at the written LBA returns the written bytes, a read at
+another LBA gets the status that descrambling with that LBA's seed gives,
+and a REDECODE decodes the held capture at its own LBA or, with no capture
+held, replays zeros and ends SYNC_LOST. The check step compares every write
+capture with the write model bit for bit, as the write tests do.
+
+A reset in these tests comes in the middle of a READ with capture, with a
+WRITE and a REDECODE queued behind it. From the first ``clk_host`` edge
+after the release, channel or host registers are read back to back until
+one read is not refused, and the next command waits at the port to be
+offered from that edge on. The phase interpolator model accepts one step of
+``pi_code`` to 0 while a channel reset is marked, which the interface
+specification allows.
+
+=========================  =====================================================  ==========================
+Test                       What it checks                                         Covers
+=========================  =====================================================  ==========================
+``mixed_reset_channel``    Channel reset in mid-read. No completion for the       Interface: Channel reset
+                           read or the two queued commands. The first channel     alone; review R7
+                           read after the release is refused at least once and
+                           then returns the reset key. A WRITE offered from the
+                           first cycle after the release is taken with the
+                           reset key, written bit-exact and read back, and a
+                           REDECODE then finds no capture (SYNC_LOST,
+                           REPLAY_EMPTY).
+``mixed_reset_host``       Host reset in mid-read. The read runs to its end,      Interface: Host reset
+                           its completion is dropped and counted in               alone; review R6
+                           CNT_EPOCH_DROP, the queued commands vanish. A read of
+                           DRIVE_KEY_LO from the first cycle after the release
+                           returns the kept key with no PSLVERR. A REDECODE
+                           offered from that cycle decodes the kept capture,
+                           and a later READ with a reused ID completes.
+``mixed_reset_pulse``      One ``clk_ch`` cycle of channel reset in mid-read,     Review T4
+                           with the read gate falling. The same checks as
+                           ``mixed_reset_channel``, and ``pi_code`` at 0 for
+                           the PI latency plus two edges once it has returned
+                           to 0.
+``mixed_random_s1``        Six random steps on a fixed seed after one write:      Interface: Commands,
+                           writes, reads at the right and a wrong LBA, reads      Completions, Resets;
+                           with capture followed by a REDECODE, REDECODEs, and    review R6, R7
+                           channel and host resets in mid-read, with 40%
+                           ``tvalid`` gaps and 40% ``tready`` on the streams.
+                           Every kind of step comes at least once.
+``mixed_random_s2``        The same with another seed, from a random two-state    Requirements: random
+                           start of the block's flops (``init=random``)           initial state
+``mixed_zone_change``      Reads in zones 0, 1 and 0 at -0.1% frequency offset.   Timing: per-zone
+                           Every zone frequency reads 0 at first, a read writes   frequency
+                           back its own zone only, with the known flag and a
+                           magnitude within 40% of the plant's offset.
+``mixed_freq_write``       A software write to zone 0's frequency during a read   Timing: per-zone
+                           of zone 0 stands after the read. A REDECODE leaves     frequency, requests that
+                           it unchanged, and the next read writes back.           meet
+``mixed_lead_max``         A READ with capture and a REDECODE with the read       Review T5
+                           gate 64 bits ahead of the preamble, the largest lead
+                           (``+plant_gate_offset=64``): both OK with the data.
+=========================  =====================================================  ==========================
+
+The three timing tests are written from the timing unit's revised
+specification (zone frequency registers at 0x140 to 0x15C with the
+integrator in bits 17 to 0 and the known flag in bit 31, and a read-gate lead
+of up to 64 bits). Until that revision is in the block they fail and are
+listed as known issues. ``mixed_reset_host``, ``mixed_reset_pulse`` and
+``mixed_random_s2`` are listed too, with their reasons.
+
+The tests take these readings where the specification leaves a choice:
+
+* A servo that resets the channel in mid-read lets the read gate fall with
+  a one-cycle reset, and keeps the gate high through a longer one only
+  while the reset lasts, so the channel never leaves reset under a high
+  read gate.
+* After a host reset alone, a channel register answers without PSLVERR,
+  because the channel is not down.
+* ``pi_code`` may jump to 0 within 16 ``clk_ch`` edges after a channel reset
+  is released. For a one-cycle reset that bound covers the host side's
+  four cycles to close its ports.
+
+Random start
+~~~~~~~~~~~~
+
+A test list entry with ``init=random`` runs the block from random flop
+values drawn from the test's seed, through the simulator's two-state mode
+(see ``tools/``). The testbench drives both resets high at time 0 and low
+1 ps later, so every flop reset directly by them sees an edge. A flop reset
+by a synchronized reset that starts asserted sees no edge in any event
+simulator, so it keeps its random value until the first clock edge. The
+host-port checker samples it there and fires once, which is why
+``mixed_random_s2`` is a known issue. Everything after that edge passes.
+
+Verilator and the bring-up testbenches
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Verilator keeps only the first of several nonblocking writes to one signal
+from one process in one time step. The interleave buffer's and the
+decoder's bring-up testbenches therefore build each beat in a local
+variable and write every port once per step, and the interleave buffer's
+global bank model counts its output beats in the process that drives them.
+Both now pass in Verilator and in the simulator.

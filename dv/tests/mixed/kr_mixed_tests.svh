@@ -29,6 +29,7 @@ int mixed_access_refused;
 int mixed_access_wait_states;
 longint unsigned mixed_release_cycle;
 int mixed_pi_window;
+int mixed_pi_edges;
 
 function automatic bit mixed_test_exists(input string name);
   return name.substr(0, 5) == "mixed_";
@@ -65,6 +66,34 @@ task automatic mixed_reset_pulse();
   ch_reset_rise_cycle.push_back(ch_cycle);
 endtask
 
+// pi_code returns to 0 within the reset window after the last release and
+// then stays at 0 for the given number of edges, because the channel logic is
+// still in reset when the interpolator takes its short cycle
+task automatic mixed_pi_quiet(input int index, input int edges);
+  longint unsigned limit;
+  limit = mixed_release_cycle + longint'(MIXED_PI_RESET_WINDOW);
+  while (pi_code !== '0 && ch_cycle < limit) @(posedge clk_ch);
+  if (pi_code !== '0) begin
+    write_fail(index, $sformatf(
+               "pi_code %0d, not back at 0 %0d edges after the reset release",
+               pi_code,
+               MIXED_PI_RESET_WINDOW
+               ));
+    return;
+  end
+  limit = ch_cycle + longint'(edges);
+  while (ch_cycle < limit) begin
+    @(posedge clk_ch);
+    if (pi_code !== '0)
+      write_fail(index, $sformatf(
+                 "pi_code %0d at clk_ch cycle %0d, %0d edges after the reset release",
+                 pi_code,
+                 ch_cycle,
+                 ch_cycle - mixed_release_cycle
+                 ));
+  end
+endtask
+
 // A reset of one domain, then an APB read of addr set up for the first
 // clk_host edge after the release, and the waiting command beats offered from
 // that edge on. A refused read is repeated back to back until one completes.
@@ -79,6 +108,13 @@ task automatic mixed_reset_access(input int index, input int kind, input int hos
   endcase
   mixed_release_cycle = ch_cycle;
   $display("kr_tb: reset kind %0d released at clk_ch cycle %0d", kind, ch_cycle);
+  if (mixed_pi_edges > 0) begin
+    automatic int edges = mixed_pi_edges;
+    fork
+      mixed_pi_quiet(index, edges);
+    join_none
+    mixed_pi_edges = 0;
+  end
 
   saved_gap = cmd_gap_pct;
   cmd_gap_pct = 0;
@@ -129,23 +165,6 @@ task automatic mixed_access_expect(input int index, input logic [31:0] value,
                ));
 endtask
 
-// pi_code must stay at 0 for the given number of edges from the last reset
-// release on
-task automatic mixed_pi_quiet(input int index, input int edges);
-  longint unsigned limit;
-  limit = mixed_release_cycle + longint'(edges);
-  while (ch_cycle < limit) begin
-    @(posedge clk_ch);
-    if (pi_code !== '0)
-      write_fail(index, $sformatf(
-                 "pi_code %0d at clk_ch cycle %0d, %0d edges after the reset release",
-                 pi_code,
-                 ch_cycle,
-                 ch_cycle - mixed_release_cycle
-                 ));
-  end
-endtask
-
 // Magnitude of a zone frequency register's integrator, from low to high
 task automatic mixed_freq_expect(input int index, input logic [11:0] addr, input int low,
                                  input int high);
@@ -190,7 +209,8 @@ task automatic mixed_run_op(input int index, input write_op_t op, output bit don
     mixed_access_expect(index, op.b, op.c, int'(op.a[11:0]), int'(op.a[23:12]));
     MOP_CPL_READY: cpl_ready_pct = int'(op.b);
     MOP_CMD_GAP: cmd_gap_pct = int'(op.b);
-    MOP_PI_QUIET: mixed_pi_quiet(index, int'(op.b));
+    // Check pi_code from the release of the next reset on
+    MOP_PI_QUIET: mixed_pi_edges = int'(op.b);
     MOP_FREQ_EXPECT: mixed_freq_expect(index, op.a[11:0], int'(op.b), int'(op.c));
     default: read_run_op(index, op, done);
   endcase
