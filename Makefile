@@ -30,12 +30,22 @@ VERILATOR_LINT := verilator --lint-only -Wall --quiet --top-module $(TOP) rtl/li
 # defined next state in synthesis.
 SLANG := slang --quiet -Wextra -Wno-useless-cast -Wno-case-redundant-default -Werror --top $(TOP)
 
-# Coverage builds the top-level testbench in Verilator instead of the simulator
+# Coverage builds the testbenches in Verilator instead of the simulator. The
+# C++ of the top level is split into small functions and compiled without
+# optimization, because its largest file does not finish in reasonable time
+# otherwise. A test goes on past an $error, so a test that misses a figure
+# still writes its data.
 COVERAGE_BUILD := verilator --binary --timing --assert --coverage-line --coverage-user \
-  -Wno-fatal -Wno-lint -Wno-style --build-jobs 2 --Mdir {cache} -o sim \
+  -Wno-fatal -Wno-lint -Wno-style --x-initial unique --build-jobs 2 --Mdir {cache} -o sim \
   rtl/lint/coverage.vlt -f {files} --top-module {top} {params}
-COVERAGE_RUN := {cache}/sim +verilator+seed+{seed} +verilator+coverage+file+{dir}/coverage.dat {args}
+COVERAGE_BUILD_TOP := $(COVERAGE_BUILD) --output-split 20000 --output-split-cfuncs 2000 \
+  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+COVERAGE_RUN := {cache}/sim +verilator+seed+{seed} +verilator+error+limit+1000 \
+  +verilator+coverage+file+{dir}/coverage.dat {args}
+COVERAGE_INIT := +verilator+rand+reset+2
 COVERAGE_KIND ?= unit top
+# Top-level tests run for coverage: every one by default, or the names given
+COVERAGE_TOP ?=
 COVERAGE_DIR = $(BUILD)/coverage
 COVERAGE_UNITS := common hif seq wrf fe tr det sync ilv ldpc sched adapt top
 # Points are merged by source position. The instance path and the parameter
@@ -90,8 +100,11 @@ coverage:
 	@rm -rf $(COVERAGE_DIR)/merged && mkdir -p $(COVERAGE_DIR)/merged/units
 	@status=0; \
 	for kind in $(COVERAGE_KIND); do \
-	  SIM_BUILD='$(COVERAGE_BUILD)' SIM_RUN='$(COVERAGE_RUN)' SIM_PARAM='-G{name}={value}' \
-	    $(PYTHON) scripts/run_tests.py --kind $$kind --build $(COVERAGE_DIR)/$$kind --jobs $(JOBS) || status=1; \
+	  only=""; build='$(COVERAGE_BUILD)'; \
+	  if [ $$kind = top ]; then build='$(COVERAGE_BUILD_TOP)'; fi; \
+	  if [ $$kind = top ] && [ -n "$(COVERAGE_TOP)" ]; then only="--only $(addprefix top/,$(COVERAGE_TOP))"; fi; \
+	  SIM_BUILD="$$build" SIM_RUN='$(COVERAGE_RUN)' SIM_PARAM='-G{name}={value}' SIM_INIT='$(COVERAGE_INIT)' \
+	    $(PYTHON) scripts/run_tests.py --kind $$kind --build $(COVERAGE_DIR)/$$kind --jobs $(JOBS) $$only || status=1; \
 	done; \
 	merged=$(COVERAGE_DIR)/merged; \
 	awk -F'\t' '$$2 == "pass" { sub(/run\.log$$/, "coverage.dat", $$4); print $$4 }' \
@@ -103,6 +116,16 @@ coverage:
 	  count=$$((count + 1)); \
 	  sed "$(COVERAGE_KEY)" "$$data" > $$merged/points.$$count.dat; \
 	done < $$merged/passed.txt; \
+	passed=$$count; \
+	awk -F'|' 'NR == FNR { sub(/#.*/, ""); gsub(/[ \t]/, "", $$1); if ($$1 != "") known[$$1] = 1; next } \
+	  $$2 != "pass" && ($$1 in known) { sub(/run\.log$$/, "coverage.dat", $$4); print $$4 }' \
+	  dv/tests/known_issues.txt FS='\t' $(foreach kind,$(COVERAGE_KIND),$(COVERAGE_DIR)/$(kind)/results.tsv) \
+	  > $$merged/known.txt; \
+	while read -r data; do \
+	  test -s "$$data" || { echo "coverage: no data from $$data, a known issue that stopped early"; continue; }; \
+	  count=$$((count + 1)); \
+	  sed "$(COVERAGE_KEY)" "$$data" > $$merged/points.$$count.dat; \
+	done < $$merged/known.txt; \
 	verilator_coverage --write $$merged/all.dat $$merged/points.*.dat && rm -f $$merged/points.*.dat; \
 	for unit in $(COVERAGE_UNITS); do \
 	  if [ $$unit = top ]; then echo rtl/top/kr_rdc.sv; else cat rtl/$$unit/$$unit.f; fi > $$merged/units/$$unit.f; \
@@ -119,7 +142,7 @@ coverage:
 	     END { if (n < 2) figure[1] = figure[2] = "no points"; \
 	           printf "%-8s %-20s %-20s\n", unit, figure[1], figure[2] }' >> $$merged/summary.txt; \
 	done; \
-	echo "coverage of the design files, merged from $$count passing tests:"; \
+	echo "coverage of the design files, merged from $$passed passing tests and $$((count - passed)) known issues that ran to their end:"; \
 	cat $$merged/summary.txt; \
 	exit $$status
 
