@@ -363,23 +363,23 @@ Test                       What it checks                                       
                            Every kind of step comes at least once.
 ``mixed_random_s2``        The same with another seed, from a random two-state    Requirements: random
                            start of the block's flops (``init=random``)           initial state
-``mixed_zone_change``      Reads in zones 0, 1 and 0 at -0.1% frequency offset.   Timing: per-zone
-                           Every zone frequency reads 0 at first, a read writes   frequency
-                           back its own zone only, with the known flag and a
-                           magnitude within 40% of the plant's offset.
-``mixed_freq_write``       A software write to zone 0's frequency during a read   Timing: per-zone
-                           of zone 0 stands after the read. A REDECODE leaves     frequency, requests that
-                           it unchanged, and the next read writes back.           meet
+``mixed_zone_change``      Reads in zones 0, 1 and 0 at -0.1% frequency offset.   Interface: Zone
+                           Every ZONE_FREQ word reads 0 at first, a read writes   frequencies
+                           back its own zone only, with KNOWN set and FREQ
+                           within 40% of minus the code's drift (+4,194).
+``mixed_freq_write``       A software write to ZONE_FREQ0 during a read of zone   Interface: Zone
+                           0 stands after the read. A REDECODE leaves it          frequencies, Requests
+                           unchanged, and the next read writes back its own.      that meet
 ``mixed_lead_max``         A READ with capture and a REDECODE with the read       Review T5
                            gate 64 bits ahead of the preamble, the largest lead
-                           (``+plant_gate_offset=64``): both OK with the data.
+                           (``+plant_gate_offset=64``): both OK with the data,
+                           and the capture holds 4,724 words.
 =========================  =====================================================  ==========================
 
-The three timing tests are written from the timing unit's revised
-specification (zone frequency registers at 0x140 to 0x15C with the
-integrator in bits 17 to 0 and the known flag in bit 31, and a read-gate lead
-of up to 64 bits). Until that revision is in the block they fail and are
-listed as known issues. ``mixed_reset_host``, ``mixed_reset_pulse`` and
+The three timing tests are written from the revised interface
+specification of the timing unit (Zone frequencies, and the read-gate lead
+under Gates and the sector pulse). Until that revision is in the block they
+fail and are listed as known issues. ``mixed_reset_host``, ``mixed_reset_pulse`` and
 ``mixed_random_s2`` are listed too, with their reasons.
 
 The tests take these readings where the specification leaves a choice:

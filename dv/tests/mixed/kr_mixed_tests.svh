@@ -165,7 +165,7 @@ task automatic mixed_access_expect(input int index, input logic [31:0] value,
                ));
 endtask
 
-// Magnitude of a zone frequency register's integrator, from low to high
+// Integrator of a zone frequency register, signed, from low to high
 task automatic mixed_freq_expect(input int index, input logic [11:0] addr, input int low,
                                  input int high);
   logic [31:0] data;
@@ -174,9 +174,9 @@ task automatic mixed_freq_expect(input int index, input logic [11:0] addr, input
   apb_read(addr, data, slverr);
   value = int'($signed(data[MIXED_FREQ_BITS-1:0]));
   $display("kr_tb: zone frequency 0x%03h = %08h, integrator %0d", addr, data, value);
-  if (slverr !== 1'b0 || (value < 0 ? -value : value) < low || (value < 0 ? -value : value) > high)
+  if (slverr !== 1'b0 || value < low || value > high)
     write_fail(index, $sformatf(
-               "zone frequency 0x%03h = %08h (pslverr %b), expected a magnitude of %0d to %0d",
+               "zone frequency 0x%03h = %08h (pslverr %b), expected an integrator of %0d to %0d",
                addr,
                data,
                slverr,

@@ -50,8 +50,13 @@ SMALL_FREQ = 37
 CODES_PER_BIT = 128
 FREQ_UNITS = 4096
 
-# The read gate may rise up to this many bits before the first preamble bit
+# The read gate may rise up to this many bits before the first preamble bit,
+# and a capture holds the sector at that lead with the SM1 search half-width
 READ_LEAD_MAX_BITS = 64
+SM1_SEARCH_BITS = 16
+RECORD_WORDS = -(-(READ_LEAD_MAX_BITS + SM1_SEARCH_BITS + model.SECTOR_BITS) // model.LANES)
+CAPTURE_LENGTH_LSB = 16
+CAPTURE_LENGTH_MASK = 0x1FFF << CAPTURE_LENGTH_LSB
 
 # A replay of zeros frames nothing; its erasure count is not specified
 ERASED_ANY = (0, model.SECTOR_BITS)
@@ -273,15 +278,16 @@ def case_mixed_reset_pulse(case):
 
 # Timing recovery: zone frequencies and the read-gate lead
 def freq_value(ppm):
-    """Integrator value for a media rate offset, in 1/4096 code per cycle."""
-    return ppm * 1e-6 * model.LANES * CODES_PER_BIT * FREQ_UNITS
+    """FREQ for a media rate offset: minus the code's drift, in 1/4096 code per cycle."""
+    return -ppm * 1e-6 * model.LANES * CODES_PER_BIT * FREQ_UNITS
 
 
 def expect_freq_known(case, zone, ppm, tolerance=0.4):
-    """Known flag set, and the magnitude within tolerance of the plant's offset."""
+    """Known flag set, and FREQ within tolerance of the plant's offset."""
     case.apb_expect(ZONE_FREQ + 4 * zone, FREQ_KNOWN, FREQ_KNOWN)
-    magnitude = abs(freq_value(ppm))
-    case.op("freq_expect", ZONE_FREQ + 4 * zone, int(magnitude * (1 - tolerance)), int(magnitude * (1 + tolerance)))
+    value = freq_value(ppm)
+    low, high = sorted((value * (1 - tolerance), value * (1 + tolerance)))
+    case.op("freq_expect", ZONE_FREQ + 4 * zone, int(low) & 0xFFFFFFFF, int(high) & 0xFFFFFFFF)
 
 
 def read_zone(case, sector, zone, capture=False):
@@ -311,7 +317,7 @@ def case_mixed_zone_change(case):
     read_zone(case, second, 1)
     expect_freq_known(case, 1, case.freq_ppm)
 
-    # Back to zone 0, which starts from its kept frequency
+    # Back to zone 0, whose word the read of zone 1 left alone
     read_zone(case, first, 0)
     expect_freq_known(case, 0, case.freq_ppm)
     case.apb_expect(write_case.ERR_STATUS, 0, write_case.ERR_ALL)
@@ -323,8 +329,7 @@ def case_mixed_freq_write(case):
     sector = case.write_sector()
 
     # A software write during a read of the zone stands over the write-back.
-    # The value is small, about 9 ppm, so the next read starts close to the
-    # plant's rate whatever the sign convention of the register.
+    # The value, about 9 ppm, is one that the read would not write back.
     written = FREQ_KNOWN | SMALL_FREQ
     case.load(sector)
     read = case.push_read(0, sector["lba"], capture=True)
@@ -347,9 +352,9 @@ def case_mixed_freq_write(case):
     case.expect_result(redecode, status, user, mark, erased)
     case.apb_expect(ZONE_FREQ, written)
 
-    # The next read starts from the written value and writes back its own
+    # The next read writes back its own
     read_zone(case, sector, 0)
-    case.apb_expect(ZONE_FREQ, FREQ_KNOWN, FREQ_KNOWN)
+    expect_freq_known(case, 0, case.freq_ppm)
     case.apb_expect(write_case.ERR_STATUS, 0, write_case.ERR_ALL)
     case.cpl_none()
 
@@ -366,6 +371,7 @@ def case_mixed_lead_max(case):
     case.read_sector(read_case.READ_GATE + lead_words)
     case.expect_result(read, read_case.ST_OK, bytes.fromhex(sector["user"]))
     case.capture = sector
+    case.apb_expect(ADAPT_STATUS, RECORD_WORDS << CAPTURE_LENGTH_LSB, CAPTURE_LENGTH_MASK)
     redecode = case.push_redecode(0, sector["lba"])
     case.cmd_idle()
     case.wait_ch(100)
