@@ -160,6 +160,12 @@ synth:
 clean:
 	rm -rf $(BUILD)
 
+# Long random mixed traffic outside CI, 30 steps on each of two seeds
+.PHONY: mixed-long
+mixed-long:
+	$(PYTHON) scripts/run_tests.py --kind top --top-list dv/tests/mixed/long_tests.txt \
+	  --build $(BUILD)/mixed-long --jobs $(JOBS)
+
 # Use case 1 outside CI: UC1_SECTORS reads at each of the three SNR points in
 # UC1_SNR, one simulation per point, each read compared with the floating-point
 # read model on the ADC words that the block took

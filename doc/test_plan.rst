@@ -415,3 +415,13 @@ decoder's bring-up testbenches therefore build each beat in a local
 variable and write every port once per step, and the interleave buffer's
 global bank model counts its output beats in the process that drives them.
 Both now pass in Verilator and in the simulator.
+
+Long random runs
+~~~~~~~~~~~~~~~~
+
+``make mixed-long`` runs the random mixed test for 30 steps on two more
+seeds (``dv/tests/mixed/long_tests.txt``), outside CI, in about three
+minutes each. On main's RTL the seed-12 run passes. The seed-11 run fails
+one read with capture and its REDECODE with DECODE_FAIL at 30 dB, where
+every other read passes, which points at a loss of timing lock on that read
+(the REDECODE replays the same bad samples).

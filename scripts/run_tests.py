@@ -117,7 +117,7 @@ def parse_params(path, number, text):
     return params
 
 
-def load_tests(root):
+def load_tests(root, top_lists=None):
     tests, groups = [], {}
 
     # Unit testbenches: name | file list | top | arguments | check
@@ -135,7 +135,12 @@ def load_tests(root):
 
     # Top-level tests: name | parameters | arguments | generate | check
     rows = []
-    for path in [root / TOP_LIST] + sorted(root.glob(TOP_GLOB)):
+    if top_lists is None:
+        top_lists = [root / TOP_LIST] + sorted(root.glob(TOP_GLOB))
+    missing = [str(path) for path in top_lists if not path.exists()]
+    if missing and top_lists != [root / TOP_LIST] + sorted(root.glob(TOP_GLOB)):
+        raise ValueError(f"no test list {', '.join(missing)}")
+    for path in top_lists:
         rows += [(path, number, row) for number, row in read_rows(path, 5)]
     for path, number, (name, params, text, generate, check) in rows:
         if not name:
@@ -317,6 +322,8 @@ def main():
     parser.add_argument("--jobs", default=min(os.cpu_count() or 1, 8), type=int)
     parser.add_argument("--kind", choices=["all", "python", "unit", "top"], default="all")
     parser.add_argument("--only", nargs="*", default=[], help="full test names, such as unit/seq")
+    parser.add_argument("--top-list", action="append", type=Path,
+                        help="top-level test list to use instead of the usual ones, for runs outside CI")
     options = parser.parse_args()
 
     root = options.root.resolve()
@@ -331,7 +338,8 @@ def main():
 
     runner = Runner(root, build, templates)
     try:
-        tests = load_tests(root)
+        top_lists = None if options.top_list is None else [root / path for path in options.top_list]
+        tests = load_tests(root, top_lists)
         known = load_known(root)
     except ValueError as error:
         print(f"run_tests.py: {error}")
