@@ -409,12 +409,14 @@ host-port checker samples it there and fires once, which is why
 Verilator and the bring-up testbenches
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Verilator keeps only the first of several nonblocking writes to one signal
-from one process in one time step. The interleave buffer's and the
-decoder's bring-up testbenches therefore build each beat in a local
-variable and write every port once per step, and the interleave buffer's
-global bank model counts its output beats in the process that drives them.
-Both now pass in Verilator and in the simulator.
+In Verilator, several nonblocking writes from one process to one signal,
+or to elements of one packed array, in one time step did not leave the last
+value written, and two testbench processes woken by one edge ran in another
+order than in the simulator. The interleave buffer's and the decoder's
+bring-up testbenches therefore build each beat in a local variable and write
+every port once per step, and the interleave buffer's global bank model
+counts its output beats in the process that drives them. ``unit/ilv`` and
+``unit/ldpc`` now pass in Verilator and in the simulator.
 
 Long random runs
 ~~~~~~~~~~~~~~~~
