@@ -366,7 +366,8 @@ Test                       What it checks                                       
 ``mixed_zone_change``      Reads in zones 0, 1 and 0 at -0.1% frequency offset.   Interface: Zone
                            Every ZONE_FREQ word reads 0 at first, a read writes   frequencies
                            back its own zone only, with KNOWN set and FREQ
-                           within 40% of minus the code's drift (+4,194).
+                           within 40% of minus the code's drift (+4,194), or
+                           within 100 ppm where there is no offset.
 ``mixed_freq_write``       A software write to ZONE_FREQ0 during a read of zone   Interface: Zone
                            0 stands after the read. A REDECODE leaves it          frequencies, Requests
                            unchanged, and the next read writes back its own.      that meet

@@ -47,6 +47,7 @@ ZONE_FREQ = 0x140
 FREQ_VALUE_BITS = 18
 FREQ_KNOWN = 1 << 31
 SMALL_FREQ = 37
+FREQ_MARGIN_PPM = 100
 CODES_PER_BIT = 128
 FREQ_UNITS = 4096
 
@@ -283,10 +284,11 @@ def freq_value(ppm):
 
 
 def expect_freq_known(case, zone, ppm, tolerance=0.4):
-    """Known flag set, and FREQ within tolerance of the plant's offset."""
+    """Known flag set, and FREQ within 40% or 100 ppm of the plant's offset, whichever is more."""
     case.apb_expect(ZONE_FREQ + 4 * zone, FREQ_KNOWN, FREQ_KNOWN)
     value = freq_value(ppm)
-    low, high = sorted((value * (1 - tolerance), value * (1 + tolerance)))
+    margin = max(abs(value) * tolerance, abs(freq_value(FREQ_MARGIN_PPM)))
+    low, high = value - margin, value + margin
     case.op("freq_expect", ZONE_FREQ + 4 * zone, int(low) & 0xFFFFFFFF, int(high) & 0xFFFFFFFF)
 
 
