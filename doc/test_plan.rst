@@ -342,7 +342,8 @@ Test                       What it checks                                       
                            first cycle after the release is taken with the
                            reset key, written bit-exact and read back, and a
                            REDECODE then finds no capture (SYNC_LOST,
-                           REPLAY_EMPTY).
+                           REPLAY_EMPTY). ``pi_code`` stays at 0 for the PI
+                           latency plus two edges after the release.
 ``mixed_reset_host``       Host reset in mid-read. The read runs to its end,      Interface: Host reset
                            its completion is dropped and counted in               alone; review R6
                            CNT_EPOCH_DROP, the queued commands vanish. A read of

@@ -178,6 +178,7 @@ def case_mixed_reset_channel(case):
     case.op("cmd_pause", 0, 1)
     case.channel_cleared()
     after = case.push_write(0)
+    case.op("pi_quiet", 0, PI_HOLD)
     case.reset_access(RESET_CHANNEL, read_case.READ_GATE // 2 + 20, write_case.DRIVE_KEY_LO)
     case.access_expect(0, 0xFFFFFFFF, 1, ACCESS_TRIES - 1)
     case.op("read_gate_wait")
