@@ -43,6 +43,9 @@ COVERAGE_BUILD_TOP := $(COVERAGE_BUILD) --output-split 20000 --output-split-cfun
 COVERAGE_RUN := {cache}/sim +verilator+seed+{seed} +verilator+error+limit+1000 \
   +verilator+coverage+file+{dir}/coverage.dat {args}
 COVERAGE_INIT := +verilator+rand+reset+2
+# Past the error limit a test can still print its pass line, so an error
+# line of the simulator fails the test
+COVERAGE_FAIL_LINE := ^(\[[0-9]+\] )?%Error
 COVERAGE_KIND ?= unit top
 # Top-level tests run for coverage: every one by default, or the names given
 COVERAGE_TOP ?=
@@ -103,7 +106,7 @@ coverage:
 	  only=""; build='$(COVERAGE_BUILD)'; \
 	  if [ $$kind = top ]; then build='$(COVERAGE_BUILD_TOP)'; fi; \
 	  if [ $$kind = top ] && [ -n "$(COVERAGE_TOP)" ]; then only="--only $(addprefix top/,$(COVERAGE_TOP))"; fi; \
-	  SIM_BUILD="$$build" SIM_RUN='$(COVERAGE_RUN)' SIM_PARAM='-G{name}={value}' SIM_INIT='$(COVERAGE_INIT)' \
+	  SIM_BUILD="$$build" SIM_RUN='$(COVERAGE_RUN)' SIM_PARAM='-G{name}={value}' SIM_INIT='$(COVERAGE_INIT)' SIM_FAIL_LINE='$(COVERAGE_FAIL_LINE)' \
 	    $(PYTHON) scripts/run_tests.py --kind $$kind --build $(COVERAGE_DIR)/$$kind --jobs $(JOBS) $$only || status=1; \
 	done; \
 	merged=$(COVERAGE_DIR)/merged; \

@@ -269,6 +269,10 @@ def run_test(runner, test):
         if any(FAIL_LINE.match(line) for line in lines):
             test.note = "FAIL line in the output"
             return
+        if runner.templates["SIM_FAIL_LINE"] and any(
+                re.match(runner.templates["SIM_FAIL_LINE"], line) for line in lines):
+            test.note = "the simulator reported an error"
+            return
         if not any(PASS_LINE.match(line) for line in lines):
             test.note = "no PASS line in the output"
             return
@@ -329,7 +333,8 @@ def main():
     root = options.root.resolve()
     build = (options.build if options.build.is_absolute() else Path.cwd() / options.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
-    templates = {name: os.environ.get(name, "") for name in ("SIM_BUILD", "SIM_RUN", "SIM_PARAM", "SIM_INIT")}
+    names = ("SIM_BUILD", "SIM_RUN", "SIM_PARAM", "SIM_INIT", "SIM_FAIL_LINE")
+    templates = {name: os.environ.get(name, "") for name in names}
     if not all(templates[name] for name in ("SIM_BUILD", "SIM_RUN", "SIM_PARAM")):
         sys.exit("run_tests.py: SIM_BUILD, SIM_RUN and SIM_PARAM are not set; run it through make")
 
