@@ -238,9 +238,11 @@ task automatic run_mixed_test(input string name);
   // Let the last write capture close before the check step reads it
   wait_ch(2 * WCAP_TAIL);
   $fclose(write_events_fd);
+  // Counted into the testbench's errors, so that pass() reports the failure
+  // in every simulator, also one that goes on past $finish
   if (write_errors != 0 || read_errors != 0) begin
     $error("%s: %0d checks failed", name, write_errors + read_errors);
-    $finish;
+    tb_errors += write_errors + read_errors;
   end
   pass();
 endtask
