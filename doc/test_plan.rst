@@ -429,3 +429,47 @@ minutes each. On main's RTL the seed-12 run passes. The seed-11 run fails
 one read with capture and its REDECODE with DECODE_FAIL at 30 dB, where
 every other read passes, which points at a loss of timing lock on that read
 (the REDECODE replays the same bad samples).
+
+Coverage of all tests
+~~~~~~~~~~~~~~~~~~~~~
+
+``make coverage`` now builds every unit testbench and the top level in
+Verilator and runs all of them. The top level's C++ is split into small
+functions and compiled without optimization, which takes four to eight
+minutes a build, and a top-level test then runs about as fast as in the
+simulator. Tests go on past an ``$error``, so a known issue that misses a
+figure still writes its data, and its data is merged with that of the tests
+that pass. An error line of Verilator fails the test, because past the error
+limit a test can still print its pass line. ``COVERAGE_TOP`` limits the
+top-level tests to a list of names.
+
+The figures below come from one run of ``make coverage JOBS=3`` (76 minutes
+on a shared machine), merged from 98 tests that ran to their end: 87 that
+passed and 11 known issues. That run counted seven of the known issues as
+passing, because the error-line rule above was added after it. The merged
+data are the same either way.
+
+=================  =================  =================  ==============================================
+Unit               Lines              Branches           Notes
+=================  =================  =================  ==============================================
+Common             100.0% (31/31)     100.0% (42/42)
+Host interface     97.6% (41/42)      98.5% (67/68)
+Sequencer          97.3% (107/110)    100.0% (168/168)
+Write formatter    80.3% (114/142)    96.0% (144/150)
+Front end          60.2% (74/123)     87.8% (79/90)      ``fe_reset_mid`` fails in Verilator only and
+                                                         is not merged
+Timing recovery    96.4% (81/84)      96.9% (124/128)    ``tr`` and ``tr_asperity`` are known issues
+Detector bank      93.3% (97/104)     99.3% (133/134)
+Framer             97.1% (68/70)      99.1% (107/108)
+Interleave buffer  100.0% (92/92)     99.5% (183/184)
+Decoder            82.7% (81/98)      84.8% (117/138)
+Scheduler          82.4% (103/125)    97.1% (167/172)
+Adaptation         100.0% (40/40)     100.0% (56/56)
+Top level          no points          no points          instances and wiring only
+Total              87.6% (929/1061)   96.5% (1387/1438)  target 90% of both
+=================  =================  =================  ==============================================
+
+Lines miss the 90% target and branches meet it. The coverage configuration
+still excludes only the testbench and its models, so functions that
+elaboration evaluates, such as those of the write formatter and the front
+end's tables, count as missed lines. No exclusion of design code was added.
