@@ -355,7 +355,11 @@ Test                       What it checks                                       
                            with the read gate falling. The same checks as
                            ``mixed_reset_channel``, and ``pi_code`` at 0 for
                            the PI latency plus two edges once it has returned
-                           to 0.
+                           to 0. The WRITE offered from the first cycle after
+                           the reset is either taken whole, or cut because
+                           its first beat was taken before the host side
+                           closed its ports, in which case CNT_IN_DROP counts
+                           the rest and the test sends it again.
 ``mixed_random_s1``        Six random steps on a fixed seed after one write:      Interface: Commands,
                            writes, reads at the right and a wrong LBA, reads      Completions, Resets;
                            with capture followed by a REDECODE, REDECODEs, and    review R6, R7
@@ -392,6 +396,9 @@ The tests take these readings where the specification leaves a choice:
   read gate.
 * After a host reset alone, a channel register answers without PSLVERR,
   because the channel is not down.
+* A one-cycle channel reset ends before the host side has closed its
+  ports, which it may do up to four host cycles after the fall, so a packet
+  offered right after it may be cut.
 * ``pi_code`` may jump to 0 within 16 ``clk_ch`` edges after a channel reset
   is released. For a one-cycle reset that bound covers the host side's
   four cycles to close its ports.

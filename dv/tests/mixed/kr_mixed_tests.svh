@@ -10,6 +10,7 @@ localparam logic [7:0] MOP_CPL_READY = 8'h44;
 localparam logic [7:0] MOP_CMD_GAP = 8'h45;
 localparam logic [7:0] MOP_PI_QUIET = 8'h46;
 localparam logic [7:0] MOP_FREQ_EXPECT = 8'h47;
+localparam logic [7:0] MOP_CUT_OR_WHOLE = 8'h48;
 
 localparam int MIXED_RESET_CHANNEL = 0;
 localparam int MIXED_RESET_HOST = 1;
@@ -185,6 +186,38 @@ task automatic mixed_freq_expect(input int index, input logic [11:0] addr, input
                ));
 endtask
 
+// A command offered from the first cycle after a short channel reset may be
+// taken before the host side has closed its ports. It is then cut: its first
+// beats are lost with the FIFO and the rest is dropped and counted in
+// CNT_IN_DROP. Such a packet is sent again, so that the test goes on the same
+// way after either outcome.
+task automatic mixed_cut_or_whole(input int index, input int first, input int count);
+  logic [31:0] dropped;
+  logic slverr;
+  cmd_idle();
+  wait_host(50);
+  apb_read(REG_CNT_IN_DROP, dropped, slverr);
+  if (slverr !== 1'b0) begin
+    write_fail(index, "CNT_IN_DROP read refused");
+  end else if (dropped == 0) begin
+    $display("kr_tb: the packet offered after the reset was taken whole");
+  end else if (int'(dropped) >= count) begin
+    write_fail(index, $sformatf(
+               "CNT_IN_DROP %0d for a packet of %0d beats, so no beat was taken before the close",
+               dropped,
+               count
+               ));
+  end else begin
+    $display("kr_tb: the packet offered after the reset was cut, %0d beats dropped, sent again",
+             dropped);
+    for (int n = 0; n < count; n++) begin
+      logic [AXIS_W:0] beat;
+      beat = write_beats[first+n];
+      cmd_push(beat[AXIS_W-1:0], beat[AXIS_W]);
+    end
+  end
+endtask
+
 task automatic mixed_run_op(input int index, input write_op_t op, output bit done);
   done = 1'b0;
   case (op.code)
@@ -212,6 +245,8 @@ task automatic mixed_run_op(input int index, input write_op_t op, output bit don
     // Check pi_code from the release of the next reset on
     MOP_PI_QUIET: mixed_pi_edges = int'(op.b);
     MOP_FREQ_EXPECT: mixed_freq_expect(index, op.a[11:0], int'(op.b), int'(op.c));
+    // Packet of b beats from beat a of beats.hex
+    MOP_CUT_OR_WHOLE: mixed_cut_or_whole(index, int'(op.a), int'(op.b));
     default: read_run_op(index, op, done);
   endcase
 endtask

@@ -18,7 +18,8 @@ import write_case  # noqa: E402
 # Mixed operations, shared with kr_mixed_tests.svh
 write_case.OPS.update(
     {"read_gate_start": 0x40, "read_gate_wait": 0x41, "reset_access": 0x42, "access_expect": 0x43,
-     "cpl_ready": 0x44, "cmd_gap": 0x45, "pi_quiet": 0x46, "freq_expect": 0x47}
+     "cpl_ready": 0x44, "cmd_gap": 0x45, "pi_quiet": 0x46, "freq_expect": 0x47,
+     "cut_or_whole": 0x48}
 )
 
 OP_READ = read_case.OP_READ
@@ -258,6 +259,7 @@ def case_mixed_reset_pulse(case):
     case.access_expect(0, 0xFFFFFFFF, 1, ACCESS_TRIES - 1)
     case.op("read_gate_wait")
     case.apb_poll(write_case.HOST_STATUS, 0, 1)
+    case.op("cut_or_whole", after["first_beat"], model.USER_BEATS + 1)
     case.apb_expect(write_case.ERR_STATUS, 0, write_case.ERR_ALL)
     case.cpl_none()
 
