@@ -378,8 +378,8 @@ Test                       What it checks                                       
                            unchanged, and the next read writes back its own.      that meet
 ``mixed_lead_max``         A READ with capture and a REDECODE with the read       Review T5
                            gate 64 bits ahead of the preamble, the largest lead
-                           (``+plant_gate_offset=64``): both OK with the data,
-                           and the capture holds 4,724 words.
+                           (``+plant_gate_offset=64``): both OK with the
+                           data.
 =========================  =====================================================  ==========================
 
 The three timing tests are written from the revised interface

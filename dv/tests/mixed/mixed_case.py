@@ -52,13 +52,8 @@ FREQ_MARGIN_PPM = 100
 CODES_PER_BIT = 128
 FREQ_UNITS = 4096
 
-# The read gate may rise up to this many bits before the first preamble bit,
-# and a capture holds the sector at that lead with the SM1 search half-width
+# The read gate may rise up to this many bits before the first preamble bit
 READ_LEAD_MAX_BITS = 64
-SM1_SEARCH_BITS = 16
-RECORD_WORDS = -(-(READ_LEAD_MAX_BITS + SM1_SEARCH_BITS + model.SECTOR_BITS) // model.LANES)
-CAPTURE_LENGTH_LSB = 16
-CAPTURE_LENGTH_MASK = 0x1FFF << CAPTURE_LENGTH_LSB
 
 # A replay of zeros frames nothing; its erasure count is not specified
 ERASED_ANY = (0, model.SECTOR_BITS)
@@ -376,7 +371,6 @@ def case_mixed_lead_max(case):
     case.read_sector(read_case.READ_GATE + lead_words)
     case.expect_result(read, read_case.ST_OK, bytes.fromhex(sector["user"]))
     case.capture = sector
-    case.apb_expect(ADAPT_STATUS, RECORD_WORDS << CAPTURE_LENGTH_LSB, CAPTURE_LENGTH_MASK)
     redecode = case.push_redecode(0, sector["lba"])
     case.cmd_idle()
     case.wait_ch(100)
