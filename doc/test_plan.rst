@@ -573,3 +573,174 @@ value of the taps, ended the same way. The model
 runs above show the update converging with aligned decisions, and the unit
 tests show the RTL equal to the model, so the fix belongs to timing recovery.
 ``adapt_lms_short`` stays in the known-issues list until then.
+
+Mixed traffic, resets and random starts
+---------------------------------------
+
+The mixed tests run writes, reads and REDECODEs through one block, with a
+reset of one clock domain in the middle of a read. Like the read tests,
+their generate step (``dv/tests/mixed/mixed_case.py``) writes an operation
+list for the testbench and the completions it must see. The expected status
+of every command comes from the interface specification and the sector
+format: a read at the written LBA returns the written bytes, a read at
+another LBA gets the status that descrambling with that LBA's seed gives,
+and a REDECODE decodes the held capture at its own LBA or, with no capture
+held, replays zeros and ends SYNC_LOST. The check step compares every write
+capture with the write model bit for bit, as the write tests do.
+
+A reset in these tests comes in the middle of a READ with capture, with a
+WRITE and a REDECODE queued behind it. From the first ``clk_host`` edge
+after the release, channel or host registers are read back to back until
+one read is not refused, and the next command waits at the port to be
+offered from that edge on. The phase interpolator model accepts one step of
+``pi_code`` to 0 while a channel reset is marked, which the interface
+specification allows.
+
+=========================  =====================================================  ==========================
+Test                       What it checks                                         Covers
+=========================  =====================================================  ==========================
+``mixed_reset_channel``    Channel reset in mid-read. No completion for the       Interface: Channel reset
+                           read or the two queued commands. The first channel     alone; review R7
+                           read after the release is refused at least once and
+                           then returns the reset key. A WRITE offered from the
+                           first cycle after the release is taken with the
+                           reset key, written bit-exact and read back, and a
+                           REDECODE then finds no capture (SYNC_LOST,
+                           REPLAY_EMPTY). ``pi_code`` stays at 0 for the PI
+                           latency plus two edges after the release.
+``mixed_reset_host``       Host reset in mid-read. The read runs to its end,      Interface: Host reset
+                           its completion is dropped and counted in               alone; review R6
+                           CNT_EPOCH_DROP, the queued commands vanish. A read of
+                           DRIVE_KEY_LO from the first cycle after the release
+                           returns the kept key with no PSLVERR. A REDECODE
+                           offered from that cycle decodes the kept capture,
+                           and a later READ with a reused ID completes.
+``mixed_reset_pulse``      One ``clk_ch`` cycle of channel reset in mid-read,     Review T4
+                           with the read gate falling. The same checks as
+                           ``mixed_reset_channel``, and ``pi_code`` at 0 for
+                           the PI latency plus two edges once it has returned
+                           to 0. The WRITE offered from the first cycle after
+                           the reset is either taken whole, or cut because
+                           its first beat was taken before the host side
+                           closed its ports, in which case CNT_IN_DROP counts
+                           the rest and the test sends it again.
+``mixed_random_s1``        Six random steps on a fixed seed after one write:      Interface: Commands,
+                           writes, reads at the right and a wrong LBA, reads      Completions, Resets;
+                           with capture followed by a REDECODE, REDECODEs, and    review R6, R7
+                           channel and host resets in mid-read, with 40%
+                           ``tvalid`` gaps and 40% ``tready`` on the streams.
+                           Every kind of step comes at least once.
+``mixed_random_s2``        The same with another seed, from a random two-state    Requirements: random
+                           start of the block's flops (``init=random``)           initial state
+``mixed_zone_change``      Reads in zones 0, 1 and 0 at -0.1% frequency offset.   Interface: Zone
+                           Every ZONE_FREQ word reads 0 at first, a read writes   frequencies
+                           back its own zone only, with KNOWN set and FREQ
+                           within 40% of minus the code's drift (+4,194), or
+                           within 100 ppm where there is no offset.
+``mixed_freq_write``       A software write to ZONE_FREQ0 during a read of zone   Interface: Zone
+                           0 stands after the read. A REDECODE leaves it          frequencies, Requests
+                           unchanged, and the next read writes back its own.      that meet
+``mixed_lead_max``         A READ with capture and a REDECODE with the read       Review T5
+                           gate 64 bits ahead of the preamble, the largest lead
+                           (``+plant_gate_offset=64``): both OK with the
+                           data.
+=========================  =====================================================  ==========================
+
+The three timing tests are written from the revised interface
+specification of the timing unit (Zone frequencies, and the read-gate lead
+under Gates and the sector pulse). Until that revision is in the block they
+fail and are listed as known issues. ``mixed_reset_host``, ``mixed_reset_pulse`` and
+``mixed_random_s2`` are listed too, with their reasons.
+
+The tests take these readings where the specification leaves a choice:
+
+* A servo that resets the channel in mid-read lets the read gate fall with
+  a one-cycle reset, and keeps the gate high through a longer one only
+  while the reset lasts, so the channel never leaves reset under a high
+  read gate.
+* After a host reset alone, a channel register answers without PSLVERR,
+  because the channel is not down.
+* A one-cycle channel reset ends before the host side has closed its
+  ports, which it may do up to four host cycles after the fall, so a packet
+  offered right after it may be cut.
+* ``pi_code`` may jump to 0 within 16 ``clk_ch`` edges after a channel reset
+  is released. For a one-cycle reset that bound covers the host side's
+  four cycles to close its ports.
+
+Random start
+~~~~~~~~~~~~
+
+A test list entry with ``init=random`` runs the block from random flop
+values drawn from the test's seed, through the simulator's two-state mode
+(see ``tools/``). The testbench drives both resets high at time 0 and low
+1 ps later, so every flop reset directly by them sees an edge. A flop reset
+by a synchronized reset that starts asserted sees no edge in any event
+simulator, so it keeps its random value until the first clock edge. The
+host-port checker samples it there and fires once, which is why
+``mixed_random_s2`` is a known issue. Everything after that edge passes.
+
+Verilator and the bring-up testbenches
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In Verilator, several nonblocking writes from one process to one signal,
+or to elements of one packed array, in one time step did not leave the last
+value written, and two testbench processes woken by one edge ran in another
+order than in the simulator. The interleave buffer's and the decoder's
+bring-up testbenches therefore build each beat in a local variable and write
+every port once per step, and the interleave buffer's global bank model
+counts its output beats in the process that drives them. ``unit/ilv`` and
+``unit/ldpc`` now pass in Verilator and in the simulator.
+
+Long random runs
+~~~~~~~~~~~~~~~~
+
+``make mixed-long`` runs the random mixed test for 30 steps on two more
+seeds (``dv/tests/mixed/long_tests.txt``), outside CI, in about three
+minutes each. On main's RTL the seed-12 run passes. The seed-11 run fails
+one read with capture and its REDECODE with DECODE_FAIL at 30 dB, where
+every other read passes, which points at a loss of timing lock on that read
+(the REDECODE replays the same bad samples).
+
+Coverage of all tests
+~~~~~~~~~~~~~~~~~~~~~
+
+``make coverage`` now builds every unit testbench and the top level in
+Verilator and runs all of them. The top level's C++ is split into small
+functions and compiled without optimization, which takes four to eight
+minutes a build, and a top-level test then runs about as fast as in the
+simulator. Tests go on past an ``$error``, so a known issue that misses a
+figure still writes its data, and its data is merged with that of the tests
+that pass. An error line of Verilator fails the test, because past the error
+limit a test can still print its pass line. ``COVERAGE_TOP`` limits the
+top-level tests to a list of names.
+
+The figures below come from one run of ``make coverage JOBS=3`` (76 minutes
+on a shared machine), merged from 98 tests that ran to their end: 87 that
+passed and 11 known issues. That run counted seven of the known issues as
+passing, because the error-line rule above was added after it. The merged
+data are the same either way.
+
+=================  =================  =================  ==============================================
+Unit               Lines              Branches           Notes
+=================  =================  =================  ==============================================
+Common             100.0% (31/31)     100.0% (42/42)
+Host interface     97.6% (41/42)      98.5% (67/68)
+Sequencer          97.3% (107/110)    100.0% (168/168)
+Write formatter    80.3% (114/142)    96.0% (144/150)
+Front end          60.2% (74/123)     87.8% (79/90)      ``fe_reset_mid`` fails in Verilator only and
+                                                         is not merged
+Timing recovery    96.4% (81/84)      96.9% (124/128)    ``tr`` and ``tr_asperity`` are known issues
+Detector bank      93.3% (97/104)     99.3% (133/134)
+Framer             97.1% (68/70)      99.1% (107/108)
+Interleave buffer  100.0% (92/92)     99.5% (183/184)
+Decoder            82.7% (81/98)      84.8% (117/138)
+Scheduler          82.4% (103/125)    97.1% (167/172)
+Adaptation         100.0% (40/40)     100.0% (56/56)
+Top level          no points          no points          instances and wiring only
+Total              87.6% (929/1061)   96.5% (1387/1438)  target 90% of both
+=================  =================  =================  ==============================================
+
+Lines miss the 90% target and branches meet it. The coverage configuration
+still excludes only the testbench and its models, so functions that
+elaboration evaluates, such as those of the write formatter and the front
+end's tables, count as missed lines. No exclusion of design code was added.

@@ -645,6 +645,7 @@ module kr_tb;
   `include "kr_read_tests.svh"
   `include "kr_system_tests.svh"
   `include "kr_adapt_tests.svh"
+  `include "kr_mixed_tests.svh"
 
   task automatic pass();
     $display("kr_tb: %0d clk_ch cycles, %0.1f us", ch_cycle, $realtime / 1.0e6);
@@ -695,6 +696,14 @@ module kr_tb;
     $display("kr_tb: test %s, LLR_W %0d FIR_TAPS %0d DET_CORES %0d DEC_CPC %0d", test_name, LLR_W,
              FIR_TAPS, DET_CORES, DEC_CPC);
     $display("kr_tb: clk_ch phase %0d ps, clk_host phase %0d ps", ch_phase, host_phase);
+
+    // Both resets fall after time 0, so that every asynchronous reset sees an
+    // edge also when the block starts from random two-state values
+    rst_ch_n   = 1'b1;
+    rst_host_n = 1'b1;
+    #(DRIVE_SKEW);
+    rst_ch_n   = 1'b0;
+    rst_host_n = 1'b0;
     run_clocks();
 
     // Both domains leave reset at random phases
@@ -731,6 +740,7 @@ module kr_tb;
     else if (read_test_exists(test_name)) run_read_test(test_name);
     else if (system_test_exists(test_name)) run_system_test(test_name);
     else if (adapt_test_exists(test_name)) run_adapt_test(test_name);
+    else if (mixed_test_exists(test_name)) run_mixed_test(test_name);
     // Reads compared with the read model by the check step after the run
     else if (test_name == "read_model_compare" || test_name == "read_model_sweep")
       run_read_test(test_name);

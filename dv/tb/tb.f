@@ -3,5 +3,6 @@
 +incdir+dv/tests/read
 +incdir+dv/tests/system
 +incdir+dv/tests/adapt
++incdir+dv/tests/mixed
 -f dv/plant/plant.f
 dv/tb/kr_tb.sv
