@@ -13,16 +13,17 @@ First review
 =====  ==============================================  ========  ==================================================  ==============================
 Id     Failing case                                    Severity  Fix                                                 Covered by
 =====  ==============================================  ========  ==================================================  ==============================
-R1     With three slots, sector N+3's read gate finds  High      Four slots, and a slot is freed once the decoder    ``unit/sched`` (slot free after
-       every slot held, so a hard sector loses its               has loaded it for the last round                    the last load); full-rate run
-       third global iteration                                                                                        not yet
+R1     With three slots, sector N+3's read gate finds  High      Four slots, and a slot is freed once the decoder    ``unit/sched``, one-owner
+       every slot held, so a hard sector loses its               has loaded it for the last round                    assertion in the interleave
+       third global iteration                                                                                        checker, ``top/sys_hard_sector``
 R2     Zero-phase start landed after bit 128           High      Estimate on raw ADC samples, predict the phase at   ``unit/tr`` (known issue: 6 of
                                                                  the step, frequency from a later window             32 starting points miss)
 R3     A global pass on 8-wide ports takes at least    High      16-wide sample, a-priori and LLR streams on both    ``unit/det_exact`` (16-wide
        4,968 cycles, so three iterations miss the                detector bank instances                             ports, 288 cycles per segment)
        deadline
-R4     Result buffers run out at full rate with no     High      Six result buffers bound at convergence, admission  ``unit/sched`` (seventh read
-       backpressure                                              at read start counts reads in flight                refused)
+R4     Result buffers run out at full rate with no     High      Six result buffers bound at convergence, admission  ``unit/sched``, one-user
+       backpressure                                              at read start counts reads in flight                assertion in the scheduler
+                                                                                                                     checker, ``top/sys_late_converge``
 R5     An OVERFLOW completion had nowhere to live      High      The descriptor queue is also the completion queue   ``top/host_queue_full``,
                                                                                                                      ``top/host_queue_depth``
 R6     After a host reset, queued commands from        High      Drop unstarted commands, reset the parser, advance  ``top/host_reset_host``
@@ -33,11 +34,12 @@ R7     The input port took beats while the channel     High      Close the ports
 R8     The inline lag is about 320 cycles, not 60      Medium    Budget uses the real lag                            ``unit/det_exact`` (332 cycles)
 R9     Export took 196 cycles because the channel      Medium    The decoder keeps a copy of the channel LLRs        ``unit/ldpc_exact_*`` (export
        LLRs lived only in the slot it writes                                                                         beats timed)
-R10    An asperity in the acquisition windows loaded   Medium    Discard windows that overlap the flag, fall back    Not yet
-       a garbage frequency                                       to zero frequency on acquisition gains
-R11    A deadline abort raced the read start in the    Medium    Aborts happen at the sector pulse, before any       ``unit/sched`` (abort while the
-       same pulse                                                read gate                                           next sector streams)
-R12    Framing offset and mark used had no per-slot    Low       Slot metadata                                       Not yet
+R10    An asperity in the acquisition windows loaded   Medium    An asperity ends the estimate, and a read with no   ``unit/tr_zone_freq``,
+       a garbage frequency                                       clean preamble pulls in on the zone frequency       ``top/sys_asperity_preamble``
+R11    A deadline abort raced the read start in the    Medium    Aborts happen at the sector pulse, before any       ``unit/sched``,
+       same pulse                                                read gate                                           ``top/sys_deadline``
+R12    Framing offset and mark used had no per-slot    Low       Slot metadata                                       ``top/read_sm2_frames`` (mark
+                                                                                                                     used in the completion)
        home
 R13    A normalizing subtract in the add-compare-      Low       Modulo path metrics with a proved spread bound      Spread assertion in ``unit/det*``
        select loop may not close at 480 MHz
@@ -67,4 +69,33 @@ S5     Sector spacing a little above full rate cuts    Medium    The deadline co
        the deadline by a whole sector                            four pulses, and a replay starts after a pulse
 S6     ``tready`` dropped asynchronously makes the     High      Synchronize the raw channel reset, close the ports  ``top/host_reset_phase``
        tracker and the master disagree on a beat                 from registers, then let the channel into reset
+=====  ==============================================  ========  ==================================================  ==============================
+
+Timing-recovery revision
+------------------------
+
+The revised timing-recovery part of the plan (decision device, acquisition
+window, frequency kept per zone, asperity handling) was reviewed the same way
+from the requirements and the revised plan.
+
+=====  ==============================================  ========  ==================================================  ==============================
+Id     Failing case                                    Severity  Fix                                                 Covered by
+=====  ==============================================  ========  ==================================================  ==============================
+T1     An asperity over preamble bits 100 to 1,099     High      No acquisition update from a word before its        Hot-word assertion in the
+       reaches the unit's flag after its raw words,              asperity state is known (the unit checks the raw    timing checker, ``unit/tr``,
+       so acquisition takes saturated angles and the             words itself), an asperity in the preamble ends     ``top/sys_asperity_sm1_long``
+       clean bits 0 to 99 are thrown away, and the               the estimate and the loop coasts to SM2
+       sector ends SYNC_LOST
+T2     The acquisition latency budget did not close:   High      Raw-word-to-code path stated in the timing          ``unit/tr`` and the model's
+       a start at half a bit still had a 16-code                 specification, first step planned with the drift    acquisition tests
+       error at preamble bit 128                                 direction, least-squares fit of every clean word
+T3     The inline bank's decisions lag about 300       Medium    A windowed 16-state Viterbi in the timing unit,     ``make tr-lock`` (model),
+       cycles, and the loop coasts on the preamble's             decision delay below 40 cycles with the front end   ``unit/tr_viterbi``
+       frequency for thousands of bits
+T4     A short channel reset lets the channel logic    Medium    The channel logic stays in reset for the PI         ``top/mixed_reset_pulse``,
+       run through the PI's short cycle                          latency plus two cycles after the raw release, and  release-delay assertion in the
+                                                                 a pulse of any length is a full reset               reset checker
+T5     A read gate that rises early pushes the         Medium    The gate may rise up to 64 bits before the          ``top/mixed_lead_max``,
+       sector's tail out of the slot and the capture             preamble, and the receive stream, slots and         ``unit/sync`` (leads 0 to 80),
+       buffer                                                    capture hold a read record of 4,724 words           ``unit/fe_preset``
 =====  ==============================================  ========  ==================================================  ==============================
