@@ -39,8 +39,7 @@ R10    An asperity in the acquisition windows loaded   Medium    An asperity end
 R11    A deadline abort raced the read start in the    Medium    Aborts happen at the sector pulse, before any       ``unit/sched``,
        same pulse                                                read gate                                           ``top/sys_deadline``
 R12    Framing offset and mark used had no per-slot    Low       Slot metadata                                       ``top/read_sm2_frames`` (mark
-                                                                                                                     used in the completion)
-       home
+       home                                                                                                          used in the completion)
 R13    A normalizing subtract in the add-compare-      Low       Modulo path metrics with a proved spread bound      Spread assertion in ``unit/det*``
        select loop may not close at 480 MHz
 R14    The SM2 delay line had 24 bits of margin        Low       Size it with mark-detector latency and lane         ``unit/sync*`` (SM2 framing)
