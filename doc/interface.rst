@@ -543,8 +543,12 @@ sent. The channel keeps its registers, including the profiles and the drive key.
 commands after the host reset complete normally, even if they reuse command
 IDs.
 
-For up to 10 ``clk_host`` cycles after ``rst_host_n`` rises, the host side
-does not yet know whether the channel is up. An access to a channel register
-in that time is held with ``apb_pready`` low until the state is known, and then
-completes like any other channel access, with ``apb_pslverr`` only if the
-channel is really down.
+After ``rst_host_n`` rises, the host side does not yet know whether the
+channel is up, and the channel learns only some cycles later that the host is
+back. An access to a channel register in that time is held with
+``apb_pready`` low until the stream ports have reopened (``HOST_STATUS`` reads
+0), and then completes like any other channel access, with ``apb_pslverr``
+only if the channel is really down. The same hold applies at power-up and
+after a channel reset once the channel logic has left reset. The ports reopen
+only after the channel logic itself is out of reset, so no access is taken
+while its release is held back.

@@ -333,6 +333,7 @@ module kr_hif
       .apb_pslverr       (apb_pslverr),
       .irq               (irq),
       .host_settled      (host_settled),
+      .host_open_q       (host_open_q),
       .host_ch_reset     (host_ch_reset),
       .host_ch_down_q    (host_ch_down_q),
       .host_ch_down_event(host_ch_down_event),

@@ -19,6 +19,7 @@ module kr_hif_apb
     output logic                      apb_pslverr,
     output logic                      irq,
     input  logic                      host_settled,
+    input  logic                      host_open_q,
     input  logic                      host_ch_reset,
     input  logic                      host_ch_down_q,
     input  logic                      host_ch_down_event,
@@ -78,7 +79,10 @@ module kr_hif_apb
   logic ch_done;
   logic ch_abort;
 
-  assign ch_available = host_settled && !host_seen_down;
+  // A request waits for the ports to open, because the channel side learns
+  // that the host is up only some cycles after its own reset ends, and drops
+  // requests until then
+  assign ch_available = host_settled && host_open_q && !host_seen_down;
   assign ch_fail = host_settled && (host_ch_reset || host_ch_down_q);
   assign ch_send = apb_ch_access && !bridge_wait_q && !ch_fail && ch_available && req_src_ready;
   assign ch_done = apb_ch_access && bridge_wait_q && rsp_dst_valid && !ch_fail;

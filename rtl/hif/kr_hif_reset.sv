@@ -88,14 +88,17 @@ module kr_hif_reset (
 
   assign host_settled = host_settled_q[SETTLE_CYCLES-1];
 
-  // Port state
+  // Port state. The request clears while the core still counts out its
+  // release hold, so the ports also wait for the core itself to be out of
+  // reset, or a register access would be lost in the crossing.
+  logic host_core_up;
   logic host_close;
   logic host_reopen;
   logic host_grant_q;
 
   assign host_close = host_open_q && host_ch_reset;
-  assign host_reopen = !host_open_q && host_settled && !host_ch_reset && cmd_fifo_live &&
-      cmd_fifo_empty && cpl_fifo_live && cpl_fifo_empty;
+  assign host_reopen = !host_open_q && host_settled && !host_ch_reset && host_core_up &&
+      cmd_fifo_live && cmd_fifo_empty && cpl_fifo_live && cpl_fifo_empty;
   assign host_ch_down_event = host_settled && host_ch_reset && !host_ch_down_q;
 
   always_ff @(posedge clk_host or negedge host_rst_n) begin
@@ -138,15 +141,30 @@ module kr_hif_reset (
       .sync_rst_n(ch_core_sync_rst_n)
   );
 
+  // A copy of the core reset, used as data only
+  logic ch_core_up_q;
+
   always_ff @(posedge clk_ch or negedge ch_core_rst_in_n) begin
     if (!ch_core_rst_in_n) begin
       ch_core_hold_q <= '0;
       ch_core_rst_n  <= 1'b0;
+      ch_core_up_q   <= 1'b0;
     end else begin
       ch_core_hold_q <= {ch_core_hold_q[HOLD_STAGES-2:0], ch_core_sync_rst_n};
       ch_core_rst_n  <= ch_core_hold_q[HOLD_STAGES-1];
+      ch_core_up_q   <= ch_core_hold_q[HOLD_STAGES-1];
     end
   end
+
+  kr_cdc_sync #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_core_up_sync (
+      .clk  (clk_host),
+      .rst_n(host_rst_n),
+      .d    (ch_core_up_q),
+      .q    (host_core_up)
+  );
 
   // The core's reset as the channel clock sees it, for the request above
   kr_cdc_sync #(
