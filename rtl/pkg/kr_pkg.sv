@@ -80,6 +80,9 @@ package kr_pkg;
   // that the PI takes after the reset's code jump falls inside the reset.
   localparam int unsigned PI_CODE_LATENCY = 6;
   localparam int unsigned CH_RESET_HOLD = PI_CODE_LATENCY + 2;
+  // Timing loop decisions: cycles from an equalized word to its decisions,
+  // one word of look-ahead and the 12 stages of the Viterbi window
+  localparam int unsigned VITERBI_LATENCY = 13;
 
   // Scrambler
   localparam int unsigned LFSR_W = 32;
@@ -159,6 +162,24 @@ package kr_pkg;
   localparam int unsigned TARGET_TAPS = 5;
   localparam int unsigned TARGET_W = 8;
   localparam int unsigned PRECOMP_ENTRIES = 16;
+
+  // Windowed Viterbi of the timing loop. Metrics start equal in every window
+  // and are wide enough for 24 branches of the largest distance, so they never
+  // wrap and need no normalization.
+  localparam int unsigned VITERBI_HISTORY = TARGET_TAPS - 1;
+  localparam int unsigned VITERBI_STATES = 1 << VITERBI_HISTORY;
+  localparam int unsigned VITERBI_HYPOTHESES = 1 << TARGET_TAPS;
+  localparam int unsigned VITERBI_STEPS = 3 * LANES;
+  localparam int unsigned VITERBI_STEPS_PER_STAGE = 2;
+  localparam int unsigned VITERBI_STAGES = VITERBI_STEPS / VITERBI_STEPS_PER_STAGE;
+  localparam int unsigned VITERBI_KEPT = VITERBI_HISTORY + LANES;
+  localparam int unsigned VITERBI_IDEAL_MAX = TARGET_TAPS << (TARGET_W - 1);
+  localparam int unsigned VITERBI_IDEAL_W = $clog2(VITERBI_IDEAL_MAX) + 1;
+  localparam int unsigned VITERBI_DISTANCE_MAX = VITERBI_IDEAL_MAX + (1 << (EQ_W - 1));
+  localparam int unsigned VITERBI_DISTANCE_W = $clog2(VITERBI_DISTANCE_MAX + 1);
+  localparam int unsigned VITERBI_BRANCH_W = 2 * VITERBI_DISTANCE_W;
+  localparam int unsigned VITERBI_BRANCH_MAX = VITERBI_DISTANCE_MAX * VITERBI_DISTANCE_MAX;
+  localparam int unsigned VITERBI_METRIC_W = $clog2(VITERBI_STEPS * VITERBI_BRANCH_MAX + 1);
 
   typedef struct packed {
     logic [FIR_TAPS_MAX-1:0][FIR_COEF_W-1:0] fir_tap;

@@ -1,0 +1,137 @@
+// Windowed 16-state Viterbi that gives the timing loop its decisions
+//
+// Every equalized word gets its own window of 24 samples (the word before it,
+// its own and the word after), run from equal metrics through a pipeline of 12
+// stages of two steps, so one window starts and one ends every cycle. Register
+// exchange carries the bits of the word and its 4-bit history along with the
+// metrics, and an all-pairs search picks the lowest-numbered best end state.
+// A cycle without a valid word reads as a word of zero samples.
+module kr_tr_viterbi
+  import kr_pkg::*;
+(
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic                                 target_load,
+    input  logic [TARGET_TAPS-1:0][TARGET_W-1:0] target,
+    input  logic                                 in_valid,
+    input  logic [      LANES-1:0][    EQ_W-1:0] in_sample,
+    output logic                                 out_valid,
+    output logic [      LANES-1:0]               out_decision,
+    output logic [TARGET_TAPS-2:0]               out_history
+);
+
+  // Stage s takes its samples from the word (2 s) / 8 places into the window,
+  // and their branch metrics one cycle before its own, so stage 0 works on the
+  // input port and stage s on the word that arrived s - 1 - (2 s) / 8 cycles
+  // before the line's first entry.
+  localparam int unsigned WORD_STAGES = LANES / VITERBI_STEPS_PER_STAGE;
+  localparam int unsigned LINE_DEPTH = VITERBI_STAGES - 1 - (VITERBI_STAGES - 1) / WORD_STAGES;
+
+  logic [VITERBI_HYPOTHESES-1:0][VITERBI_IDEAL_W-1:0] ideal_q;
+  logic [LANES-1:0][EQ_W-1:0] word;
+  logic [LINE_DEPTH-1:0][LANES-1:0][EQ_W-1:0] line_q;
+  logic [VITERBI_STAGES-1:0][VITERBI_STEPS_PER_STAGE-1:0][EQ_W-1:0] stage_sample;
+  logic [VITERBI_STAGES:0][VITERBI_STATES-1:0][VITERBI_METRIC_W-1:0] metric;
+  logic [VITERBI_STAGES:0][VITERBI_STATES-1:0][VITERBI_KEPT-1:0] survivor;
+  logic [VITERBI_STATES-1:0] best;
+  logic [VITERBI_KEPT-1:0] kept;
+  logic [VITERBI_LATENCY-1:0] valid_q;
+
+  // Ideal samples of the target
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ideal_q <= '0;
+    end else if (target_load) begin
+      for (int unsigned h = 0; h < VITERBI_HYPOTHESES; h++) begin
+        ideal_q[h] <= ideal_of(TARGET_TAPS'(h));
+      end
+    end
+  end
+
+  function automatic logic [VITERBI_IDEAL_W-1:0] ideal_of(input logic [TARGET_TAPS-1:0] bits);
+    logic signed [VITERBI_IDEAL_W-1:0] sum;
+    sum = '0;
+    for (int unsigned m = 0; m < TARGET_TAPS; m++) begin
+      if (bits[m]) sum = sum + VITERBI_IDEAL_W'(signed'(target[m]));
+      else sum = sum - VITERBI_IDEAL_W'(signed'(target[m]));
+    end
+    return sum;
+  endfunction
+
+  // Sample line
+  assign word = in_valid ? in_sample : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_q <= '0;
+    end else begin
+      line_q <= {line_q[LINE_DEPTH-2:0], word};
+    end
+  end
+
+  always_comb begin
+    for (int unsigned s = 0; s < VITERBI_STAGES; s++) begin
+      for (int unsigned k = 0; k < VITERBI_STEPS_PER_STAGE; k++) begin
+        int unsigned lane;
+        lane = (VITERBI_STEPS_PER_STAGE * s + k) % LANES;
+        if (s == 0) stage_sample[s][k] = word[lane];
+        else stage_sample[s][k] = line_q[s-1-s/WORD_STAGES][lane];
+      end
+    end
+  end
+
+  // Trellis
+  assign metric[0]   = '0;
+  assign survivor[0] = '0;
+
+  for (genvar s = 0; s < VITERBI_STAGES; s++) begin : g_stage
+    kr_tr_viterbi_stage #(
+        .STAGE(s)
+    ) u_stage (
+        .clk       (clk),
+        .ideal     (ideal_q),
+        .sample    (stage_sample[s]),
+        .metric    (metric[s]),
+        .survivor  (survivor[s]),
+        .metric_q  (metric[s+1]),
+        .survivor_q(survivor[s+1])
+    );
+  end
+
+  // Best end state, the lowest-numbered of smallest metric
+  always_comb begin
+    for (int unsigned t = 0; t < VITERBI_STATES; t++) begin
+      best[t] = 1'b1;
+      for (int unsigned u = 0; u < VITERBI_STATES; u++) begin
+        if (u < t && metric[VITERBI_STAGES][u] <= metric[VITERBI_STAGES][t]) best[t] = 1'b0;
+        if (u > t && metric[VITERBI_STAGES][u] < metric[VITERBI_STAGES][t]) best[t] = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    kept = '0;
+    for (int unsigned t = 0; t < VITERBI_STATES; t++) begin
+      if (best[t]) kept = kept | survivor[VITERBI_STAGES][t];
+    end
+  end
+
+  // Outputs
+  always_ff @(posedge clk) begin
+    out_decision <= kept[VITERBI_KEPT-1-:LANES];
+    for (int unsigned m = 0; m < VITERBI_HISTORY; m++) begin
+      out_history[m] <= kept[VITERBI_HISTORY-1-m];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[VITERBI_LATENCY-2:0], in_valid};
+    end
+  end
+
+  assign out_valid = valid_q[VITERBI_LATENCY-1];
+
+endmodule
