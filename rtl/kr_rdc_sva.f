@@ -23,3 +23,6 @@ rtl/adapt/kr_adapt_checker.sv
 rtl/adapt/kr_adapt_bind.sv
 rtl/tr/kr_tr_checker.sv
 rtl/tr/kr_tr_bind.sv
+rtl/tr/kr_tr_viterbi_stage_checker.sv
+rtl/tr/kr_tr_viterbi_checker.sv
+rtl/tr/kr_tr_viterbi_bind.sv
