@@ -42,6 +42,7 @@ Port                         Dir  Width        Description
 ``fe_eq_sample``             out  8 x 8        Equalized samples, two's complement
 ``fe_eq_erasure``            out  8            Erasure flag per sample
 ``fe_ta_flag``               out  1            OR of ``fe_eq_erasure``
+``fe_adapt_sample``          out  8 x 9        AGC output ``a`` of the word at edge 3, for the LMS
 ===========================  ===  ===========  ===============================================
 
 The profile fields in use are ``fir_tap``, ``agc_gain_init``, ``agc_shift``,
@@ -279,10 +280,12 @@ Module                 Job
 ``kr_fe_checker``      Assertions, bound in simulation only
 =====================  ============================================================
 
-The FIR has ``8 * FIR_TAPS`` multipliers of 10 by 9 bits. Each product is
-registered, then a stage with one adder level, a two-level stage and a final
-stage with rounding and saturation follow, so no stage holds more than a
-multiplier or two adders. The loop steps are shifted a stage ahead, so each
+The FIR has ``8 * FIR_TAPS`` multipliers of 10 by 9 bits. Each tap reaches
+all eight lanes, so a product is taken in two halves (the upper five bits of
+the tap, signed, and the lower five, unsigned) and both halves are registered.
+The first adder level joins them, a two-level stage and a final stage with
+rounding and saturation follow, so no stage holds more than a 5 by 9
+multiplier or two adder levels. The loop steps are shifted a stage ahead, so each
 loop update holds one wide add and its saturation. The preset runs once per sector in three registered steps
 (normalize, table and multiply, shift and clamp). The adder tree has the same depth
 for every ``FIR_TAPS``.

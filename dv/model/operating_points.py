@@ -44,7 +44,7 @@ def sector_words(tables, snr_db, seed, number):
     config = plant.PlantConfig(awgn_on=1, snr_db=snr_db, seed=int(rng.integers(1, 1 << 31)))
     source = plant.Plant(config)
     source.load(bits, codes)
-    words = source.play(read_model.SECTOR_WORDS + 16).words
+    words = source.play(read_model.RECORD_WORDS + 16).words
     return np.concatenate([np.zeros((IDLE_WORDS, read_model.LANES)), words]), user, lba
 
 

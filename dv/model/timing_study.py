@@ -198,7 +198,7 @@ def decode_chunk(job):
         bits, codes = codec.write_sector(user, lba, operating_points.KEY, [0] * 16, tables)
         sectors.append((user, lba, bits, codes))
     config = plant.PlantConfig(jitter_pct=JITTER_PCT, awgn_on=1, snr_db=snr_db)
-    cycles = read_model.SECTOR_WORDS + 16
+    cycles = read_model.RECORD_WORDS + 16
     seeds = rng.integers(1, 1 << 31, count)
     sampler = signal_model.Sampler(np.array([entry[2] for entry in sectors]),
                                    np.array([entry[3] for entry in sectors]), config=config,

@@ -20,8 +20,8 @@ over APB4 and two 128-bit AXI4-Stream ports on a 240 MHz host clock.
  adc_sample ---> kr_fe ------> kr_ilv (4 slots) <----> kr_ldpc      kr_sched (jobs, deadlines,
  pi_code <------ kr_tr           |    ^    |    ^                   result buffers, CRC, tag)
                                  v    |    v    |
-                       kr_det (inline) |  kr_det (global)           kr_adapt (capture, replay,
-                                 |     |                            histograms)
+                       kr_det (inline) |  kr_det (global)           kr_adapt (LMS, capture,
+                                 |     |                            replay, histograms)
                                  v     |
                                kr_sync -+
 ```
@@ -34,7 +34,7 @@ over APB4 and two 128-bit AXI4-Stream ports on a 240 MHz host clock.
 | Host interface `kr_hif`, sequencer `kr_seq`, write formatter `kr_wrf` | built, tested at the top level |
 | Front end `kr_fe`, framer `kr_sync`, detector bank `kr_det`, interleave buffer `kr_ilv`, decoder `kr_ldpc`, scheduler `kr_sched` | built, tested by their own testbenches and by top-level reads |
 | Timing recovery `kr_tr` | built; misses parts of use case 3 (see known issues) |
-| Adaptation `kr_adapt` | capture, replay and error histogram built; LMS and the LLR histogram not built |
+| Adaptation `kr_adapt` | LMS of the taps and target, capture, replay, error and LLR histograms built, tested by its own testbench against its bit-exact model |
 
 Host WRITE commands become NRZ bits and precompensation codes at the
 write-driver port, bit-exact with the reference model. A sector written
@@ -110,17 +110,20 @@ tools are named in `tools/`.
 | Decoder issue cycles per iteration, two circulants per cycle | about 390 | 384 | `make test` (`unit/ldpc_exact_*`) |
 | Decoder against its bit-exact model | exact | 0 mismatches in 6 builds | `make test` (`unit/ldpc_exact_*`) |
 | Detector core throughput | 256 LLRs per 288 cycles | 288.00 | `make test` (`unit/det_exact*`) |
-| Last inline LLR after the last sample, 10 cores, media rate | about 320 cycles | 337 cycles | `make test` (`unit/det_exact`) |
+| Last inline LLR after the last sample, 10 cores, media rate | about 320 cycles | 332 cycles | `make test` (`unit/det_exact`) |
 | Detector against its bit-exact model | exact | 0 mismatches in 5 builds | `make test` (`unit/det_exact*`) |
 | Use case 3, RMS timing error over preamble bits 128 to 191, 16 phases at ±0.2% | below 3% of T | worst 8.2% of T, 6 of 32 runs miss | `make test` (`unit/tr`) |
 | Use case 3, RMS timing error through a sector with 2% jitter | below 5% of T | 0.92% to 2.45% of T in the unit testbench; lock lost at the top level at 30 dB | `make test` (`unit/tr`, `top/read_jitter`) |
 | Use case 1, block failures against the floating-point model on the same samples, 40 reads at 20, 22 and 24 dB | at most 2 more per point | 39/39, 27/27, 11/11 (equal); timing lock lost on every failing read, so the target points were not reached | `make uc1 UC1_SNR="20 22 24" UC1_SECTORS=40` |
+| Use case 6, a read failed under a mis-set target recovers on REDECODE of its capture | data as written | recovered, target fixed in the profile or through LMS_TARGET | `make test` (`top/adapt_target_*`) |
+| Use case 6, LMS from the default taps, equalizer error above the Wiener solution after a read and six replays, 18.5 and 30 dB | 0.5 dB | 4.7 and 12.8 dB: the taps collapse because the timing unit's decisions lead `tr_adapt_valid`, and the loop then slips | `make uc6` |
 | Mutants killed | all, at most 2 waived | 27 of 27 | `make mutants` |
 | Line and branch coverage, unit testbenches, measured units | 90% | 86.6% lines, 95.5% branches | `make coverage COVERAGE_KIND=unit` |
 | Setup slack on `clk_ch` (2,046 ps), whole design, slow corner | 0 or more | -507 ps before the front-end, sequencer and scheduler fixes; not rerun after them | `make synth` |
 
 `make synth`, `make coverage` and `make uc1` are outside CI. The reduced and unit-level
 layout runs (`make pnr`) do not exist yet.
+`make uc6` is outside CI too.
 
 ## Known issues
 
@@ -139,11 +142,11 @@ target. Failing tests are listed with their reasons in
 - After a 1,000-bit asperity in the acquisition windows, the zero-frequency
   fallback does not bring the loop back (`unit/tr_asperity`, design review
   finding R10).
-- Not built yet: LMS of the taps and the target, the LLR histogram, the
-  200-sector use case 1 comparison, 64 sectors at full rate (use case 4), the
-  asperity and re-decode cases of use cases 5 and 6, and the top-level cases of
-  a full-rate hard sector and a deadline overrun while the next sector
-  streams (findings R1, R4, R11; the scheduler's own testbench covers them).
+- Not built yet: the 200-sector use case 1 comparison, 64 sectors at full
+  rate (use case 4), the asperity and re-decode cases of use cases 5 and 6,
+  and the top-level cases of a full-rate hard sector and a deadline overrun
+  while the next sector streams (findings R1, R4, R11; the scheduler's own
+  testbench covers them).
 - Synthesis misses the channel clock: the decoder's schedule ROM and RAM
   address paths, the timing loop's CORDIC and error sum, the detector's
   branch-metric product, the front end's FIR tap fan-out and the interleave
@@ -154,7 +157,7 @@ target. Failing tests are listed with their reasons in
   too slow at full optimization. The interleave buffer's and the decoder's
   bring-up testbenches fail in Verilator only, where a signal written twice in
   one time step by one process keeps the first write.
-- The inline detector lag is 337 cycles against the budget's 320.
+- The inline detector lag is 332 cycles against the budget's 320.
 - A channel reset returns `pi_code` to 0 in one step, beyond the 16-code slew
   limit.
 - The write driver outputs are reset by the AND of two synchronized resets,
