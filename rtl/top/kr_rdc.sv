@@ -107,7 +107,7 @@ module kr_rdc
   logic [EPOCH_W-1:0] seq_sched_epoch;
 
   // Cycles from an equalized word to its decisions in timing recovery
-  localparam int unsigned TR_DECISION_LATENCY = 5;
+  localparam int unsigned TR_DECISION_LATENCY = VITERBI_LATENCY + 1;
 
   // Adaptation registers
   logic seq_adapt_reg_valid;

@@ -10,8 +10,7 @@ module kr_tr
 #(
     parameter int unsigned FE_LATENCY = 12,
     parameter int unsigned PI_LATENCY = 6,
-    parameter int unsigned FREQ_LIMIT = 10240,
-    parameter int DOUBT_LIMIT = 24
+    parameter int unsigned FREQ_LIMIT = 10240
 ) (
     input  logic                                  clk,
     input  logic                                  rst_n,
@@ -45,10 +44,9 @@ module kr_tr
   localparam int unsigned LOCK_LIMIT = 64;
   localparam logic signed [EQ_W-1:0] LARGE_ERROR = 32;
   localparam int unsigned PD_W = 10;
-  localparam int unsigned PD_LATENCY = 6;
+  localparam int unsigned PD_LATENCY = VITERBI_LATENCY + 2;
   localparam int unsigned ACQ_DELAY = PI_LATENCY + 5;
   localparam int unsigned TRK_DELAY = PI_LATENCY + FE_LATENCY + PD_LATENCY + 1;
-  localparam logic signed [EQ_W-1:0] DOUBT = EQ_W'(DOUBT_LIMIT);
 
   typedef struct packed {
     logic [3:0]  acq_kp_shift;
@@ -91,13 +89,15 @@ module kr_tr
   logic [3:0] kp_shift;
   logic [3:0] ki_shift;
   logic [PI_W+1:0] code_acq_effective;
-  logic dfe_valid;
-  logic dfe_flag;
-  logic slicer_doubt;
-  logic [LANES-1:0] dfe_decision;
-  logic [LANES-1:0][EQ_W-1:0] dfe_error;
-  logic signed [LANES-1:0][EQ_W-1:0] ideal_sample;
-  logic signed [LANES-1:0][EQ_W-1:0] delayed_sample;
+  logic [VITERBI_LATENCY-1:0][LANES-1:0][EQ_W-1:0] sample_line_q;
+  logic [VITERBI_LATENCY-1:0] flag_line_q;
+  logic viterbi_valid;
+  logic [LANES-1:0] viterbi_decision;
+  logic [TARGET_TAPS-2:0] viterbi_history;
+  logic word_valid;
+  logic word_flag;
+  logic [LANES-1:0] word_decision;
+  logic [LANES-1:0][EQ_W-1:0] word_error;
   logic mm_valid;
   logic mm_flag;
   logic signed [PD_W-1:0] mm_error;
@@ -210,7 +210,7 @@ module kr_tr
   );
 
   // Tracking waits for the Mueller-Muller error of the second word past the
-  // acquisition length, so the slicer has left the preamble behind
+  // acquisition length, so the decisions have left the preamble behind
   kr_tr_acq u_acq (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -255,45 +255,50 @@ module kr_tr
     if (gain_boost && boost_ki_shift < ki_shift) ki_shift = boost_ki_shift;
   end
 
-  kr_tr_dfe u_dfe (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .target_load   (seq_rx_start),
-      .target        (seq_rx_profile.target),
-      .in_valid      (fe_eq_valid),
-      .in_flag       (fe_ta_flag),
-      .in_sample     (fe_eq_sample),
-      .out_valid     (dfe_valid),
-      .out_flag      (dfe_flag),
-      .out_decision  (dfe_decision),
-      .out_error     (dfe_error),
-      .ideal_sample  (ideal_sample),
-      .delayed_sample(delayed_sample)
+  // Decisions. The samples and flags wait beside the Viterbi window.
+  kr_tr_viterbi u_viterbi (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .target_load (seq_rx_start),
+      .target      (seq_rx_profile.target),
+      .in_valid    (fe_eq_valid),
+      .in_sample   (fe_eq_sample),
+      .out_valid   (viterbi_valid),
+      .out_decision(viterbi_decision),
+      .out_history (viterbi_history)
   );
 
-  // A word with a large slicer error probably holds a wrong decision, and its
-  // timing error would push the loop the wrong way
-  always_comb begin
-    slicer_doubt = 1'b0;
-    for (int unsigned i = 0; i < LANES; i++) begin
-      if (signed'(dfe_error[i]) >= DOUBT || signed'(dfe_error[i]) <= -DOUBT) begin
-        slicer_doubt = 1'b1;
-      end
+  always_ff @(posedge clk) begin
+    sample_line_q <= {sample_line_q[VITERBI_LATENCY-2:0], fe_eq_sample};
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flag_line_q <= '0;
+    end else begin
+      flag_line_q <= {flag_line_q[VITERBI_LATENCY-2:0], fe_eq_valid && fe_ta_flag};
     end
   end
 
   kr_tr_mm #(
       .PD_W(PD_W)
   ) u_mm (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (dfe_valid),
-      .in_flag  (dfe_flag | slicer_doubt),
-      .in_sample(delayed_sample),
-      .in_ideal (ideal_sample),
-      .pd_valid (mm_valid),
-      .pd_flag  (mm_flag),
-      .pd_error (mm_error)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .target_load  (seq_rx_start),
+      .target       (seq_rx_profile.target),
+      .in_valid     (viterbi_valid),
+      .in_flag      (flag_line_q[VITERBI_LATENCY-1]),
+      .in_sample    (sample_line_q[VITERBI_LATENCY-1]),
+      .in_decision  (viterbi_decision),
+      .in_history   (viterbi_history),
+      .word_valid   (word_valid),
+      .word_flag    (word_flag),
+      .word_decision(word_decision),
+      .word_error   (word_error),
+      .pd_valid     (mm_valid),
+      .pd_flag      (mm_flag),
+      .pd_error     (mm_error)
   );
 
   // Phase error source
@@ -333,13 +338,13 @@ module kr_tr
   always_comb begin
     large_errors = '0;
     for (int unsigned i = 0; i < LANES; i++) begin
-      if (signed'(dfe_error[i]) >= LARGE_ERROR || signed'(dfe_error[i]) <= -LARGE_ERROR) begin
+      if (signed'(word_error[i]) >= LARGE_ERROR || signed'(word_error[i]) <= -LARGE_ERROR) begin
         large_errors = large_errors + 1'b1;
       end
     end
   end
 
-  assign monitor_word = use_mm && dfe_valid && !dfe_flag;
+  assign monitor_word = use_mm && word_valid && !word_flag;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -387,15 +392,11 @@ module kr_tr
     if (!rst_n) begin
       tr_adapt_valid <= 1'b0;
     end else begin
-      tr_adapt_valid <= dfe_valid & !dfe_flag & receiving;
+      tr_adapt_valid <= viterbi_valid && !flag_line_q[VITERBI_LATENCY-1] && receiving;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (dfe_valid) begin
-      tr_adapt_decision <= dfe_decision;
-      tr_adapt_error    <= dfe_error;
-    end
-  end
+  assign tr_adapt_decision = word_decision;
+  assign tr_adapt_error    = word_error;
 
 endmodule

@@ -1,48 +1,112 @@
-// 8-way Mueller-Muller timing error on equalized samples and ideal samples
+// Ideal samples, decision errors and the 8-way Mueller-Muller timing error
+//
+// We take each word's Viterbi decisions with the four bits before it, look up
+// every lane's ideal sample in a table of the 32 bit patterns of the target,
+// and form the decision errors and the cross products in one stage. The
+// second stage sums the products into the timing error of the word.
 module kr_tr_mm
   import kr_pkg::*;
 #(
     parameter int unsigned PD_W = 10,
     parameter int unsigned MM_SHIFT = 6
 ) (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  logic                              in_valid,
-    input  logic                              in_flag,
-    input  logic signed [LANES-1:0][EQ_W-1:0] in_sample,
-    input  logic signed [LANES-1:0][EQ_W-1:0] in_ideal,
-    output logic                              pd_valid,
-    output logic                              pd_flag,
-    output logic signed [ PD_W-1:0]           pd_error
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  logic                                        target_load,
+    input  logic        [TARGET_TAPS-1:0][TARGET_W-1:0] target,
+    input  logic                                        in_valid,
+    input  logic                                        in_flag,
+    input  logic        [      LANES-1:0][    EQ_W-1:0] in_sample,
+    input  logic        [      LANES-1:0]               in_decision,
+    input  logic        [TARGET_TAPS-2:0]               in_history,
+    output logic                                        word_valid,
+    output logic                                        word_flag,
+    output logic        [      LANES-1:0]               word_decision,
+    output logic        [      LANES-1:0][    EQ_W-1:0] word_error,
+    output logic                                        pd_valid,
+    output logic                                        pd_flag,
+    output logic signed [           PD_W-1:0]           pd_error
 );
 
-  localparam int unsigned PRODUCT_W = 2 * EQ_W + 1;
-  localparam int unsigned SUM_W = PRODUCT_W + $clog2(LANES);
+  localparam int unsigned HISTORY = TARGET_TAPS - 1;
+  localparam int unsigned PATTERNS = 1 << TARGET_TAPS;
+  localparam int unsigned IDEAL_W = VITERBI_IDEAL_W;
+  localparam int unsigned ERROR_W = IDEAL_W + 1;
+  localparam int unsigned PRODUCT_W = EQ_W + IDEAL_W;
+  localparam int unsigned TERM_W = PRODUCT_W + 1;
+  localparam int unsigned SUM_W = TERM_W + $clog2(LANES);
+  localparam int unsigned BITS = HISTORY + LANES;
 
+  logic signed [PATTERNS-1:0][IDEAL_W-1:0] table_q;
+  logic [BITS-1:0] bits;
+  logic signed [LANES-1:0][IDEAL_W-1:0] ideal;
   logic signed [EQ_W-1:0] last_sample_q;
-  logic signed [EQ_W-1:0] last_ideal_q;
-  logic signed [LANES-1:0][PRODUCT_W-1:0] term_q;
+  logic signed [IDEAL_W-1:0] last_ideal_q;
+  logic signed [LANES-1:0][TERM_W-1:0] term_q;
   logic signed [SUM_W-1:0] sum_d;
   logic signed [SUM_W-1:0] scaled_d;
   logic [1:0] valid_q;
   logic [1:0] flag_q;
 
-  // Lane 0 pairs with lane 7 of the previous word
+  // Ideal sample of every pattern, bit m of the index being the bit m places back
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_q <= '0;
+    end else if (target_load) begin
+      for (int unsigned h = 0; h < PATTERNS; h++) begin
+        table_q[h] <= ideal_of(TARGET_TAPS'(h));
+      end
+    end
+  end
+
+  function automatic logic signed [IDEAL_W-1:0] ideal_of(input logic [TARGET_TAPS-1:0] pattern);
+    logic signed [IDEAL_W-1:0] sum;
+    sum = '0;
+    for (int unsigned m = 0; m < TARGET_TAPS; m++) begin
+      if (pattern[m]) sum = sum + IDEAL_W'(signed'(target[m]));
+      else sum = sum - IDEAL_W'(signed'(target[m]));
+    end
+    return sum;
+  endfunction
+
+  // Ideal samples of the word, oldest history bit first in the bit string
+  always_comb begin
+    for (int unsigned m = 0; m < HISTORY; m++) bits[m] = in_history[HISTORY-1-m];
+    for (int unsigned i = 0; i < LANES; i++) bits[HISTORY+i] = in_decision[i];
+    for (int unsigned i = 0; i < LANES; i++) begin
+      logic [TARGET_TAPS-1:0] pattern;
+      for (int unsigned m = 0; m < TARGET_TAPS; m++) pattern[m] = bits[HISTORY+i-m];
+      ideal[i] = signed'(table_q[pattern]);
+    end
+  end
+
+  // Decision errors and cross products. Lane 0 pairs with lane 7 of the
+  // previous word.
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      last_sample_q <= in_sample[LANES-1];
-      last_ideal_q  <= in_ideal[LANES-1];
+      last_sample_q <= signed'(in_sample[LANES-1]);
+      last_ideal_q  <= signed'(ideal[LANES-1]);
+      word_decision <= in_decision;
       for (int unsigned i = 0; i < LANES; i++) begin
+        word_error[i] <= saturate(ERROR_W'(signed'(in_sample[i])) - ERROR_W'(signed'(ideal[i])));
         if (i == 0) begin
-          term_q[i] <= PRODUCT_W'(last_sample_q * signed'(in_ideal[0])) -
-              PRODUCT_W'(signed'(in_sample[0]) * last_ideal_q);
+          term_q[i] <= TERM_W'(PRODUCT_W'(last_sample_q) * PRODUCT_W'(signed'(ideal[0]))) -
+              TERM_W'(PRODUCT_W'(signed'(in_sample[0])) * PRODUCT_W'(last_ideal_q));
         end else begin
-          term_q[i] <= PRODUCT_W'(signed'(in_sample[i-1]) * signed'(in_ideal[i])) -
-              PRODUCT_W'(signed'(in_sample[i]) * signed'(in_ideal[i-1]));
+          term_q[i] <= TERM_W'(PRODUCT_W'(signed'(in_sample[i-1])) * PRODUCT_W'(signed'(ideal[i]))) -
+              TERM_W'(PRODUCT_W'(signed'(in_sample[i])) * PRODUCT_W'(signed'(ideal[i-1])));
         end
       end
     end
   end
+
+  function automatic logic [EQ_W-1:0] saturate(input logic signed [ERROR_W-1:0] value);
+    localparam logic signed [ERROR_W-1:0] HIGH = (1 <<< (EQ_W - 1)) - 1;
+    localparam logic signed [ERROR_W-1:0] LOW = -(1 <<< (EQ_W - 1));
+    if (value > HIGH) return HIGH[EQ_W-1:0];
+    if (value < LOW) return LOW[EQ_W-1:0];
+    return value[EQ_W-1:0];
+  endfunction
 
   // Sum, scale to quarter codes and saturate
   always_comb begin
@@ -69,7 +133,9 @@ module kr_tr_mm
     end
   end
 
-  assign pd_valid = valid_q[1];
-  assign pd_flag  = flag_q[1];
+  assign word_valid = valid_q[0];
+  assign word_flag  = flag_q[0];
+  assign pd_valid   = valid_q[1];
+  assign pd_flag    = flag_q[1];
 
 endmodule

@@ -1,6 +1,5 @@
 rtl/tr/kr_tr_cordic.sv
 rtl/tr/kr_tr_acq.sv
-rtl/tr/kr_tr_dfe.sv
 rtl/tr/kr_tr_viterbi_stage.sv
 rtl/tr/kr_tr_viterbi.sv
 rtl/tr/kr_tr_mm.sv

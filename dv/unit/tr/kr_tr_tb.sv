@@ -1,7 +1,6 @@
 // Timing recovery bring-up: acquisition sweep and a jittered sector on the plant
 module kr_tr_tb #(
     parameter int FREQ_LIMIT    = 10240,
-    parameter int DOUBT_LIMIT   = 24,
     parameter int PI_STEP_LIMIT = 16
 );
   timeunit 1ps; timeprecision 1ps;
@@ -10,6 +9,8 @@ module kr_tr_tb #(
 
   localparam int CH_PERIOD = 2083;
   localparam int FE_LATENCY = 12;
+  // The Viterbi takes a new target only once the last read's words are out
+  localparam int READ_GAP = FE_LATENCY + VITERBI_LATENCY;
   localparam int EQ_TAPS = 12;
   localparam int EQ_LEAD = 3;
   localparam int HISTORY = 32;
@@ -51,9 +52,8 @@ module kr_tr_tb #(
   );
 
   kr_tr #(
-      .FE_LATENCY (FE_LATENCY),
-      .FREQ_LIMIT (FREQ_LIMIT),
-      .DOUBT_LIMIT(DOUBT_LIMIT)
+      .FE_LATENCY(FE_LATENCY),
+      .FREQ_LIMIT(FREQ_LIMIT)
   ) dut (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -109,9 +109,8 @@ module kr_tr_tb #(
   end
 
   assign fe_eq_sample = eq_pipe[FE_LATENCY-1];
-  assign fe_eq_valid  = 1'b1;
 
-  // The asperity flag comes from the real front end on the same ADC words,
+  // The valid and the asperity flag come from the real front end on the same ADC words,
   // with the profile's detector settings
   logic fe_stand_valid;
   logic [LANES-1:0][EQ_W-1:0] fe_stand_sample;
@@ -133,6 +132,8 @@ module kr_tr_tb #(
       .fe_eq_erasure         (fe_stand_erasure),
       .fe_ta_flag            (fe_ta_flag)
   );
+
+  assign fe_eq_valid = fe_stand_valid;
 
   //--------------------------------------------------------------------------
   // Runs
@@ -205,7 +206,7 @@ module kr_tr_tb #(
     seq_rx_start = 1'b0;
     repeat (cycles) @(negedge clk);
     read_gate = 1'b0;
-    repeat (4) @(negedge clk);
+    repeat (READ_GAP) @(negedge clk);
   endtask
 
   task automatic preamble_run(input real phase, input real ppm);
@@ -366,10 +367,10 @@ module kr_tr_tb #(
   localparam int TRACE_CYCLES = SECTOR_CYCLES + 16;
   localparam int RESET_AT = 2000;
   localparam int RESET_CYCLES = 16;
-  // The stand-in equalizer is always valid, so the adaptation words up to
-  // this cycle after the gate still hold samples from before the gate, which
-  // differ between the two runs. The codes are compared from the gate on.
-  localparam int ADAPT_CLEAN = FE_LATENCY + 9;
+  // The stand-in equalizer's first words of a read still hold raw samples
+  // from before the gate, which differ between the two runs, so the
+  // adaptation words are compared from the third word of the read on
+  localparam int ADAPT_CLEAN = FE_LATENCY + VITERBI_LATENCY + 4;
 
   typedef struct packed {
     logic [PI_W-1:0]            code;
@@ -424,7 +425,7 @@ module kr_tr_tb #(
     seq_rx_start = 1'b0;
     repeat (SECTOR_CYCLES + 8) @(negedge clk);
     read_gate = 1'b0;
-    repeat (4) @(negedge clk);
+    repeat (READ_GAP) @(negedge clk);
     trace_slot   = 0;
     rms_fresh[0] = plant.rms_phase_error(128, 191);
     rms_fresh[1] = plant.rms_phase_error(PREAMBLE_BITS, SECTOR_BITS - 1);
@@ -467,7 +468,7 @@ module kr_tr_tb #(
     seq_rx_start = 1'b0;
     repeat (SECTOR_CYCLES + 8) @(negedge clk);
     read_gate = 1'b0;
-    repeat (4) @(negedge clk);
+    repeat (READ_GAP) @(negedge clk);
     trace_slot = 0;
     rms_again[0] = plant.rms_phase_error(128, 191);
     rms_again[1] = plant.rms_phase_error(PREAMBLE_BITS, SECTOR_BITS - 1);
