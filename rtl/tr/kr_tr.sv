@@ -41,12 +41,18 @@ module kr_tr
   localparam int unsigned BLOCK_WORDS_W = 6;
   localparam int unsigned LANE_COUNT_W = $clog2(LANES + 1);
   localparam int unsigned BLOCK_COUNT_W = BLOCK_WORDS_W + LANE_COUNT_W;
-  localparam int unsigned LOCK_LIMIT = 64;
+  localparam int unsigned LOCK_LIMIT = 32;
+  localparam int unsigned KICK_LIMIT = 24;
+  localparam int unsigned USED_W = 13;
+  localparam int unsigned THRESHOLD_W = USED_W + 1;
+  localparam int unsigned DOUBLINGS_W = 4;
   localparam logic signed [EQ_W-1:0] LARGE_ERROR = 32;
   localparam int unsigned PD_W = 10;
   localparam int unsigned PD_LATENCY = VITERBI_LATENCY + 2;
   localparam int unsigned ACQ_DELAY = PI_LATENCY + 5;
   localparam int unsigned TRK_DELAY = PI_LATENCY + FE_LATENCY + PD_LATENCY + 1;
+  localparam int unsigned KICK_WAIT = TRK_DELAY + 1;
+  localparam int unsigned KICK_WAIT_W = $clog2(KICK_WAIT + 1);
 
   typedef struct packed {
     logic [3:0]  acq_kp_shift;
@@ -109,6 +115,23 @@ module kr_tr
   logic integ_at_limit;
   logic track_end;
   logic estimate_lost;
+  logic pull_in;
+  logic fell_back_q;
+  logic scheduled;
+  logic error_used;
+  logic [USED_W-1:0] used_q;
+  logic [THRESHOLD_W-1:0] threshold_q;
+  logic [THRESHOLD_W:0] threshold_next;
+  logic [DOUBLINGS_W-1:0] doublings_q;
+  logic [DOUBLINGS_W:0] doublings;
+  logic [THRESHOLD_W-1:0] step_words;
+  logic threshold_reached;
+  logic [DOUBLINGS_W:0] schedule_kp_shift;
+  logic [DOUBLINGS_W+1:0] schedule_ki_shift;
+  logic block_end;
+  logic kick;
+  logic kicked_q;
+  logic [KICK_WAIT_W-1:0] kick_wait_q;
   logic [LANE_COUNT_W-1:0] large_errors;
   logic monitor_word;
   logic [BLOCK_WORDS_W-1:0] monitor_words_q;
@@ -220,7 +243,7 @@ module kr_tr
       .acq_bits       (seq_rx_start ? seq_rx_profile.acq_bits : timing_q.acq_bits),
       .fallback_bits  (timing_q.fallback_bits),
       .angle_hot      (angle_hot),
-      .error_used     (use_mm && mm_valid && !mm_flag),
+      .error_used     (error_used),
       .angle_valid    (angle_valid),
       .angle          (angle),
       .code_effective (code_acq_effective),
@@ -244,13 +267,73 @@ module kr_tr
       .boost_kp_shift (boost_kp_shift),
       .boost_ki_shift (boost_ki_shift),
       .track_end      (track_end),
-      .estimate_lost  (estimate_lost)
+      .estimate_lost  (estimate_lost),
+      .pull_in        (pull_in)
   );
 
-  // Loop gains, never below the schedule's while the estimate builds up
+  // Gain schedule. The shifts grow by one and two each time the count of
+  // used errors reaches step (2^k - 1), with the step the acquisition length
+  // in words. The next threshold is twice the last plus one step, and the
+  // threshold just reached counts at once.
+  assign step_words = THRESHOLD_W'(timing_q.acq_bits >> 3);
+  assign threshold_next = {threshold_q, 1'b0} + (THRESHOLD_W + 1)'(step_words);
+  assign threshold_reached = THRESHOLD_W'(used_q) >= threshold_q && doublings_q != '1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      used_q      <= '0;
+      threshold_q <= '0;
+      doublings_q <= '0;
+    end else if (!use_track_gains) begin
+      used_q      <= '0;
+      threshold_q <= step_words;
+      doublings_q <= '0;
+    end else begin
+      if (error_used && used_q != '1) used_q <= used_q + 1'b1;
+      if (threshold_reached) begin
+        doublings_q <= doublings_q + 1'b1;
+        threshold_q <= threshold_next[THRESHOLD_W] ? '1 : threshold_next[THRESHOLD_W-1:0];
+      end
+    end
+  end
+
+  assign doublings = (DOUBLINGS_W + 1)'(doublings_q) + (DOUBLINGS_W + 1)'(threshold_reached);
+  assign schedule_kp_shift = (DOUBLINGS_W + 1)'(timing_q.acq_kp_shift) + doublings;
+  assign schedule_ki_shift = (DOUBLINGS_W + 2)'(timing_q.acq_ki_shift) +
+      (DOUBLINGS_W + 2)'({doublings, 1'b0});
+
+  // Loop gains. A cold read follows the schedule, and a read with the zone
+  // frequency known tracks with the tracking shifts from its first error. A
+  // fallback pulls in the phase alone with the pull-in Kp shift and the
+  // tracking Ki shift, then tracks with no schedule. The angle loop's gains
+  // are never below the schedule's while the estimate builds up.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fell_back_q <= 1'b0;
+    end else if (loop_sync) begin
+      fell_back_q <= 1'b0;
+    end else if (pull_in) begin
+      fell_back_q <= 1'b1;
+    end
+  end
+
+  assign scheduled = !fell_back_q && !zone_known_q && step_words != '0;
+
   always_comb begin
-    kp_shift = use_track_gains ? timing_q.trk_kp_shift : timing_q.acq_kp_shift;
-    ki_shift = use_track_gains ? timing_q.trk_ki_shift : timing_q.acq_ki_shift;
+    kp_shift = timing_q.acq_kp_shift;
+    ki_shift = timing_q.acq_ki_shift;
+    if (pull_in) begin
+      ki_shift = timing_q.trk_ki_shift;
+    end else if (use_track_gains) begin
+      kp_shift = timing_q.trk_kp_shift;
+      ki_shift = timing_q.trk_ki_shift;
+      if (scheduled && schedule_kp_shift < (DOUBLINGS_W + 1)'(timing_q.trk_kp_shift)) begin
+        kp_shift = schedule_kp_shift[3:0];
+      end
+      if (scheduled && schedule_ki_shift < (DOUBLINGS_W + 2)'(timing_q.trk_ki_shift)) begin
+        ki_shift = schedule_ki_shift[3:0];
+      end
+    end
     if (gain_boost && boost_kp_shift < kp_shift) kp_shift = boost_kp_shift;
     if (gain_boost && boost_ki_shift < ki_shift) ki_shift = boost_ki_shift;
   end
@@ -301,8 +384,11 @@ module kr_tr
       .pd_error     (mm_error)
   );
 
-  // Phase error source
-  assign pd_valid = use_mm ? (mm_valid & !mm_flag) : iq_valid;
+  // Phase error source. After a kick the errors of words sampled before the
+  // moved code took effect are dropped, or the loop would undo the move.
+  assign error_used = use_mm && mm_valid && !mm_flag && kick_wait_q == '0;
+
+  assign pd_valid = use_mm ? error_used : iq_valid;
 
   assign pd_error = use_mm ? mm_error : iq_error;
 
@@ -324,6 +410,7 @@ module kr_tr
       .pd_error          (pd_error),
       .step_valid        (step_valid),
       .step_target       (step_target),
+      .kick              (kick),
       .integ_load        (integ_load),
       .integ_value       (integ_value),
       .integrator        (integrator),
@@ -333,8 +420,8 @@ module kr_tr
   );
 
   // Lock monitor. Once tracking uses the Mueller-Muller error we count, in
-  // blocks of 64 words, the samples whose decision error is 32 or more, and
-  // a block with more than 64 of them trips the monitor for the read.
+  // blocks of 64 used words, the samples whose decision error is 32 or more.
+  // A block with more than 32 of them trips the monitor for the read.
   always_comb begin
     large_errors = '0;
     for (int unsigned i = 0; i < LANES; i++) begin
@@ -344,7 +431,8 @@ module kr_tr
     end
   end
 
-  assign monitor_word = use_mm && word_valid && !word_flag;
+  assign monitor_word = use_mm && word_valid && !word_flag && kick_wait_q == '0;
+  assign block_end = monitor_word && monitor_words_q == '1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -357,7 +445,7 @@ module kr_tr
       monitor_tripped_q <= 1'b0;
     end else if (monitor_word) begin
       monitor_words_q <= monitor_words_q + 1'b1;
-      if (monitor_words_q == '1) begin
+      if (block_end) begin
         monitor_count_q <= '0;
         if (monitor_count_q + BLOCK_COUNT_W'(large_errors) > BLOCK_COUNT_W'(LOCK_LIMIT)) begin
           monitor_tripped_q <= 1'b1;
@@ -365,6 +453,28 @@ module kr_tr
       end else begin
         monitor_count_q <= monitor_count_q + BLOCK_COUNT_W'(large_errors);
       end
+    end
+  end
+
+  // Kick out of the false lock point. The first block of a fallback pull-in
+  // with more than 24 large errors moves the accumulator by half a bit, once
+  // a read. From near half a bit the Mueller-Muller error has a false lock
+  // point about 0.42 T off the bit centre.
+  assign kick = pull_in && !kicked_q && block_end &&
+      monitor_count_q + BLOCK_COUNT_W'(large_errors) > BLOCK_COUNT_W'(KICK_LIMIT);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kicked_q    <= 1'b0;
+      kick_wait_q <= '0;
+    end else if (loop_sync) begin
+      kicked_q    <= 1'b0;
+      kick_wait_q <= '0;
+    end else if (kick) begin
+      kicked_q    <= 1'b1;
+      kick_wait_q <= KICK_WAIT_W'(KICK_WAIT);
+    end else if (kick_wait_q != '0) begin
+      kick_wait_q <= kick_wait_q - 1'b1;
     end
   end
 

@@ -44,7 +44,8 @@ module kr_tr_acq
     output logic        [ 3:0] boost_kp_shift,
     output logic        [ 3:0] boost_ki_shift,
     output logic               track_end,
-    output logic               estimate_lost
+    output logic               estimate_lost,
+    output logic               pull_in
 );
 
   typedef enum logic [2:0] {
@@ -207,6 +208,7 @@ module kr_tr_acq
   assign receiving       = state_q != ST_IDLE;
   assign track_end       = state_q == ST_TRACK && state_d == ST_IDLE;
   assign estimate_lost   = state_q == ST_LOST || state_q == ST_FALLBACK;
+  assign pull_in         = state_q == ST_FALLBACK;
 
   // Acquisition gains that follow a least-squares fit of the angles so far,
   // counted from the first estimation word

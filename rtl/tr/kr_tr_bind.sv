@@ -1,5 +1,7 @@
 // Checker binding for timing recovery
-bind kr_tr kr_tr_checker u_checker (
+bind kr_tr kr_tr_checker #(
+    .KICK_WAIT(KICK_WAIT)
+) u_checker (
     .clk              (clk),
     .rst_n            (rst_n),
     .pi_code          (pi_code),
@@ -7,5 +9,8 @@ bind kr_tr kr_tr_checker u_checker (
     .angle_hot        (angle_hot),
     .iq_valid         (iq_valid),
     .step_valid       (step_valid),
-    .tr_seq_freq_valid(tr_seq_freq_valid)
+    .tr_seq_freq_valid(tr_seq_freq_valid),
+    .pull_in          (pull_in),
+    .kick             (kick),
+    .error_used       (error_used)
 );

@@ -1,7 +1,9 @@
 // Timing recovery assertions
 module kr_tr_checker
   import kr_pkg::*;
-(
+#(
+    parameter int unsigned KICK_WAIT = 35
+) (
     input logic            clk,
     input logic            rst_n,
     input logic [PI_W-1:0] pi_code,
@@ -9,7 +11,10 @@ module kr_tr_checker
     input logic            angle_hot,
     input logic            iq_valid,
     input logic            step_valid,
-    input logic            tr_seq_freq_valid
+    input logic            tr_seq_freq_valid,
+    input logic            pull_in,
+    input logic            kick,
+    input logic            error_used
 );
 
   localparam logic [PI_W-1:0] SLEW_LIMIT = 16;
@@ -49,6 +54,13 @@ module kr_tr_checker
   else $error("angle of a hot word used");
   assert property (@(posedge clk) disable iff (!rst_n) angle_hot |-> !step_valid)
   else $error("acquisition step from a hot word");
+
+  // A kick comes only in a fallback pull-in, and the errors of the words
+  // sampled before it took effect are not used
+  assert property (@(posedge clk) disable iff (!rst_n) kick |-> pull_in)
+  else $error("half-bit kick outside a fallback pull-in");
+  assert property (@(posedge clk) disable iff (!rst_n) kick |=> !error_used [* KICK_WAIT])
+  else $error("an error used within %0d cycles of a kick", KICK_WAIT);
 
   // One write-back pulse per read
   assert property (@(posedge clk) disable iff (!rst_n) tr_seq_freq_valid |=> !tr_seq_freq_valid)

@@ -27,6 +27,7 @@ module kr_tr_loop
     input  logic signed [PD_W-1:0] pd_error,
     input  logic                   step_valid,
     input  logic        [    20:0] step_target,
+    input  logic                   kick,
     input  logic                   integ_load,
     input  logic signed [    17:0] integ_value,
     output logic signed [    17:0] integrator,
@@ -44,6 +45,7 @@ module kr_tr_loop
   localparam int unsigned DELAY_W = 6;
   localparam int unsigned HISTORY = TRK_DELAY > ACQ_DELAY ? TRK_DELAY : ACQ_DELAY;
   localparam logic signed [CODE_W-1:0] SLEW_MAX = 16;
+  localparam int unsigned KICK_CODES = 64;
   localparam logic signed [INTEG_W-1:0] INTEG_MAX = INTEG_W'(FREQ_LIMIT);
   localparam logic signed [INTEG_W-1:0] INTEG_MIN = -INTEG_MAX;
 
@@ -127,7 +129,7 @@ module kr_tr_loop
 
   assign stage_d_valid  = pd_valid & !pipeline_clear;
 
-  assign pipeline_clear = loop_sync | loop_freeze | step_valid | !loop_run;
+  assign pipeline_clear = loop_sync | loop_freeze | step_valid | kick | !loop_run;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -174,6 +176,7 @@ module kr_tr_loop
           else if (integ_sum < (INTEG_W + 1)'(INTEG_MIN)) integ_d = INTEG_MIN;
           else integ_d = integ_sum[INTEG_W-1:0];
         end
+        if (kick) phase_d = phase_d + PHASE_W'(KICK_CODES << FRACTION);
       end
       if (integ_load) begin
         if (integ_value > INTEG_MAX) integ_d = INTEG_MAX;

@@ -228,12 +228,60 @@ module kr_tr_tb #(
     end
   endtask
 
+  // Gain schedule against its rule: k is the largest with used >= step (2^k - 1),
+  // the Kp shift min(acq + k, trk) and the Ki shift min(acq + 2 k, trk)
+  int schedule_used;
+  int schedule_checked;
+  int schedule_changes;
+  int schedule_mismatches;
+  logic [3:0] schedule_last_kp;
+
+  always @(posedge clk) begin
+    int step;
+    int k;
+    int kp_expected;
+    int ki_expected;
+    if (!dut.use_track_gains) begin
+      schedule_used = 0;
+    end else begin
+      if (dut.scheduled) begin
+        step = int'(seq_rx_profile.acq_bits) / LANES;
+        k = 0;
+        while (k < 15 && schedule_used >= step * ((1 << (k + 1)) - 1)) k++;
+        kp_expected = int'(seq_rx_profile.acq_kp_shift) + k;
+        ki_expected = int'(seq_rx_profile.acq_ki_shift) + 2 * k;
+        if (kp_expected > int'(seq_rx_profile.trk_kp_shift)) kp_expected = seq_rx_profile.trk_kp_shift;
+        if (ki_expected > int'(seq_rx_profile.trk_ki_shift)) ki_expected = seq_rx_profile.trk_ki_shift;
+        if (int'(dut.kp_shift) != kp_expected || int'(dut.ki_shift) != ki_expected) begin
+          if (schedule_mismatches < 4) begin
+            $display("schedule  %0d used errors: shifts %0d %0d, expected %0d %0d", schedule_used,
+                     dut.kp_shift, dut.ki_shift, kp_expected, ki_expected);
+          end
+          schedule_mismatches++;
+        end
+        if (schedule_checked > 0 && dut.kp_shift != schedule_last_kp) schedule_changes++;
+        schedule_last_kp = dut.kp_shift;
+        schedule_checked++;
+      end
+      if (dut.error_used) schedule_used++;
+    end
+  end
+
   task automatic sector_run(input real phase, input real ppm, input real jitter, input real snr_db);
     real rms;
     plant.awgn_on = snr_db > 0.0;
     plant.snr_db  = snr_db;
+    schedule_checked = 0;
+    schedule_changes = 0;
+    schedule_mismatches = 0;
     read_sector(phase, ppm, jitter, SECTOR_CYCLES + 8);
     plant.awgn_on = 1'b0;
+    $display("schedule  %0d cycles checked, %0d Kp shift changes, %0d mismatches", schedule_checked,
+             schedule_changes, schedule_mismatches);
+    if (schedule_mismatches != 0 || schedule_changes < 2) begin
+      errors++;
+      $error("the gain schedule did not follow its rule through the sector");
+    end
     rms = plant.rms_phase_error(PREAMBLE_BITS, SECTOR_BITS - 1);
     if (trace) begin
       for (int w = 0; w < SECTOR_CYCLES; w += 64) begin
@@ -541,6 +589,47 @@ module kr_tr_tb #(
     end
   endtask
 
+  // Half-bit kicks of a fallback pull-in, counted per read
+  int kicks;
+
+  always @(posedge clk) begin
+    if (seq_rx_start) kicks = 0;
+    else if (dut.kick === 1'b1) kicks++;
+  end
+
+  // Fallback reads from the whole range of starting phases, the preamble and
+  // SM1 covered by an asperity. A pull-in that ends in the false lock point
+  // near half a bit must be kicked out of it, once.
+  task automatic kick_test();
+    real rms_data;
+    seq_rx_freq           = '0;
+    seq_rx_freq_known     = 1'b0;
+    read_sector(0.0, 2000.0, 2.0, SECTOR_CYCLES + 8);
+    seq_rx_freq_known     = 1'b1;
+    seq_rx_freq           = writeback_value;
+    plant.asperity_on     = 1'b1;
+    plant.asperity_start  = 0;
+    plant.asperity_length = ASPERITY_BITS;
+    plant.asperity_amp    = 1.0;
+    plant.asperity_decay  = 0.0;
+    for (int p = 0; p < 8; p++) begin
+      read_sector(-0.5 + p / 8.0, 2000.0, 2.0, SECTOR_CYCLES + 8);
+      rms_data = plant.rms_phase_error(DATA1_FIRST, SECTOR_BITS - 1);
+      $display("kick      phase %6.3f T: %0d kicks, RMS bits %0d-%0d %0.2f %% T", -0.5 + p / 8.0,
+               kicks, DATA1_FIRST, SECTOR_BITS - 1, 100.0 * rms_data);
+      if (kicks > 1) begin
+        errors++;
+        $error("%0d kicks in one read", kicks);
+      end
+      if (rms_data < 0.0 || rms_data >= SECTOR_TARGET) begin
+        errors++;
+        $error("RMS %0.4f T from the first data block on is not below %0.2f", rms_data,
+               SECTOR_TARGET);
+      end
+    end
+    plant.asperity_on = 1'b0;
+  endtask
+
   task automatic zone_freq_test();
     logic signed [ZONE_FREQ_W-1:0] stored;
     logic signed [ZONE_FREQ_W-1:0] fallback_start;
@@ -647,6 +736,7 @@ module kr_tr_tb #(
         end
         "reset_mid": reset_mid_test(0.125, 2000.0);
         "zone_freq": zone_freq_test();
+        "kick": kick_test();
         default: begin
           errors++;
           $error("unknown test %s", test_name);
