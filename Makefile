@@ -166,7 +166,7 @@ uc6:
 FIGURE_JOBS ?= 4
 TR_DEVICES ?= viterbi:8,8 slicer
 
-.PHONY: operating-points tr-uc3 tr-lock tr-pullin
+.PHONY: operating-points tr-uc3 tr-lock tr-decode tr-pullin
 operating-points:
 	$(PYTHON) dv/model/operating_points.py --jobs $(FIGURE_JOBS) --out $(BUILD)/operating_points.txt
 
@@ -176,8 +176,16 @@ tr-uc3:
 tr-lock:
 	@test -s $(BUILD)/operating_points.txt || { echo "tr-lock: run make operating-points first"; exit 1; }
 	$(PYTHON) dv/model/timing_study.py lock --devices $(TR_DEVICES) \
+	  --points $(BUILD)/operating_points.txt --jobs $(FIGURE_JOBS) --warm
+	$(PYTHON) dv/model/timing_study.py lock --devices $(TR_DEVICES) \
 	  --points $(BUILD)/operating_points.txt --jobs $(FIGURE_JOBS)
+
+tr-decode:
+	@test -s $(BUILD)/operating_points.txt || { echo "tr-decode: run make operating-points first"; exit 1; }
+	$(PYTHON) dv/model/timing_study.py decode --points $(BUILD)/operating_points.txt \
+	  --sectors 50 --chunk 25 --jobs $(FIGURE_JOBS) --warm
 
 tr-pullin:
 	@test -s $(BUILD)/operating_points.txt || { echo "tr-pullin: run make operating-points first"; exit 1; }
-	$(PYTHON) dv/model/timing_study.py pullin --points $(BUILD)/operating_points.txt --jobs $(FIGURE_JOBS)
+	$(PYTHON) dv/model/timing_study.py pullin --points $(BUILD)/operating_points.txt --sectors 20 \
+	  --stretches 512 768 1152 --jobs $(FIGURE_JOBS)

@@ -111,9 +111,9 @@ the 7-bit ADC the angle departs from the true phase by up to 3 codes without
 noise, and its noise is about 1.7 codes RMS with 2% jitter, 4.8 codes at 24 dB
 and 9.4 codes at 17.7 dB.
 
-A word is hot when ``|S| > 2 * TA_THRESHOLD`` (the front end's asperity
-threshold, which it compares with four times the sum of 16 samples), and never
-when the threshold is 0. The preamble sums to about zero over a word, and an
+A word is hot when ``|S| > 2 * TA_THRESHOLD``, and never when the threshold
+is 0. The front end compares four times the same threshold with its sum of 16
+samples. The preamble sums to about zero over a word, and an
 asperity adds a large offset to every sample. Acquisition judges its words by
 this check and not by ``fe_ta_flag``, which arrives ``FE_LATENCY`` cycles too
 late.
@@ -203,11 +203,13 @@ n     alpha cold    beta cold    alpha known   beta known
 Products are rounded half up to 1/4096 codes. The model computes the table
 with ``fit_gain_table`` in the signal model.
 
-Example: at +2,000 ppm the media phase grows by 2.05 codes a word. A start
-at 0.45 T puts ``a[s]`` near 58 codes, the start word steps the code toward
--69 (the centre at 0 less ``ahead``), and the first fitted words bring ``f``
-near 2 codes a word within four words, after which the code falls by about 2
-codes a cycle.
+Example: a cold read at +2,000 ppm (the media phase grows by 2.05 codes a
+word) from a start at 0.2 T on the plant's 16-bit lead has its start word at
+word 2, with ``a[2]`` of 27 codes. In cycle 6 the accumulator goes to -27 and
+the code starts down by 16 a cycle. The first fitted angles (33 and 35 codes)
+move the target to -33 and then, with ``f`` at about 1.4 codes a word, to -50.
+By cycle 9 the integrator holds -2.06 codes a cycle, and from cycle 9 on the
+code falls by about 2 codes a cycle, reaching -61 in cycle 10.
 
 End of the fit
 ~~~~~~~~~~~~~~
@@ -272,8 +274,12 @@ the tracking shifts:
    ki_shift = min(acq_ki_shift + 2 k,   trk_ki_shift)
 
 ``used`` counts the errors used since tracking started, and ``step`` is the
-acquisition length field of TIMING_ACQ in bits divided by 8. A fallback read
-does not follow this schedule (see above).
+acquisition length field of TIMING_ACQ in bits divided by 8. The schedule is
+for cold reads. A read with KNOWN set takes the tracking shifts from its first
+used error, because its fit leaves only a few codes of phase error and the
+pull-in gains would add noise: in 24 sectors at the 10% point with 2% jitter
+and +2,000 ppm, 4 lost lock with the schedule and none without it. A fallback
+read does not follow the schedule either (see above).
 
 The defaults come from the model at the 30% point with 2% jitter at
 +2,000 ppm, where the acquisition leaves about 9 codes RMS of phase error and
@@ -311,9 +317,10 @@ own 8 samples are kept. The window of word ``w`` needs word ``w + 1``, and the
 windows of successive words overlap, so every cycle starts one window and
 finishes one.
 
-The state is the four previous bits, ``x[k-1]`` in bit 0 to ``x[k-4]`` in bit
-3. A branch into state ``t`` from state ``u`` has the new bit ``x[k]`` =
-``t & 1`` and the ideal sample
+A state holds the last four decided bits, the newest in bit 0. The branch
+from state ``u`` (``x[k-1]`` in bit 0 to ``x[k-4]`` in bit 3) with the new bit
+``x[k]`` leads to state ``t = ((u << 1) | x[k]) & 15`` and has the ideal
+sample
 
 .. code-block:: text
 
@@ -431,23 +438,22 @@ codec model, with AWGN only and the Wiener taps of the default plant. The
 target ``operating-points`` of the Makefile finds the points, with
 ``dv/model/operating_points.py``.
 
-The first runs of that target gave the failure counts below. The points are
-refined to 0.1 dB with 200 sectors each.
+The target first runs 40 sectors on a grid of SNRs, then 200 sectors at the
+SNR it interpolates for each failure rate on the testbench's 0.1 dB grid, and
+at its neighbours while they come closer. The run (seed 1, 4 processes, about
+an hour on a loaded machine) gave:
 
-========  =======  ========
-SNR dB    Sectors  Failures
-========  =======  ========
-17.4      40       39
-17.5      40       26
-17.6      40       10
-17.7      200      15
-17.8      40       3
-18.0      40       3
-18.2      40       2
-18.4      40       2
-18.6      200      3
-19.0      40       0
-========  =======  ========
+==============  ======  =======  ========  =======
+Target rate     SNR dB  Sectors  Failures  Rate
+==============  ======  =======  ========  =======
+30%             17.6    200      49        24.5%
+10%             17.7    200      15        7.5%
+1%              18.7    200      2         1.0%
+==============  ======  =======  ========  =======
+
+The waterfall is steep. Around the points, 17.5 dB failed 144 of 200, 17.8 dB
+10 of 200, 18.5 dB 4 of 200 and 18.6 dB 3 of 200, so no point of the 0.1 dB
+grid comes nearer to 30% or 10%.
 
 Use case 3
 ~~~~~~~~~~
@@ -477,7 +483,7 @@ others miss it in up to 4 of 64 runs (worst 3.89% T at a lead of 10 bits).
 
 Through a sector with 2% jitter and no noise, from starting phases 0, 0.25,
 0.5 and 0.75 T at both offsets, the RMS error over bits 192 to 37,711 is
-0.77% to 0.83% T (``test_tracking_through_a_sector``).
+0.71% to 0.78% T (``test_tracking_through_a_sector``).
 
 Decision device
 ~~~~~~~~~~~~~~~
@@ -485,7 +491,115 @@ Decision device
 At 17.7 dB the memoryless slicer chooses the wrong ideal sample for 28% of
 the samples, because the noise on the equalized samples (15 LSB RMS) is close
 to the slicer's margin of 16. The windowed Viterbi makes 2.5% bit errors with
-8 samples on each side of the word and 2.3% with 16. In 16-sector runs of 1,500
-words at 17.7 dB, 2% jitter and +2,000 ppm, the loop on the slicer lost lock
-in every run at every pull-in and tracking gain tried, while the loop on the
-8-sample Viterbi held. The 200-sector comparison is run by ``tr-lock``.
+8 samples on each side of the word and 2.3% with 16, so the shorter window is
+kept. The lock figures below come from ``make tr-lock``
+(``dv/model/timing_study.py lock``): cold reads, or reads with the zone
+frequency known to 0.02 codes a word (the zone word of an earlier read is
+within 0.023 to 0.025 codes a word RMS of the true drift at the end of a read
+in lock in these runs), from random starting phases, 2% RMS jitter, random
+data in place of a sector.
+
+Lost reads by the rule of the Lock section (and cycle slips among them):
+
+=======  ==============  =====  =======  ==========  =======  ======  ======  ==========
+Device   Zone frequency  Point  SNR dB   Offset      Sectors  Lost    Slips   Worst 1,024
+=======  ==============  =====  =======  ==========  =======  ======  ======  ==========
+Viterbi  known           30%    17.6     -2,000 ppm  200      0       0       8.7% T
+Viterbi  known           30%    17.6     +2,000 ppm  200      0       0       8.8% T
+Viterbi  known           10%    17.7     -2,000 ppm  200      0       0       8.6% T
+Viterbi  known           10%    17.7     +2,000 ppm  200      0       0       7.9% T
+Viterbi  known           1%     18.7     -2,000 ppm  200      0       0       6.2% T
+Viterbi  known           1%     18.7     +2,000 ppm  200      0       0       6.8% T
+Viterbi  cold            30%    17.6     -2,000 ppm  200      77      9
+Viterbi  cold            30%    17.6     +2,000 ppm  200      69      11
+Viterbi  cold            10%    17.7     -2,000 ppm  200      67      7
+Viterbi  cold            10%    17.7     +2,000 ppm  200      70      11
+Viterbi  cold            1%     18.7     -2,000 ppm  200      40      2
+Viterbi  cold            1%     18.7     +2,000 ppm  200      44      4
+Slicer   known           30%    17.6     -2,000 ppm  50       49      21
+Slicer   known           30%    17.6     +2,000 ppm  50       48      20
+Slicer   known           10%    17.7     -2,000 ppm  50       48      26
+Slicer   known           10%    17.7     +2,000 ppm  50       50      16
+Slicer   known           1%     18.7     -2,000 ppm  50       48      16
+Slicer   known           1%     18.7     +2,000 ppm  50       46      17
+=======  ==============  =====  =======  ==========  =======  ======  ======  ==========
+
+The slicer was run on 50 sectors a case, because it lost nearly every read
+and each of its runs takes as long as a Viterbi run of the same length. Its
+median RMS timing error over the sector is 10% to 20% T, against 2.1% to 2.4%
+T for the Viterbi with the zone frequency known.
+
+The costs are estimates from the structure, not from synthesis. The slicer
+needs six comparators per lane and the Mueller-Muller sum, about 2,000 cells,
+with a 3-cycle latency from the equalized word. The windowed Viterbi needs 24
+add-compare-select steps of 16 states in flight (384 ACS units), branch
+metrics for 32 ideal samples on 8 samples a cycle, and about 7,000 flops of
+metrics and survivors in its 12-cycle pipeline, in the order of 150,000 cells,
+with a 15-cycle latency (27 cycles from the raw word, within the 40 allowed).
+
+The rule for the choice is no lock loss at the 10% and 1% points and at most
+2 at the 30% point. The slicer fails it everywhere. The windowed Viterbi meets
+it on every read whose zone frequency is known, which is every read of a zone
+after its first one that stayed in lock, so the Viterbi is the decision device.
+On a cold read it misses the rule by far: the 192-bit preamble leaves about 9
+codes RMS of phase error and 0.35 codes a word of frequency error at these
+SNRs, and one read in five to one in three loses lock while the loop pulls in,
+most of them in the first 2,000 bits and 2 to 11 of 200 by a cycle slip. A
+larger or smaller pull-in gain did not help (Ki shift 8 made the loop unstable,
+longer steps raised the error over the first 1,200 bits). The cold rows are
+the first read of a zone after power-up or after KNOWN was cleared.
+
+The target ``tr-lock`` also writes how often the unit's lock monitor agrees
+with the rule. With the zone frequency known it never tripped on the 1,200
+reads above, none of which lost lock. On cold reads it missed 35% to 52% of
+the losses and tripped on 12% to 25% of the reads that the rule keeps, so as a
+write-back guard after a cold read it is weak.
+
+Reads through the loop
+~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/model/timing_study.py decode`` reads sectors written by the codec model
+through the closed loop and, with the same noise and jitter, at the bit
+centres with a code schedule that follows the offset exactly. At 17.7 dB, 2%
+jitter and the zone frequency known, 50 sectors at each offset gave
+(``--snr 17.7``):
+
+==========  =======  ==========  ============  ==============  ==========================
+Offset      Sectors  Loop fails  Centre fails  Fail only with  Of these, lost lock
+                                               the loop        by the rule
+==========  =======  ==========  ============  ==============  ==========================
+-2,000 ppm  50       15          8             9               0
++2,000 ppm  50       13          10            6               0
+==========  =======  ==========  ============  ==============  ==========================
+
+So at the 10% point the loop costs about 15% of the sectors without losing
+lock. The cost is the loop's residual timing error (2.4% T RMS over the
+sector), which the decoder feels at this steep waterfall. The jitter alone
+raises the failures at the bit centres from 7.5% (the operating point, no
+jitter) to about 18%.
+
+Pull-in on data
+~~~~~~~~~~~~~~~
+
+``make tr-pullin`` (``dv/model/timing_study.py pullin``) covers the preamble
+and SM1 with an asperity from record bit -32 that ends a given number of bits
+before SM2, at 1 dB above the 1% point (19.7 dB), 2% jitter, the zone frequency
+known and random starting phases. The loop must be in lock over the 2,048 bits
+from SM2.
+
+=================  ====================  ====================
+Clean bits before  Not in lock at SM2,   Not in lock at SM2,
+SM2                +2,000 ppm (of 20)    -2,000 ppm (of 20)
+=================  ====================  ====================
+512                10                    16
+768                13                    11
+1,152              4                     1
+=================  ====================  ====================
+
+Even a clean data block 0 (1,152 bits, the longest stretch that an asperity
+over SM1 leaves) does not bring every read into lock by SM2, so the
+specification cannot state a stretch that the data pull-in always needs. In
+the missed runs that were traced, the loop left the false lock point only at
+the second monitor block (about 128 used words after the asperity), too late
+for SM2. Without the half-bit move, 6 and 9 of 20 reads missed with 1,152
+clean bits (at 19.6 dB).

@@ -887,7 +887,12 @@ def run_loop(sampler, profile, cycles=None, closed=True, device=None, zone_frequ
                 word >= acquisition.start + MM_FIRST_WORD)
             # Words sampled before a kick took effect would see the kick as an error
             use = use & tracking & (word > kicked_until)
-            shifts = tracking_gear(used, acquisition.fallback, pull_shifts, tracking_shifts,
+            # A read that knows its zone frequency starts tracking at the tracking shifts, except
+            # for the phase pull-in of a fallback
+            warm = acquisition.known & ~acquisition.fallback
+            start_shifts = tuple(np.where(warm, track, pull)
+                                 for pull, track in zip(pull_shifts, tracking_shifts))
+            shifts = tracking_gear(used, acquisition.fallback, start_shifts, tracking_shifts,
                                    pull_words, fallback_words)
             loop.form(cycle, mm, word, mm_delay, shifts, use=use)
             mm_used[:, word] = use
