@@ -573,7 +573,10 @@ Offset      Sectors  Loop fails  Centre fails  Fail only with  Of these, lost lo
 ==========  =======  ==========  ============  ==============  ==========================
 
 So at the 10% point the loop costs about 15% of the sectors without losing
-lock. The cost is the loop's residual timing error (2.4% T RMS over the
+lock. With tracking shifts of 9 and 16 instead of 8 and 14, the same 100
+sectors gave 25 failures through the loop (12 only with the loop) against 28
+(15). That difference is within the spread of 100 sectors, and the lower gains
+were not run through the lock study, so the defaults stay. The cost is the loop's residual timing error (2.4% T RMS over the
 sector), which the decoder feels at this steep waterfall. The jitter alone
 raises the failures at the bit centres from 7.5% (the operating point, no
 jitter) to about 18%.
