@@ -1,16 +1,17 @@
 // Timing recovery: zero-phase start, Mueller-Muller tracking loop and PI code
 //
 // Each ADC word is correlated with the period-4 preamble and its angle taken
-// by a pipelined CORDIC. The acquisition control steps the PI code from the
-// first preamble words and loads the frequency, then the second-order loop
-// runs on the preamble angles and, from the acquisition length on, on the
-// Mueller-Muller error of the equalized samples against tentative decisions.
+// by a pipelined CORDIC. A fit of the preamble angles sets the PI code and
+// the loop frequency word by word, and past the preamble the second-order loop
+// tracks on the Mueller-Muller error of the equalized samples against the
+// windowed Viterbi's decisions.
 module kr_tr
   import kr_pkg::*;
 #(
     parameter int unsigned FE_LATENCY = 12,
     parameter int unsigned PI_LATENCY = 6,
-    parameter int unsigned FREQ_LIMIT = 10240
+    parameter int unsigned FREQ_LIMIT = 10240,
+    parameter int unsigned ACQ_DETECT = 100
 ) (
     input  logic                                  clk,
     input  logic                                  rst_n,
@@ -36,8 +37,10 @@ module kr_tr
 );
 
   localparam int unsigned IQ_W = ADC_W + 3;
+  localparam int unsigned STRENGTH_W = IQ_W + 1;
+  localparam int unsigned ANGLE_LATENCY = 3;
   localparam int unsigned RAW_SUM_W = ADC_W + 4;
-  localparam int unsigned HOT_DEPTH = 3;
+  localparam int unsigned HOT_DEPTH = 2;
   localparam int unsigned BLOCK_WORDS_W = 6;
   localparam int unsigned LANE_COUNT_W = $clog2(LANES + 1);
   localparam int unsigned BLOCK_COUNT_W = BLOCK_WORDS_W + LANE_COUNT_W;
@@ -49,7 +52,7 @@ module kr_tr
   localparam logic signed [EQ_W-1:0] LARGE_ERROR = 32;
   localparam int unsigned PD_W = 10;
   localparam int unsigned PD_LATENCY = VITERBI_LATENCY + 2;
-  localparam int unsigned ACQ_DELAY = PI_LATENCY + 5;
+  localparam int unsigned ACQ_DELAY = PI_LATENCY + ANGLE_LATENCY + 1;
   localparam int unsigned TRK_DELAY = PI_LATENCY + FE_LATENCY + PD_LATENCY + 1;
   localparam int unsigned KICK_WAIT = TRK_DELAY + 1;
   localparam int unsigned KICK_WAIT_W = $clog2(KICK_WAIT + 1);
@@ -81,20 +84,18 @@ module kr_tr
   logic loop_run;
   logic loop_track;
   logic use_track_gains;
-  logic use_mm;
-  logic iq_valid;
-  logic signed [PD_W-1:0] iq_error;
-  logic step_valid;
-  logic [20:0] step_target;
+  logic [STRENGTH_W-1:0] strength;
+  logic [ANGLE_LATENCY-1:0] strong_q;
+  logic word_hot;
+  logic phase_load;
+  logic [20:0] phase_target;
   logic integ_load;
   logic signed [17:0] integ_value;
   logic receiving;
-  logic gain_boost;
-  logic [3:0] boost_kp_shift;
-  logic [3:0] boost_ki_shift;
   logic [3:0] kp_shift;
   logic [3:0] ki_shift;
   logic [PI_W+1:0] code_acq_effective;
+  logic [PI_W+1:0] code;
   logic [VITERBI_LATENCY-1:0][LANES-1:0][EQ_W-1:0] sample_line_q;
   logic [VITERBI_LATENCY-1:0] flag_line_q;
   logic viterbi_valid;
@@ -202,6 +203,7 @@ module kr_tr
   end
 
   assign angle_hot = hot_q[HOT_DEPTH-1] | hot_q[HOT_DEPTH-2];
+  assign word_hot  = hot_q[HOT_DEPTH-1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -220,6 +222,18 @@ module kr_tr
   assign quadrature = IQ_W'(signed'(adc_sample[3])) - IQ_W'(signed'(adc_sample[1])) +
       IQ_W'(signed'(adc_sample[7])) - IQ_W'(signed'(adc_sample[5]));
 
+  // Preamble strength, M = |I| + |Q|, beside the CORDIC
+  assign strength = STRENGTH_W'(in_phase < 0 ? -in_phase : in_phase) +
+      STRENGTH_W'(quadrature < 0 ? -quadrature : quadrature);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      strong_q <= '0;
+    end else begin
+      strong_q <= {strong_q[ANGLE_LATENCY-2:0], strength >= STRENGTH_W'(ACQ_DETECT)};
+    end
+  end
+
   kr_tr_cordic #(
       .IN_W(IQ_W)
   ) u_cordic (
@@ -232,22 +246,26 @@ module kr_tr
       .out_angle(angle)
   );
 
-  // Tracking waits for the Mueller-Muller error of the second word past the
-  // acquisition length, so the decisions have left the preamble behind
-  kr_tr_acq u_acq (
+  kr_tr_acq #(
+      .PI_LATENCY (PI_LATENCY),
+      .ANGLE_LATENCY(ANGLE_LATENCY),
+      .TRK_LATENCY(FE_LATENCY + PD_LATENCY),
+      .FREQ_LIMIT (FREQ_LIMIT)
+  ) u_acq (
       .clk            (clk),
       .rst_n          (rst_n),
       .read_gate      (read_gate),
       .seq_rx_start   (seq_rx_start),
       .seq_rx_replay  (seq_rx_cmd.replay),
-      .acq_bits       (seq_rx_start ? seq_rx_profile.acq_bits : timing_q.acq_bits),
       .fallback_bits  (timing_q.fallback_bits),
       .angle_hot      (angle_hot),
+      .word_hot       (word_hot),
+      .word_strong    (strong_q[ANGLE_LATENCY-1]),
       .error_used     (error_used),
       .angle_valid    (angle_valid),
       .angle          (angle),
+      .code           (code),
       .code_effective (code_acq_effective),
-      .mm_warmup      (6'(FE_LATENCY + PD_LATENCY - 2)),
       .zone_known     (zone_known_q),
       .zone_integ     (zone_integ_q),
       .loop_sync      (loop_sync),
@@ -255,17 +273,11 @@ module kr_tr
       .loop_run       (loop_run),
       .loop_track     (loop_track),
       .use_track_gains(use_track_gains),
-      .use_mm         (use_mm),
-      .iq_valid       (iq_valid),
-      .iq_error       (iq_error),
-      .step_valid     (step_valid),
-      .step_target    (step_target),
+      .phase_load     (phase_load),
+      .phase_target   (phase_target),
       .integ_load     (integ_load),
       .integ_value    (integ_value),
       .receiving      (receiving),
-      .gain_boost     (gain_boost),
-      .boost_kp_shift (boost_kp_shift),
-      .boost_ki_shift (boost_ki_shift),
       .track_end      (track_end),
       .estimate_lost  (estimate_lost),
       .pull_in        (pull_in)
@@ -305,8 +317,7 @@ module kr_tr
   // Loop gains. A cold read follows the schedule, and a read with the zone
   // frequency known tracks with the tracking shifts from its first error. A
   // fallback pulls in the phase alone with the pull-in Kp shift and the
-  // tracking Ki shift, then tracks with no schedule. The angle loop's gains
-  // are never below the schedule's while the estimate builds up.
+  // tracking Ki shift, then tracks with no schedule.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fell_back_q <= 1'b0;
@@ -334,8 +345,6 @@ module kr_tr
         ki_shift = schedule_ki_shift[3:0];
       end
     end
-    if (gain_boost && boost_kp_shift < kp_shift) kp_shift = boost_kp_shift;
-    if (gain_boost && boost_ki_shift < ki_shift) ki_shift = boost_ki_shift;
   end
 
   // Decisions. The samples and flags wait beside the Viterbi window.
@@ -386,11 +395,11 @@ module kr_tr
 
   // Phase error source. After a kick the errors of words sampled before the
   // moved code took effect are dropped, or the loop would undo the move.
-  assign error_used = use_mm && mm_valid && !mm_flag && kick_wait_q == '0;
+  assign error_used = loop_track && mm_valid && !mm_flag && kick_wait_q == '0;
 
-  assign pd_valid = use_mm ? error_used : iq_valid;
+  assign pd_valid = error_used;
 
-  assign pd_error = use_mm ? mm_error : iq_error;
+  assign pd_error = mm_error;
 
   kr_tr_loop #(
       .PD_W      (PD_W),
@@ -408,14 +417,15 @@ module kr_tr
       .ki_shift          (ki_shift),
       .pd_valid          (pd_valid),
       .pd_error          (pd_error),
-      .step_valid        (step_valid),
-      .step_target       (step_target),
+      .phase_load        (phase_load),
+      .phase_target      (phase_target),
       .kick              (kick),
       .integ_load        (integ_load),
       .integ_value       (integ_value),
       .integrator        (integrator),
       .integ_at_limit    (integ_at_limit),
       .code_acq_effective(code_acq_effective),
+      .code              (code),
       .pi_code           (pi_code)
   );
 
@@ -431,7 +441,7 @@ module kr_tr
     end
   end
 
-  assign monitor_word = use_mm && word_valid && !word_flag && kick_wait_q == '0;
+  assign monitor_word = loop_track && word_valid && !word_flag && kick_wait_q == '0;
   assign block_end = monitor_word && monitor_words_q == '1;
 
   always_ff @(posedge clk or negedge rst_n) begin

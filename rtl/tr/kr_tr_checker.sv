@@ -8,9 +8,8 @@ module kr_tr_checker
     input logic            rst_n,
     input logic [PI_W-1:0] pi_code,
     input logic            loop_freeze,
-    input logic            angle_hot,
-    input logic            iq_valid,
-    input logic            step_valid,
+    input logic            word_hot,
+    input logic            phase_load,
     input logic            tr_seq_freq_valid,
     input logic            pull_in,
     input logic            kick,
@@ -49,11 +48,9 @@ module kr_tr_checker
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(pi_code))
   else $error("pi_code unknown");
 
-  // No acquisition update from a hot word or its neighbour
-  assert property (@(posedge clk) disable iff (!rst_n) angle_hot |-> !iq_valid)
-  else $error("angle of a hot word used");
-  assert property (@(posedge clk) disable iff (!rst_n) angle_hot |-> !step_valid)
-  else $error("acquisition step from a hot word");
+  // No acquisition update from a hot word
+  assert property (@(posedge clk) disable iff (!rst_n) word_hot |-> !phase_load)
+  else $error("acquisition update from a hot word");
 
   // A kick comes only in a fallback pull-in, and the errors of the words
   // sampled before it took effect are not used

@@ -1,7 +1,9 @@
 // Vectoring CORDIC: angle of (x, y) in quarter PI codes, 512 codes a turn
 //
-// Four register stages, one vector a cycle: the pre-rotation into the right
-// half plane with iteration 0, then iterations 1 to 3, 4 to 6 and 7 to 10.
+// Three register stages, one vector a cycle: the pre-rotation into the right
+// half plane with iteration 0, then iterations 1 to 3 and 4 to 6. Iterations
+// 7 to 10 are combinational at the output, because the acquisition fit and the
+// PI code take the angle in the same cycle to keep the four-cycle path.
 // The angle is carried in 1/64 codes, so a full turn is 2^15, and rounded to
 // quarter codes at the output. The CORDIC gain does not matter because only
 // the angle is used.
@@ -64,8 +66,7 @@ module kr_tr_cordic
   vector_t stage0_q;
   vector_t stage1_q;
   vector_t stage2_q;
-  logic [ANG_W-1:0] angle_q;
-  logic [3:0] valid_q;
+  logic [2:0] valid_q;
 
   // Pre-rotation into the right half plane and iteration 0. Both sums are
   // formed from the inputs directly and chosen by the input signs, so this
@@ -108,7 +109,7 @@ module kr_tr_cordic
     if (!rst_n) begin
       valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[2:0], in_valid};
+      valid_q <= {valid_q[1:0], in_valid};
     end
   end
 
@@ -116,11 +117,10 @@ module kr_tr_cordic
     if (in_valid) stage0_q <= stage0_d;
     if (valid_q[0]) stage1_q <= stage1_d;
     if (valid_q[1]) stage2_q <= stage2_d;
-    if (valid_q[2]) angle_q <= stage3_d.angle;
   end
 
   // Quarter codes
-  assign out_valid = valid_q[3];
-  assign out_angle = 11'(angle_q >> ROUND_SHIFT);
+  assign out_valid = valid_q[2];
+  assign out_angle = 11'(stage3_d.angle >> ROUND_SHIFT);
 
 endmodule

@@ -25,14 +25,15 @@ module kr_tr_loop
     input  logic        [     3:0] ki_shift,
     input  logic                   pd_valid,
     input  logic signed [PD_W-1:0] pd_error,
-    input  logic                   step_valid,
-    input  logic        [    20:0] step_target,
+    input  logic                   phase_load,
+    input  logic        [    20:0] phase_target,
     input  logic                   kick,
     input  logic                   integ_load,
     input  logic signed [    17:0] integ_value,
     output logic signed [    17:0] integrator,
     output logic                   integ_at_limit,
     output logic        [PI_W+1:0] code_acq_effective,
+    output logic        [PI_W+1:0] code,
     output logic        [PI_W-1:0] pi_code
 );
 
@@ -84,7 +85,6 @@ module kr_tr_loop
   logic signed [INTEG_W:0] integ_sum;
   logic signed [CODE_W-1:0] slew;
   logic [CODE_W-1:0] code_target;
-  logic [WRAP_W-1:0] step_offset;
   logic pipeline_clear;
 
   assign delay = loop_track ? DELAY_W'(TRK_DELAY) : DELAY_W'(ACQ_DELAY);
@@ -129,7 +129,7 @@ module kr_tr_loop
 
   assign stage_d_valid  = pd_valid & !pipeline_clear;
 
-  assign pipeline_clear = loop_sync | loop_freeze | step_valid | kick | !loop_run;
+  assign pipeline_clear = loop_sync | loop_freeze | phase_load | kick | !loop_run;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -155,7 +155,6 @@ module kr_tr_loop
   end
 
   // Integrator and phase accumulator
-  assign step_offset = WRAP_W'(step_target - {code_q, FRACTION'(0)});
 
   always_comb begin
     phase_d   = phase_q;
@@ -165,8 +164,8 @@ module kr_tr_loop
       phase_d = {code_q, FRACTION'(0)};
       integ_d = '0;
     end else if (!loop_freeze) begin
-      if (step_valid) begin
-        phase_d = {code_q, FRACTION'(0)} + PHASE_W'(signed'(step_offset));
+      if (phase_load) begin
+        phase_d = phase_target;
       end else begin
         phase_d = phase_q + PHASE_W'(integ_q);
         if (stage_c_valid_q && loop_run) begin
@@ -210,6 +209,7 @@ module kr_tr_loop
   end
 
   assign pi_code = code_q[PI_W-1:0];
+  assign code = code_q;
   assign integrator = integ_q;
   assign integ_at_limit = integ_q == INTEG_MAX || integ_q == INTEG_MIN;
 

@@ -167,12 +167,12 @@ module kr_tr_tb #(
     // verilator lint_on UNUSEDSIGNAL
     profile                         = '0;
     profile.target                  = TARGET;
-    profile.acq_kp_shift            = 4'h4;
-    profile.acq_ki_shift            = 4'hA;
-    // The angle loop must cover the whole preamble, 16 gate-offset bits and 192 preamble bits
-    profile.acq_bits                = 12'd208;
-    profile.trk_kp_shift            = 4'h6;
-    profile.trk_ki_shift            = 4'hC;
+    // TIMING_ACQ and TIMING_TRK reset values
+    profile.acq_kp_shift            = 4'd5;
+    profile.acq_ki_shift            = 4'd9;
+    profile.acq_bits                = 12'd128;
+    profile.trk_kp_shift            = 4'd8;
+    profile.trk_ki_shift            = 4'd14;
     profile.fallback_bits           = 12'd1024;
     // Front-end register defaults, for the asperity detector
     profile.fir_tap[FIR_TAPS_MAX/2] = 10'h100;
@@ -322,7 +322,7 @@ module kr_tr_tb #(
       if (fe_ta_flag) begin
         if (flag_first < 0) flag_first = watch_cycle;
         flag_last = watch_cycle;
-        if (dut.integ_load || dut.step_valid) flagged_loads++;
+        if (dut.integ_load || dut.phase_load) flagged_loads++;
       end
       if (dut.loop_track && !dut.use_track_gains && fallback_first < 0) begin
         fallback_first = watch_cycle;
@@ -396,7 +396,7 @@ module kr_tr_tb #(
     // and, with no zone frequency known, the fit's frequency
     if (fallback_first < 0 || fallback_jumps != 0) begin
       errors++;
-      $error("no fallback from the three-word fit, or its frequency was not kept");
+      $error("no fallback from the short fit, or its frequency was not kept");
     end
     if (rms_data < 0.0 || rms_data >= SECTOR_TARGET) begin
       errors++;
