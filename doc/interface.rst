@@ -373,8 +373,8 @@ Offset   Name         Fields                                                    
 0x48     AGC          [11:0] initial gain, 8 fraction bits, [15:12] loop shift,           0x0040_6100
                       [22:16] target amplitude
 0x4C     BASELINE     [3:0] loop shift                                                    8
-0x50     TIMING_ACQ   [3:0] Kp shift, [7:4] Ki shift, [27:16] acquisition length (bits)   0x00D0_00A4
-0x54     TIMING_TRK   [3:0] Kp shift, [7:4] Ki shift, [27:16] fallback length (bits)      0x0400_00C6
+0x50     TIMING_ACQ   [3:0] Kp shift, [7:4] Ki shift, [27:16] acquisition length (bits)   0x0080_0095
+0x54     TIMING_TRK   [3:0] Kp shift, [7:4] Ki shift, [27:16] fallback length (bits)      0x0400_00E8
 0x58     ASPERITY     [6:0] threshold, [15:8] guard before, [23:16] guard after (cycles)  0x0008_0864
 0x5C     PRECOMP_LO   entry n of 0 to 7 at [3n+2:3n]                                      0
 0x60     PRECOMP_HI   entry n of 8 to 15 at [3(n-8)+2:3(n-8)]                             0
@@ -395,12 +395,10 @@ resets to (16, 32, 0, -32, -16), the shape 1, 2, 0, -2, -1. A longitudinal
 read-back signal has no DC content, so a target with DC gain could not be
 reached by any equalizer.
 
-The acquisition length counts bits from the read gate and must cover the
-distance from the gate to the sector plus the 192-bit preamble. Timing
-recovery runs its acquisition loop on the preamble up to that bit and the
-decision-directed loop after it, because a decision-directed detector locks
-one bit off on the periodic preamble. The reset value of 208 bits fits a
-sector that starts 16 bits after the gate.
+The TIMING_ACQ shifts are the tracking loop's pull-in gains, and its length
+sets the step of the gain schedule (see Gain schedule in Timing recovery).
+The preamble fit itself starts on the preamble, so the length no
+longer depends on how far before the sector the gate rises.
 
 A profile is copied into an active copy when its sector starts: at the write
 gate for a WRITE, at the read gate for a READ and when replay starts for a

@@ -203,11 +203,11 @@ module kr_seq_regs #(
     profile.agc_shift = 4'h6;
     profile.agc_amplitude = 7'h40;
     profile.baseline_shift = 4'h8;
-    profile.acq_kp_shift = 4'h4;
-    profile.acq_ki_shift = 4'hA;
-    profile.acq_bits = 12'h0D0;
-    profile.trk_kp_shift = 4'h6;
-    profile.trk_ki_shift = 4'hC;
+    profile.acq_kp_shift = 4'h5;
+    profile.acq_ki_shift = 4'h9;
+    profile.acq_bits = 12'h080;
+    profile.trk_kp_shift = 4'h8;
+    profile.trk_ki_shift = 4'hE;
     profile.fallback_bits = 12'h400;
     profile.ta_threshold = 7'h64;
     profile.ta_guard_before = 8'h08;
