@@ -400,8 +400,12 @@ point about 0.42 T from the bit centre, where the decisions fit the shifted
 samples well enough to give no error, and the model stayed there for more than
 300 words. During a fallback pull-in, the first lock-monitor block that counts
 more than 24 large errors (``KICK_LIMIT``, below the monitor's limit because
-a false lock at 1 dB above the 1% point counts only 24 to 46) therefore moves
-the accumulator by 64 codes (half a bit). This happens once per read. Errors of words
+a false lock at 1 dB above the 1% point counts only 24 to 46) while the mean
+of its Mueller-Muller errors ``e`` is below 8 codes in magnitude
+(``KICK_ERROR``) therefore moves the accumulator by 64 codes (half a bit).
+This happens once per read. The mean tells a false lock, where the errors
+average to zero, from a pull-in that is still under way, where they keep their
+sign, and which can count as many large errors. Errors of words
 sampled before the moved code takes effect (the word of the cycle after the
 move plus ``PI_LATENCY + 1``) are not used, because the loop would take the
 move itself for an error and undo it.
@@ -594,9 +598,9 @@ from SM2.
 Clean bits before  Not in lock at SM2,   Not in lock at SM2,
 SM2                +2,000 ppm (of 20)    -2,000 ppm (of 20)
 =================  ====================  ====================
-512                10                    16
-768                13                    11
-1,152              4                     1
+512                10                    15
+768                10                    9
+1,152              1                     1
 =================  ====================  ====================
 
 Even a clean data block 0 (1,152 bits, the longest stretch that an asperity
@@ -605,4 +609,5 @@ specification cannot state a stretch that the data pull-in always needs. In
 the missed runs that were traced, the loop left the false lock point only at
 the second monitor block (about 128 used words after the asperity), too late
 for SM2. Without the half-bit move, 6 and 9 of 20 reads missed with 1,152
-clean bits (at 19.6 dB).
+clean bits (at 19.6 dB), and with the move but without the condition on the
+mean error, 4 and 1.

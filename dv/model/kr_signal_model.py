@@ -63,6 +63,7 @@ MONITOR_ERROR = 32
 MONITOR_WORDS = 64
 MONITOR_LIMIT = 32
 KICK_LIMIT = 24
+KICK_ERROR = 8.0
 
 # Sector layout
 PREAMBLE_BITS = 192
@@ -830,6 +831,7 @@ def run_loop(sampler, profile, cycles=None, closed=True, device=None, zone_frequ
     media = {}
     used = np.zeros(runs, dtype=np.int64)
     block_count = np.zeros(runs, dtype=np.int64)
+    block_error = np.zeros(runs)
     monitor_lost = np.zeros(runs, dtype=bool)
     at_limit = np.zeros(runs, dtype=bool)
     kicked_until = np.full(runs, -1, dtype=np.int64)
@@ -903,16 +905,19 @@ def run_loop(sampler, profile, cycles=None, closed=True, device=None, zone_frequ
             large = np.count_nonzero(np.abs(equalized[:, lanes] - ideals[:, lanes]) >= MONITOR_ERROR,
                                      axis=1)
             block_count = np.where(use, block_count + large, block_count)
+            block_error = np.where(use, block_error + mm, block_error)
             closing = use & (used % MONITOR_WORDS == 0)
             tripped = closing & (block_count > MONITOR_LIMIT)
             block_count_closed = block_count.copy()
             monitor_lost |= tripped
             block_count = np.where(closing, 0, block_count)
+            block_mean = block_error / MONITOR_WORDS
+            block_error = np.where(closing, 0.0, block_error)
 
             # A fallback pull-in that trips the monitor sits on a false lock point near half a
             # bit, where the decisions agree with the shifted samples, so it is moved by half a bit
-            kick = (closing & (block_count_closed > KICK_LIMIT) & acquisition.fallback
-                    & (used <= fallback_words) & (kicked_until < 0))
+            kick = (closing & (block_count_closed > KICK_LIMIT) & (np.abs(block_mean) < KICK_ERROR)
+                    & acquisition.fallback & (used <= fallback_words) & (kicked_until < 0))
             loop.accumulator = np.where(kick, loop.accumulator + CODES_PER_BIT / 2, loop.accumulator)
             kicked_until = np.where(kick, cycle + 1 + CODE_TO_WORD, kicked_until)
             at_limit |= use & (np.abs(loop.integrator) >= FREQ_LIMIT)
