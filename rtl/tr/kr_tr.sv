@@ -10,8 +10,7 @@ module kr_tr
 #(
     parameter int unsigned FE_LATENCY = 12,
     parameter int unsigned PI_LATENCY = 6,
-    parameter int unsigned FREQ_LIMIT = 10240,
-    parameter int unsigned ACQ_DETECT = 100
+    parameter int unsigned FREQ_LIMIT = 10240
 ) (
     input  logic                                  clk,
     input  logic                                  rst_n,
@@ -23,6 +22,7 @@ module kr_tr
     input  rx_cmd_t                               seq_rx_cmd,
     input  profile_t                              seq_rx_profile,
     // verilator lint_on UNUSEDSIGNAL
+    input  logic     [    ADC_W+2:0]              acq_detect,
     input  logic     [ZONE_FREQ_W-1:0]            seq_rx_freq,
     input  logic                                  seq_rx_freq_known,
     input  logic                                  fe_eq_valid,
@@ -222,7 +222,10 @@ module kr_tr
   assign quadrature = IQ_W'(signed'(adc_sample[3])) - IQ_W'(signed'(adc_sample[1])) +
       IQ_W'(signed'(adc_sample[7])) - IQ_W'(signed'(adc_sample[5]));
 
-  // Preamble strength, M = |I| + |Q|, beside the CORDIC
+  // Preamble strength, M = |I| + |Q|, beside the CORDIC. The threshold is
+  // compared as it is, because the first preamble words come before the
+  // start pulse of the read.
+
   assign strength = STRENGTH_W'(in_phase < 0 ? -in_phase : in_phase) +
       STRENGTH_W'(quadrature < 0 ? -quadrature : quadrature);
 
@@ -230,7 +233,7 @@ module kr_tr
     if (!rst_n) begin
       strong_q <= '0;
     end else begin
-      strong_q <= {strong_q[ANGLE_LATENCY-2:0], strength >= STRENGTH_W'(ACQ_DETECT)};
+      strong_q <= {strong_q[ANGLE_LATENCY-2:0], strength >= STRENGTH_W'(acq_detect)};
     end
   end
 

@@ -31,6 +31,7 @@ module kr_tr_tb #(
   profile_t seq_rx_profile;
   logic [ZONE_FREQ_W-1:0] seq_rx_freq;
   logic seq_rx_freq_known;
+  logic [ADC_W+2:0] acq_detect;
   logic tr_seq_freq_valid;
   logic [ZONE_FREQ_W-1:0] tr_seq_freq;
   logic fe_eq_valid;
@@ -62,6 +63,7 @@ module kr_tr_tb #(
       .seq_rx_start     (seq_rx_start),
       .seq_rx_cmd       (seq_rx_cmd),
       .seq_rx_profile   (seq_rx_profile),
+      .acq_detect       (acq_detect),
       .seq_rx_freq      (seq_rx_freq),
       .seq_rx_freq_known(seq_rx_freq_known),
       .fe_eq_valid      (fe_eq_valid),
@@ -209,9 +211,34 @@ module kr_tr_tb #(
     repeat (READ_GAP) @(negedge clk);
   endtask
 
+  // Strength and hot check of the first words of a read by the rule of the
+  // specification, for the start word that acquisition should take
+  localparam int START_LIMIT = 10;
+  localparam int ACQ_DETECT_DEFAULT = 100;
+  int  word_index;
+  bit  gate_seen;
+  int  word_strength[START_LIMIT];
+  bit  word_is_hot[START_LIMIT];
+
+  function automatic int expected_start();
+    for (int n = 0; n < START_LIMIT; n++) begin
+      if (word_strength[n] >= int'(acq_detect) && !word_is_hot[n]) return n;
+    end
+    return START_LIMIT;
+  endfunction
+
+  task automatic check_start(input string when);
+    if (int'(dut.u_acq.start_word_q) != expected_start()) begin
+      errors++;
+      $error("%s: start word %0d, expected %0d (strengths %p, threshold %0d)", when,
+             dut.u_acq.start_word_q, expected_start(), word_strength, acq_detect);
+    end
+  endtask
+
   task automatic preamble_run(input real phase, input real ppm);
     real rms;
     read_sector(phase, ppm, 0.0, PREAMBLE_CYCLES);
+    check_start("preamble");
     if (trace) begin
       for (int w = 0; w < PREAMBLE_CYCLES; w++) begin
         $display("  word %2d  phase error %7.3f T", w, plant.phase_error(LANES * w));
@@ -589,6 +616,37 @@ module kr_tr_tb #(
     end
   endtask
 
+  // Start threshold met exactly. Two reads from reset see the same words up
+  // to the first step, and the second takes the first read's start word
+  // strength as its threshold, which that word meets with equality.
+  task automatic detect_test();
+    int first;
+    for (int p = 0; p < 4; p++) begin
+      rst_n = 1'b0;
+      repeat (4) @(negedge clk);
+      rst_n = 1'b1;
+      repeat (4) @(negedge clk);
+      acq_detect = (ADC_W + 3)'(ACQ_DETECT_DEFAULT);
+      read_sector(-0.5 + p / 4.0, 2000.0, 0.0, PREAMBLE_CYCLES);
+      check_start("default threshold");
+      first = expected_start();
+      rst_n = 1'b0;
+      repeat (4) @(negedge clk);
+      rst_n = 1'b1;
+      repeat (4) @(negedge clk);
+      acq_detect = (ADC_W + 3)'(word_strength[first]);
+      read_sector(-0.5 + p / 4.0, 2000.0, 0.0, PREAMBLE_CYCLES);
+      $display("detect    phase %6.3f T: start word %0d at threshold %0d, word %0d at %0d",
+               -0.5 + p / 4.0, first, ACQ_DETECT_DEFAULT, dut.u_acq.start_word_q, acq_detect);
+      check_start("threshold met exactly");
+      if (expected_start() != first) begin
+        errors++;
+        $error("the second read did not repeat the first one's words");
+      end
+    end
+    acq_detect = (ADC_W + 3)'(ACQ_DETECT_DEFAULT);
+  endtask
+
   // Half-bit kicks of a fallback pull-in, counted per read
   int kicks;
 
@@ -713,6 +771,7 @@ module kr_tr_tb #(
     seq_rx_cmd        = '0;
     seq_rx_freq       = '0;
     seq_rx_freq_known = 1'b0;
+    acq_detect        = (ADC_W + 3)'(ACQ_DETECT_DEFAULT);
     seq_rx_profile    = profile_default();
     for (int i = 0; i < HISTORY; i++) raw_history[i] = 0;
     for (int k = 0; k < FE_LATENCY; k++) eq_pipe[k] = '0;
@@ -737,6 +796,7 @@ module kr_tr_tb #(
         "reset_mid": reset_mid_test(0.125, 2000.0);
         "zone_freq": zone_freq_test();
         "kick": kick_test();
+        "detect": detect_test();
         default: begin
           errors++;
           $error("unknown test %s", test_name);
@@ -774,6 +834,36 @@ module kr_tr_tb #(
     if (errors == 0) $display("PASS");
     else $error("FAIL: %0d checks", errors);
     $finish;
+  end
+
+  // Word strengths for the start-word check. These processes stay below the
+  // stimulus block, so that its random data bits do not change with them.
+  always @(posedge clk) begin
+    if (read_gate && !gate_seen) word_index = 0;
+    else word_index++;
+    gate_seen = read_gate;
+  end
+
+  always @(negedge clk) begin
+    int in_phase;
+    int quadrature;
+    int sum;
+    if (gate_seen && word_index >= 0 && word_index < START_LIMIT) begin
+      in_phase = 0;
+      quadrature = 0;
+      sum = 0;
+      for (int i = 0; i < LANES; i++) begin
+        int value;
+        value = int'(signed'(adc_sample[i]));
+        sum += value;
+        if (i % 2 == 0) in_phase += (i % 4 == 0) ? value : -value;
+        else quadrature += (i % 4 == 3) ? value : -value;
+      end
+      word_strength[word_index] = (in_phase < 0 ? -in_phase : in_phase) +
+          (quadrature < 0 ? -quadrature : quadrature);
+      word_is_hot[word_index] = seq_rx_profile.ta_threshold != 0 &&
+          (sum < 0 ? -sum : sum) > 2 * int'(seq_rx_profile.ta_threshold);
+    end
   end
 
 endmodule
