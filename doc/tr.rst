@@ -562,11 +562,11 @@ write-back guard after a cold read it is weak.
 Reads through the loop
 ~~~~~~~~~~~~~~~~~~~~~~
 
-``dv/model/timing_study.py decode`` reads sectors written by the codec model
-through the closed loop and, with the same noise and jitter, at the bit
-centres with a code schedule that follows the offset exactly. At 17.7 dB, 2%
-jitter and the zone frequency known, 50 sectors at each offset gave
-(``--snr 17.7``):
+``make tr-decode`` (``dv/model/timing_study.py decode``) reads sectors written
+by the codec model through the closed loop and, with the same noise and
+jitter, at the bit centres with a code schedule that follows the offset
+exactly. At the 10% point (17.7 dB, run with ``--snr 17.7``), 2% jitter and the
+zone frequency known, 50 sectors at each offset gave:
 
 ==========  =======  ==========  ============  ==============  ==========================
 Offset      Sectors  Loop fails  Centre fails  Fail only with  Of these, lost lock
