@@ -470,8 +470,8 @@ measures the RMS timing error over preamble bits 128 to 191.
 =============  ====  =====  ========  =========
 Jitter         Runs  Fails  Median    Worst
 =============  ====  =====  ========  =========
-none           64    0      1.53% T   2.44% T
-2% RMS         64    1      2.05% T   3.33% T
+none           64    0      1.58% T   2.44% T
+2% RMS         64    1      1.93% T   3.33% T
 =============  ====  =====  ========  =========
 
 The one miss (3.33% T at 0.495 T and -2,000 ppm with jitter) comes from the

@@ -31,8 +31,6 @@ DEFAULT_TARGET = (16, 32, 0, -32, -16)
 # Acquisition: cycles from a raw word on the port to the first code that reflects it, words
 # fitted from the start word, and the first word whose Mueller-Muller error the loop takes
 ACQ_LATENCY = 4
-FIRST_STEP_LATENCY = 4
-FIRST_STEP_CODES = 1
 ACQ_FIT_WORDS = 21
 MM_FIRST_WORD = 24
 HOT_FACTOR = 2
@@ -688,12 +686,10 @@ class TimingLoop:
 class Acquisition:
     """Preamble detection and the least-squares phase and frequency fit, batched over runs."""
 
-    def __init__(self, profile, runs, zone_frequency=None, latency=ACQ_LATENCY,
-                 first_latency=FIRST_STEP_LATENCY):
+    def __init__(self, profile, runs, zone_frequency=None, latency=ACQ_LATENCY):
         self.profile = profile
         self.runs = runs
         self.latency = latency
-        self.first_latency = first_latency
         self.known = zone_frequency is not None
         self.zone = np.broadcast_to(np.asarray(0.0 if zone_frequency is None else zone_frequency,
                                                dtype=np.float64), (runs,)).copy()
@@ -731,7 +727,6 @@ class Acquisition:
         the bit centre once more at its first angle and keeps it from then on.
         """
         clean = self.hot_from > word + HOT_GUARD_WORDS
-        detection = np.zeros(self.runs, dtype=bool)
         inside = (self.start >= 0) & (word > self.start) & (word <= self.start + ACQ_FIT_WORDS)
         ended = inside & ~clean & ~self.done
         short = ended & (self.count < FIT_MIN_WORDS)
@@ -747,23 +742,22 @@ class Acquisition:
         first = update & (self.count == 0)
         predicted = self.phase + self.frequency
         residual = wrap(media - predicted)
-        phase = np.where(first | detection, media, predicted + alpha * residual)
-        frequency = np.where(first | detection, self.frequency, self.frequency + beta * residual)
+        phase = np.where(first, media, predicted + alpha * residual)
+        frequency = np.where(first, self.frequency, self.frequency + beta * residual)
+        frequency = np.clip(frequency, -FREQ_LIMIT, FREQ_LIMIT)
         ahead = phase + frequency * (self.latency + CODE_TO_WORD)
         centre = CODES_PER_BIT * np.round((code + ahead) / CODES_PER_BIT)
-        self.centre = np.where(detection | first, centre, self.centre)
+        self.centre = np.where(first, centre, self.centre)
         self.phase = np.where(update, phase, self.phase)
         self.frequency = np.where(update, frequency, self.frequency)
         self.count = count
-        return update | detection, self.centre - ahead, -frequency
-
+        return update, self.centre - ahead, -frequency
 
     def first_step(self, word, media, code):
-        """Step of the word that started acquisition, toward the bit centre nearest its coarse
-        angle."""
-        detection = (self.start >= 0) & (word == self.start) & (self.hot_from > word + HOT_GUARD_WORDS)
-        coarse = FIRST_STEP_CODES * np.round(media / FIRST_STEP_CODES)
-        ahead = coarse + self.zone * (self.first_latency + CODE_TO_WORD)
+        """Step of the word that started acquisition, toward the bit centre nearest its angle."""
+        clean = self.hot_from > word + HOT_GUARD_WORDS
+        detection = (self.start >= 0) & (word == self.start) & clean
+        ahead = media + self.zone * (self.latency + CODE_TO_WORD)
         centre = CODES_PER_BIT * np.round((code + ahead) / CODES_PER_BIT)
         self.centre = np.where(detection, centre, self.centre)
         return detection, centre - ahead, -self.zone
@@ -922,7 +916,7 @@ def run_loop(sampler, profile, cycles=None, closed=True, device=None, zone_frequ
             kicked_until = np.where(kick, cycle + 1 + CODE_TO_WORD, kicked_until)
             at_limit |= use & (np.abs(loop.integrator) >= FREQ_LIMIT)
         loop.advance(cycle)
-        first_word = cycle - acquisition.first_latency + 1
+        first_word = cycle - acquisition.latency + 1
         if first_word >= 0:
             update, target, integrator = acquisition.first_step(first_word, media[first_word],
                                                                 loop.code)
