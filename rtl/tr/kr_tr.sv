@@ -384,6 +384,7 @@ module kr_tr
       .target       (seq_rx_profile.target),
       .in_valid     (viterbi_valid),
       .in_flag      (flag_line_q[VITERBI_LATENCY-1]),
+      .early_sample (sample_line_q[VITERBI_LATENCY-2]),
       .in_sample    (sample_line_q[VITERBI_LATENCY-1]),
       .in_decision  (viterbi_decision),
       .in_history   (viterbi_history),

@@ -3,7 +3,9 @@
 // We take each word's Viterbi decisions with the four bits before it, look up
 // every lane's ideal sample in a table of the 32 bit patterns of the target,
 // and form the decision errors and the cross products in one stage. The
-// second stage sums the products into the timing error of the word.
+// products of every sample with every target tap are formed a cycle ahead,
+// so a cross product is a signed sum of five of them chosen by the bits. The
+// second stage sums the cross products into the timing error of the word.
 module kr_tr_mm
   import kr_pkg::*;
 #(
@@ -16,6 +18,7 @@ module kr_tr_mm
     input  logic        [TARGET_TAPS-1:0][TARGET_W-1:0] target,
     input  logic                                        in_valid,
     input  logic                                        in_flag,
+    input  logic        [      LANES-1:0][    EQ_W-1:0] early_sample,
     input  logic        [      LANES-1:0][    EQ_W-1:0] in_sample,
     input  logic        [      LANES-1:0]               in_decision,
     input  logic        [TARGET_TAPS-2:0]               in_history,
@@ -32,16 +35,19 @@ module kr_tr_mm
   localparam int unsigned PATTERNS = 1 << TARGET_TAPS;
   localparam int unsigned IDEAL_W = VITERBI_IDEAL_W;
   localparam int unsigned ERROR_W = IDEAL_W + 1;
-  localparam int unsigned PRODUCT_W = EQ_W + IDEAL_W;
-  localparam int unsigned TERM_W = PRODUCT_W + 1;
+  localparam int unsigned TAP_PRODUCT_W = EQ_W + TARGET_W;
+  localparam int unsigned TERM_W = EQ_W + IDEAL_W + 1;
   localparam int unsigned SUM_W = TERM_W + $clog2(LANES);
   localparam int unsigned BITS = HISTORY + LANES;
 
   logic signed [PATTERNS-1:0][IDEAL_W-1:0] table_q;
   logic [BITS-1:0] bits;
   logic signed [LANES-1:0][IDEAL_W-1:0] ideal;
-  logic signed [EQ_W-1:0] last_sample_q;
-  logic signed [IDEAL_W-1:0] last_ideal_q;
+  logic [TARGET_TAPS-1:0][TARGET_W-1:0] tap_q;
+  logic [LANES-1:0][TARGET_TAPS-1:0][TAP_PRODUCT_W-1:0] product_q;
+  logic [TARGET_TAPS-1:0][TAP_PRODUCT_W-1:0] last_product_q;
+  logic [TARGET_TAPS-1:0] last_pattern_q;
+  logic [LANES-1:0][TARGET_TAPS-1:0] pattern;
   logic signed [LANES-1:0][TERM_W-1:0] term_q;
   logic signed [SUM_W-1:0] sum_d;
   logic signed [SUM_W-1:0] scaled_d;
@@ -52,18 +58,20 @@ module kr_tr_mm
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       table_q <= '0;
+      tap_q   <= '0;
     end else if (target_load) begin
+      tap_q <= target;
       for (int unsigned h = 0; h < PATTERNS; h++) begin
         table_q[h] <= ideal_of(TARGET_TAPS'(h));
       end
     end
   end
 
-  function automatic logic signed [IDEAL_W-1:0] ideal_of(input logic [TARGET_TAPS-1:0] pattern);
+  function automatic logic signed [IDEAL_W-1:0] ideal_of(input logic [TARGET_TAPS-1:0] bits_of);
     logic signed [IDEAL_W-1:0] sum;
     sum = '0;
     for (int unsigned m = 0; m < TARGET_TAPS; m++) begin
-      if (pattern[m]) sum = sum + IDEAL_W'(signed'(target[m]));
+      if (bits_of[m]) sum = sum + IDEAL_W'(signed'(target[m]));
       else sum = sum - IDEAL_W'(signed'(target[m]));
     end
     return sum;
@@ -74,27 +82,47 @@ module kr_tr_mm
     for (int unsigned m = 0; m < HISTORY; m++) bits[m] = in_history[HISTORY-1-m];
     for (int unsigned i = 0; i < LANES; i++) bits[HISTORY+i] = in_decision[i];
     for (int unsigned i = 0; i < LANES; i++) begin
-      logic [TARGET_TAPS-1:0] pattern;
-      for (int unsigned m = 0; m < TARGET_TAPS; m++) pattern[m] = bits[HISTORY+i-m];
-      ideal[i] = signed'(table_q[pattern]);
+      for (int unsigned m = 0; m < TARGET_TAPS; m++) pattern[i][m] = bits[HISTORY+i-m];
+      ideal[i] = signed'(table_q[pattern[i]]);
     end
   end
+
+  // Tap products of the word that comes next
+  always_ff @(posedge clk) begin
+    for (int unsigned i = 0; i < LANES; i++) begin
+      for (int unsigned j = 0; j < TARGET_TAPS; j++) begin
+        product_q[i][j] <= TAP_PRODUCT_W'(signed'(early_sample[i])) *
+            TAP_PRODUCT_W'(signed'(tap_q[j]));
+      end
+    end
+  end
+
+  // y[a] yhat[b] as the sum over the taps of +-t_j y[a], signed by the bits of b
+  function automatic logic signed [TERM_W-1:0] cross_of(
+      input logic [TARGET_TAPS-1:0][TAP_PRODUCT_W-1:0] products,
+      input logic [TARGET_TAPS-1:0] signs);
+    logic signed [TERM_W-1:0] sum;
+    sum = '0;
+    for (int unsigned j = 0; j < TARGET_TAPS; j++) begin
+      if (signs[j]) sum = sum + TERM_W'(signed'(products[j]));
+      else sum = sum - TERM_W'(signed'(products[j]));
+    end
+    return sum;
+  endfunction
 
   // Decision errors and cross products. Lane 0 pairs with lane 7 of the
   // previous word.
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      last_sample_q <= signed'(in_sample[LANES-1]);
-      last_ideal_q  <= signed'(ideal[LANES-1]);
-      word_decision <= in_decision;
+      last_product_q <= product_q[LANES-1];
+      last_pattern_q <= pattern[LANES-1];
+      word_decision  <= in_decision;
       for (int unsigned i = 0; i < LANES; i++) begin
         word_error[i] <= saturate(ERROR_W'(signed'(in_sample[i])) - ERROR_W'(signed'(ideal[i])));
         if (i == 0) begin
-          term_q[i] <= TERM_W'(PRODUCT_W'(last_sample_q) * PRODUCT_W'(signed'(ideal[0]))) -
-              TERM_W'(PRODUCT_W'(signed'(in_sample[0])) * PRODUCT_W'(last_ideal_q));
+          term_q[i] <= cross_of(last_product_q, pattern[0]) - cross_of(product_q[0], last_pattern_q);
         end else begin
-          term_q[i] <= TERM_W'(PRODUCT_W'(signed'(in_sample[i-1])) * PRODUCT_W'(signed'(ideal[i]))) -
-              TERM_W'(PRODUCT_W'(signed'(in_sample[i])) * PRODUCT_W'(signed'(ideal[i-1])));
+          term_q[i] <= cross_of(product_q[i-1], pattern[i]) - cross_of(product_q[i], pattern[i-1]);
         end
       end
     end
