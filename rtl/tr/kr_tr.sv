@@ -84,8 +84,10 @@ module kr_tr
   logic loop_run;
   logic loop_track;
   logic use_track_gains;
+  logic [IQ_W-1:0] in_phase_size_q;
+  logic [IQ_W-1:0] quadrature_size_q;
   logic [STRENGTH_W-1:0] strength;
-  logic [ANGLE_LATENCY-1:0] strong_q;
+  logic [ANGLE_LATENCY-2:0] strong_q;
   logic word_hot;
   logic phase_load;
   logic [20:0] phase_target;
@@ -225,15 +227,18 @@ module kr_tr
   // Preamble strength, M = |I| + |Q|, beside the CORDIC. The threshold is
   // compared as it is, because the first preamble words come before the
   // start pulse of the read.
+  always_ff @(posedge clk) begin
+    in_phase_size_q   <= in_phase < 0 ? -in_phase : in_phase;
+    quadrature_size_q <= quadrature < 0 ? -quadrature : quadrature;
+  end
 
-  assign strength = STRENGTH_W'(in_phase < 0 ? -in_phase : in_phase) +
-      STRENGTH_W'(quadrature < 0 ? -quadrature : quadrature);
+  assign strength = STRENGTH_W'(in_phase_size_q) + STRENGTH_W'(quadrature_size_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       strong_q <= '0;
     end else begin
-      strong_q <= {strong_q[ANGLE_LATENCY-2:0], strength >= STRENGTH_W'(acq_detect)};
+      strong_q <= {strong_q[ANGLE_LATENCY-3:0], strength >= STRENGTH_W'(acq_detect)};
     end
   end
 
@@ -263,7 +268,7 @@ module kr_tr
       .fallback_bits  (timing_q.fallback_bits),
       .angle_hot      (angle_hot),
       .word_hot       (word_hot),
-      .word_strong    (strong_q[ANGLE_LATENCY-1]),
+      .word_strong    (strong_q[ANGLE_LATENCY-2]),
       .error_used     (error_used),
       .angle_valid    (angle_valid),
       .angle          (angle),
