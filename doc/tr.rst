@@ -161,8 +161,11 @@ by the count ``n`` of fitted words (1 for word ``s + 1``):
    accumulator <- centre - (p + 11 f),  integrator <- -f
 
 ``p`` is the media phase of the newest fitted word (1/4096 codes, modulo 512
-codes) and ``f`` its drift in 1/4096 codes per word, limited to
-``FREQ_LIMIT``. The centre is chosen for the last time at ``n = 1`` and kept
+codes) and ``f`` its drift in 1/4096 codes per word. The integrator loaded
+from ``f`` is limited to ``FREQ_LIMIT`` as always, but ``f`` itself is not,
+because a limited ``f`` no longer follows the line fit: on cold reads at the
+30% point, limiting it raised the lock losses at +2,000 and -2,000 ppm from 69
+200. The centre is chosen for the last time at ``n = 1`` and kept
 to the end of the read, so the code never jumps between bit centres. The
 gains on a cold read are those of a Kalman filter of phase and frequency with
 an angle variance of 2 codes squared, started on the first angle with a
@@ -470,8 +473,8 @@ measures the RMS timing error over preamble bits 128 to 191.
 =============  ====  =====  ========  =========
 Jitter         Runs  Fails  Median    Worst
 =============  ====  =====  ========  =========
-none           64    0      1.58% T   2.44% T
-2% RMS         64    1      1.93% T   3.33% T
+none           64    0      1.53% T   2.44% T
+2% RMS         64    1      2.05% T   3.33% T
 =============  ====  =====  ========  =========
 
 The one miss (3.33% T at 0.495 T and -2,000 ppm with jitter) comes from the

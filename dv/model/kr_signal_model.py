@@ -744,7 +744,6 @@ class Acquisition:
         residual = wrap(media - predicted)
         phase = np.where(first, media, predicted + alpha * residual)
         frequency = np.where(first, self.frequency, self.frequency + beta * residual)
-        frequency = np.clip(frequency, -FREQ_LIMIT, FREQ_LIMIT)
         ahead = phase + frequency * (self.latency + CODE_TO_WORD)
         centre = CODES_PER_BIT * np.round((code + ahead) / CODES_PER_BIT)
         self.centre = np.where(first, centre, self.centre)
@@ -926,7 +925,9 @@ def run_loop(sampler, profile, cycles=None, closed=True, device=None, zone_frequ
             short = acquisition.fallback.copy()
             update, target, integrator = acquisition.fit(fit_word, media[fit_word], loop.code)
             loop.accumulator = np.where(update, target, loop.accumulator)
-            loop.integrator = np.where(update, integrator, loop.integrator)
+
+            # The fit's own drift is not limited, only the integrator loaded from it
+            loop.set_integrator(np.where(update, integrator, loop.integrator))
             short = acquisition.fallback & ~short
             loop.integrator = np.where(short, -acquisition.frequency, loop.integrator)
         loop.slew()
