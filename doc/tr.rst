@@ -165,8 +165,9 @@ codes) and ``f`` its drift in 1/4096 codes per word. The integrator loaded
 from ``f`` is limited to ``FREQ_LIMIT`` as always, but ``f`` itself is not,
 because a limited ``f`` no longer follows the line fit: on cold reads at the
 30% point, limiting it raised the lock losses at +2,000 and -2,000 ppm from 69
-and 77 to 89 and 103 of 200. The centre is chosen for the last time at ``n = 1`` and kept
-to the end of the read, so the code never jumps between bit centres. The
+and 77 to 89 and 103 of 200. The centre is chosen for the last time at
+``n = 1`` and kept to the end of the read, so the code never jumps between bit
+centres. The
 gains on a cold read are those of a Kalman filter of phase and frequency with
 an angle variance of 2 codes squared, started on the first angle with a
 frequency prior of 16 (codes per word) squared. They are close to the gains of
