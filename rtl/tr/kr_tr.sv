@@ -46,11 +46,16 @@ module kr_tr
   localparam int unsigned BLOCK_COUNT_W = BLOCK_WORDS_W + LANE_COUNT_W;
   localparam int unsigned LOCK_LIMIT = 32;
   localparam int unsigned KICK_LIMIT = 24;
+  localparam int unsigned KICK_ERROR_CODES = 8;
   localparam int unsigned USED_W = 13;
   localparam int unsigned THRESHOLD_W = USED_W + 1;
   localparam int unsigned DOUBLINGS_W = 4;
   localparam logic signed [EQ_W-1:0] LARGE_ERROR = 32;
   localparam int unsigned PD_W = 10;
+  localparam int unsigned ERROR_SUM_W = PD_W + BLOCK_WORDS_W + 1;
+  localparam logic signed [ERROR_SUM_W-1:0] KICK_ERROR_SUM = ERROR_SUM_W'(
+      KICK_ERROR_CODES * 4 << BLOCK_WORDS_W
+  );
   localparam int unsigned PD_LATENCY = VITERBI_LATENCY + 2;
   localparam int unsigned ACQ_DELAY = PI_LATENCY + ANGLE_LATENCY + 1;
   localparam int unsigned TRK_DELAY = PI_LATENCY + FE_LATENCY + PD_LATENCY + 1;
@@ -132,6 +137,10 @@ module kr_tr
   logic [DOUBLINGS_W:0] schedule_kp_shift;
   logic [DOUBLINGS_W+1:0] schedule_ki_shift;
   logic block_end;
+  logic block_end_q;
+  logic block_crowded_q;
+  logic signed [ERROR_SUM_W-1:0] error_sum_q;
+  logic signed [ERROR_SUM_W-1:0] error_sum;
   logic kick;
   logic kicked_q;
   logic [KICK_WAIT_W-1:0] kick_wait_q;
@@ -476,11 +485,36 @@ module kr_tr
   end
 
   // Kick out of the false lock point. The first block of a fallback pull-in
-  // with more than 24 large errors moves the accumulator by half a bit, once
-  // a read. From near half a bit the Mueller-Muller error has a false lock
-  // point about 0.42 T off the bit centre.
-  assign kick = pull_in && !kicked_q && block_end &&
-      monitor_count_q + BLOCK_COUNT_W'(large_errors) > BLOCK_COUNT_W'(KICK_LIMIT);
+  // with more than 24 large errors and a mean Mueller-Muller error under 8
+  // codes moves the accumulator by half a bit, once a read. From near half a
+  // bit the Mueller-Muller error has a false lock point about 0.42 T off the
+  // bit centre, where the errors average to zero, while a pull-in under way
+  // keeps their sign. The error of a block's last word comes a cycle after
+  // its decisions, so the kick is judged a cycle after the block ends.
+  assign error_sum = error_sum_q + (error_used ? ERROR_SUM_W'(pd_error) : '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      block_end_q     <= 1'b0;
+      block_crowded_q <= 1'b0;
+      error_sum_q     <= '0;
+    end else if (loop_sync) begin
+      block_end_q     <= 1'b0;
+      block_crowded_q <= 1'b0;
+      error_sum_q     <= '0;
+    end else begin
+      block_end_q <= block_end;
+      if (block_end) begin
+        block_crowded_q <= monitor_count_q + BLOCK_COUNT_W'(large_errors) >
+            BLOCK_COUNT_W'(KICK_LIMIT);
+      end
+      error_sum_q <= block_end_q ? '0 : error_sum;
+    end
+  end
+
+  // The mean is in quarter codes over 64 words, so the bound is on the sum
+  assign kick = pull_in && !kicked_q && block_end_q && block_crowded_q &&
+      error_sum < KICK_ERROR_SUM && error_sum > -KICK_ERROR_SUM;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -62,7 +62,8 @@ module kr_tr_acq
   localparam int unsigned FRACTION = 12;
   localparam int unsigned PHASE_W = 9 + FRACTION;
   localparam int unsigned WRAP_W = 7 + FRACTION;
-  localparam int unsigned FREQ_W = 18;
+  localparam int unsigned INTEG_W = 18;
+  localparam int unsigned FREQ_W = 24;
   localparam int unsigned GAIN_W = 11;
   localparam int unsigned FIT_W = 5;
   localparam int unsigned QUARTER_W = 9;
@@ -74,6 +75,7 @@ module kr_tr_acq
   localparam logic [10:0] CENTRE_ANGLE = 11'd256;
   localparam logic signed [FREQ_W-1:0] FREQ_MAX = FREQ_W'(FREQ_LIMIT);
   localparam logic signed [FREQ_W-1:0] FREQ_MIN = -FREQ_MAX;
+  localparam logic signed [INTEG_W-1:0] INTEG_MAX = INTEG_W'(FREQ_LIMIT);
 
   // Fit gains in 1/1024 by the count of fitted words, entry n - 1 for word n
   // verilog_format: off
@@ -152,7 +154,7 @@ module kr_tr_acq
   // Media phase of the word, the angle less the code that moved it
   assign media_quarter = QUARTER_W'(angle - CENTRE_ANGLE - {code_effective, 2'b00});
   assign media_phase = PHASE_W'(media_quarter) <<< (FRACTION - 2);
-  assign freq_start = zone_known ? -zone_integ : '0;
+  assign freq_start = zone_known ? -FREQ_W'(zone_integ) : '0;
 
   // Start word and fit
   assign searching = state_q == ST_SEARCH && angle_valid && gate_count_q >= COUNT_W'(ANGLE_LATENCY);
@@ -166,10 +168,12 @@ module kr_tr_acq
     beta  = zone_known ? '0 : BETA_COLD[fitted_q];
   end
 
-  function automatic logic signed [FREQ_W-1:0] freq_limited(input logic signed [FREQ_W:0] value);
-    if (value > (FREQ_W + 1)'(FREQ_MAX)) return FREQ_MAX;
-    if (value < (FREQ_W + 1)'(FREQ_MIN)) return FREQ_MIN;
-    return value[FREQ_W-1:0];
+  // The integrator takes the fitted drift within its limit. The drift itself
+  // runs unlimited, or it would no longer follow the line fit.
+  function automatic logic signed [INTEG_W-1:0] integ_of(input logic signed [FREQ_W-1:0] drift);
+    if (-drift > FREQ_MAX) return INTEG_MAX;
+    if (-drift < FREQ_MIN) return -INTEG_MAX;
+    return INTEG_W'(-drift);
   endfunction
 
   // Gain products rounded half up to 1/4096 codes
@@ -192,7 +196,7 @@ module kr_tr_acq
     freq_d      = freq_start;
     if (state_q == ST_FIT && fitted_q != '0) begin
       fit_phase_d = predicted + PHASE_W'(gain_of(residual, alpha));
-      freq_d = freq_limited((FREQ_W + 1)'(freq_q) + (FREQ_W + 1)'(gain_of(residual, beta)));
+      freq_d = freq_q + FREQ_W'(gain_of(residual, beta));
     end
     ahead = fit_phase_d + PHASE_W'(signed'(freq_d) * signed'(PHASE_W'(AHEAD)));
     centre_d = centre_q;
@@ -235,7 +239,7 @@ module kr_tr_acq
     integ_value = '0;
     if (fit_update) begin
       integ_load  = 1'b1;
-      integ_value = -freq_d;
+      integ_value = integ_of(freq_d);
     end
     if (state_q != ST_LOST && state_d == ST_LOST && (zone_known || fitted_q == '0)) begin
       integ_load  = 1'b1;
