@@ -2,10 +2,11 @@
 //
 // We take each word's Viterbi decisions with the four bits before it, look up
 // every lane's ideal sample in a table of the 32 bit patterns of the target,
-// and form the decision errors and the cross products in one stage. The
-// products of every sample with every target tap are formed a cycle ahead,
-// so a cross product is a signed sum of five of them chosen by the bits. The
-// second stage sums the cross products into the timing error of the word.
+// and form the decision errors and both cross products of every lane in one
+// stage. The products of every sample with every target tap are formed a
+// cycle ahead, so a cross product is a signed sum of five of them chosen by
+// the bits. The second stage sums the cross products into the timing error
+// of the word.
 module kr_tr_mm
   import kr_pkg::*;
 #(
@@ -48,7 +49,8 @@ module kr_tr_mm
   logic [TARGET_TAPS-1:0][TAP_PRODUCT_W-1:0] last_product_q;
   logic [TARGET_TAPS-1:0] last_pattern_q;
   logic [LANES-1:0][TARGET_TAPS-1:0] pattern;
-  logic signed [LANES-1:0][TERM_W-1:0] term_q;
+  logic signed [LANES-1:0][TERM_W-1:0] lead_q;
+  logic signed [LANES-1:0][TERM_W-1:0] lag_q;
   logic signed [SUM_W-1:0] sum_d;
   logic signed [SUM_W-1:0] scaled_d;
   logic [1:0] valid_q;
@@ -120,9 +122,11 @@ module kr_tr_mm
       for (int unsigned i = 0; i < LANES; i++) begin
         word_error[i] <= saturate(ERROR_W'(signed'(in_sample[i])) - ERROR_W'(signed'(ideal[i])));
         if (i == 0) begin
-          term_q[i] <= cross_of(last_product_q, pattern[0]) - cross_of(product_q[0], last_pattern_q);
+          lead_q[i] <= cross_of(last_product_q, pattern[0]);
+          lag_q[i]  <= cross_of(product_q[0], last_pattern_q);
         end else begin
-          term_q[i] <= cross_of(product_q[i-1], pattern[i]) - cross_of(product_q[i], pattern[i-1]);
+          lead_q[i] <= cross_of(product_q[i-1], pattern[i]);
+          lag_q[i]  <= cross_of(product_q[i], pattern[i-1]);
         end
       end
     end
@@ -139,7 +143,9 @@ module kr_tr_mm
   // Sum, scale to quarter codes and saturate
   always_comb begin
     sum_d = '0;
-    for (int unsigned i = 0; i < LANES; i++) sum_d = sum_d + SUM_W'(signed'(term_q[i]));
+    for (int unsigned i = 0; i < LANES; i++) begin
+      sum_d = sum_d + SUM_W'(signed'(lead_q[i])) - SUM_W'(signed'(lag_q[i]));
+    end
     scaled_d = sum_d >>> MM_SHIFT;
   end
 
