@@ -46,6 +46,8 @@ module kr_tr
   localparam int unsigned BLOCK_COUNT_W = BLOCK_WORDS_W + LANE_COUNT_W;
   localparam int unsigned LOCK_LIMIT = 32;
   localparam int unsigned KICK_LIMIT = 24;
+  localparam int unsigned TARGET_QUIET = VITERBI_STAGES - 3;
+  localparam int unsigned QUIET_W = $clog2(TARGET_QUIET + 1);
   localparam int unsigned KICK_ERROR_CODES = 8;
   localparam int unsigned USED_W = 13;
   localparam int unsigned THRESHOLD_W = USED_W + 1;
@@ -103,6 +105,11 @@ module kr_tr
   logic [3:0] ki_shift;
   logic [PI_W+1:0] code_acq_effective;
   logic [PI_W+1:0] code;
+  logic target_pending_q;
+  logic [TARGET_TAPS-1:0][TARGET_W-1:0] target_q;
+  logic [QUIET_W-1:0] quiet_q;
+  logic viterbi_load;
+  logic [VITERBI_LATENCY-1:0] ideal_load_q;
   logic [VITERBI_LATENCY-1:0][LANES-1:0][EQ_W-1:0] sample_line_q;
   logic [VITERBI_LATENCY-1:0] flag_line_q;
   logic viterbi_valid;
@@ -364,12 +371,39 @@ module kr_tr
     end
   end
 
+  // Target of the decisions. At full rate a read starts while the last
+  // read's final words are still in the Viterbi window, so the new target
+  // waits until the window has seen no word for TARGET_QUIET cycles, which
+  // still comes before the new read's first word. The ideal-sample table
+  // follows once those last words have left the window.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      target_pending_q <= 1'b0;
+      target_q         <= '0;
+      quiet_q          <= QUIET_W'(TARGET_QUIET);
+      ideal_load_q     <= '0;
+    end else begin
+      if (seq_rx_start) begin
+        target_pending_q <= 1'b1;
+        target_q         <= seq_rx_profile.target;
+      end else if (viterbi_load) begin
+        target_pending_q <= 1'b0;
+      end
+      if (fe_eq_valid) quiet_q <= '0;
+      else if (quiet_q != QUIET_W'(TARGET_QUIET)) quiet_q <= quiet_q + 1'b1;
+      ideal_load_q <= {ideal_load_q[VITERBI_LATENCY-2:0], viterbi_load};
+    end
+  end
+
+  assign viterbi_load = target_pending_q && !seq_rx_start && !fe_eq_valid &&
+      quiet_q == QUIET_W'(TARGET_QUIET);
+
   // Decisions. The samples and flags wait beside the Viterbi window.
   kr_tr_viterbi u_viterbi (
       .clk         (clk),
       .rst_n       (rst_n),
-      .target_load (seq_rx_start),
-      .target      (seq_rx_profile.target),
+      .target_load (viterbi_load),
+      .target      (target_q),
       .in_valid    (fe_eq_valid),
       .in_sample   (fe_eq_sample),
       .out_valid   (viterbi_valid),
@@ -394,8 +428,8 @@ module kr_tr
   ) u_mm (
       .clk          (clk),
       .rst_n        (rst_n),
-      .target_load  (seq_rx_start),
-      .target       (seq_rx_profile.target),
+      .target_load  (ideal_load_q[VITERBI_LATENCY-1]),
+      .target       (target_q),
       .in_valid     (viterbi_valid),
       .in_flag      (flag_line_q[VITERBI_LATENCY-1]),
       .early_sample (sample_line_q[VITERBI_LATENCY-2]),

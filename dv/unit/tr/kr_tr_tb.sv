@@ -9,8 +9,9 @@ module kr_tr_tb #(
 
   localparam int CH_PERIOD = 2083;
   localparam int FE_LATENCY = 12;
-  // The Viterbi takes a new target only once the last read's words are out
-  localparam int READ_GAP = FE_LATENCY + VITERBI_LATENCY;
+  // The gate stays low for 12 cycles between reads, as at full rate, so that
+  // a read starts while the last read's words are still in the Viterbi window
+  localparam int READ_GAP = 11;
   localparam int EQ_TAPS = 12;
   localparam int EQ_LEAD = 3;
   localparam int HISTORY = 32;
