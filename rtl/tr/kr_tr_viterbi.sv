@@ -89,6 +89,7 @@ module kr_tr_viterbi
         .STAGE(s)
     ) u_stage (
         .clk       (clk),
+        .rst_n     (rst_n),
         .ideal     (ideal_q),
         .sample    (stage_sample[s]),
         .metric    (metric[s]),

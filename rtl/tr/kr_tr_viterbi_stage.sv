@@ -12,6 +12,10 @@ module kr_tr_viterbi_stage
     parameter int unsigned STAGE = 0
 ) (
     input  logic                                                     clk,
+    // verilator lint_off UNUSEDSIGNAL
+    // The stage keeps no control state, only its bound checker reads the reset
+    input  logic                                                     rst_n,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic [     VITERBI_HYPOTHESES-1:0][ VITERBI_IDEAL_W-1:0] ideal,
     input  logic [VITERBI_STEPS_PER_STAGE-1:0][            EQ_W-1:0] sample,
     input  logic [         VITERBI_STATES-1:0][VITERBI_METRIC_W-1:0] metric,
