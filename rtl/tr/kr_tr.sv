@@ -22,7 +22,7 @@ module kr_tr
     input  rx_cmd_t                               seq_rx_cmd,
     input  profile_t                              seq_rx_profile,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic     [    ADC_W+2:0]              acq_detect,
+    input  logic     [      ADC_W+2:0]            acq_detect,
     input  logic     [ZONE_FREQ_W-1:0]            seq_rx_freq,
     input  logic                                  seq_rx_freq_known,
     input  logic                                  fe_eq_valid,
@@ -271,10 +271,10 @@ module kr_tr
   );
 
   kr_tr_acq #(
-      .PI_LATENCY (PI_LATENCY),
+      .PI_LATENCY(PI_LATENCY),
       .ANGLE_LATENCY(ANGLE_LATENCY),
       .TRK_LATENCY(FE_LATENCY + PD_LATENCY),
-      .FREQ_LIMIT (FREQ_LIMIT)
+      .FREQ_LIMIT(FREQ_LIMIT)
   ) u_acq (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -449,9 +449,9 @@ module kr_tr
   // moved code took effect are dropped, or the loop would undo the move.
   assign error_used = loop_track && mm_valid && !mm_flag && kick_wait_q == '0;
 
-  assign pd_valid = error_used;
+  assign pd_valid   = error_used;
 
-  assign pd_error = mm_error;
+  assign pd_error   = mm_error;
 
   kr_tr_loop #(
       .PD_W      (PD_W),

@@ -148,7 +148,7 @@ module kr_tr_acq
     end
   end
 
-  assign angle_word  = gate_count_q - COUNT_W'(ANGLE_LATENCY);
+  assign angle_word = gate_count_q - COUNT_W'(ANGLE_LATENCY);
   assign track_cycle = start_word_q + TRACK_AFTER + COUNT_W'(TRK_LATENCY - 1);
 
   // Media phase of the word, the angle less the code that moved it

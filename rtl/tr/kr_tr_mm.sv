@@ -29,7 +29,7 @@ module kr_tr_mm
     output logic        [      LANES-1:0][    EQ_W-1:0] word_error,
     output logic                                        pd_valid,
     output logic                                        pd_flag,
-    output logic signed [           PD_W-1:0]           pd_error
+    output logic signed [       PD_W-1:0]               pd_error
 );
 
   localparam int unsigned HISTORY = TARGET_TAPS - 1;

@@ -216,10 +216,10 @@ module kr_tr_tb #(
   // specification, for the start word that acquisition should take
   localparam int START_LIMIT = 10;
   localparam int ACQ_DETECT_DEFAULT = 100;
-  int  word_index;
-  bit  gate_seen;
-  int  word_strength[START_LIMIT];
-  bit  word_is_hot[START_LIMIT];
+  int word_index;
+  bit gate_seen;
+  int word_strength[START_LIMIT];
+  bit word_is_hot  [START_LIMIT];
 
   function automatic int expected_start();
     for (int n = 0; n < START_LIMIT; n++) begin
@@ -278,8 +278,10 @@ module kr_tr_tb #(
         while (k < 15 && schedule_used >= step * ((1 << (k + 1)) - 1)) k++;
         kp_expected = int'(seq_rx_profile.acq_kp_shift) + k;
         ki_expected = int'(seq_rx_profile.acq_ki_shift) + 2 * k;
-        if (kp_expected > int'(seq_rx_profile.trk_kp_shift)) kp_expected = seq_rx_profile.trk_kp_shift;
-        if (ki_expected > int'(seq_rx_profile.trk_ki_shift)) ki_expected = seq_rx_profile.trk_ki_shift;
+        if (kp_expected > int'(seq_rx_profile.trk_kp_shift))
+          kp_expected = seq_rx_profile.trk_kp_shift;
+        if (ki_expected > int'(seq_rx_profile.trk_ki_shift))
+          ki_expected = seq_rx_profile.trk_ki_shift;
         if (int'(dut.kp_shift) != kp_expected || int'(dut.ki_shift) != ki_expected) begin
           if (schedule_mismatches < 4) begin
             $display("schedule  %0d used errors: shifts %0d %0d, expected %0d %0d", schedule_used,
@@ -298,14 +300,14 @@ module kr_tr_tb #(
   task automatic sector_run(input real phase, input real ppm, input real jitter, input real snr_db);
     real rms;
     plant.awgn_on = snr_db > 0.0;
-    plant.snr_db  = snr_db;
+    plant.snr_db = snr_db;
     schedule_checked = 0;
     schedule_changes = 0;
     schedule_mismatches = 0;
     read_sector(phase, ppm, jitter, SECTOR_CYCLES + 8);
     plant.awgn_on = 1'b0;
-    $display("schedule  %0d cycles checked, %0d Kp shift changes, %0d mismatches", schedule_checked,
-             schedule_changes, schedule_mismatches);
+    $display("schedule  %0d cycles checked, %0d Kp shift changes, %0d mismatches",
+             schedule_checked, schedule_changes, schedule_mismatches);
     if (schedule_mismatches != 0 || schedule_changes < 2) begin
       errors++;
       $error("the gain schedule did not follow its rule through the sector");
@@ -661,8 +663,8 @@ module kr_tr_tb #(
   // near half a bit must be kicked out of it, once.
   task automatic kick_test();
     real rms_data;
-    seq_rx_freq           = '0;
-    seq_rx_freq_known     = 1'b0;
+    seq_rx_freq       = '0;
+    seq_rx_freq_known = 1'b0;
     read_sector(0.0, 2000.0, 2.0, SECTOR_CYCLES + 8);
     seq_rx_freq_known     = 1'b1;
     seq_rx_freq           = writeback_value;
