@@ -31,8 +31,6 @@ DEFAULT_TARGET = (16, 32, 0, -32, -16)
 # Acquisition: cycles from a raw word on the port to the first code that reflects it, words
 # fitted from the start word, and the first word whose Mueller-Muller error the loop takes
 ACQ_LATENCY = 4
-FIRST_STEP_LATENCY = 4
-FIRST_STEP_CODES = 1
 ACQ_FIT_WORDS = 21
 MM_FIRST_WORD = 24
 HOT_FACTOR = 2
@@ -63,6 +61,7 @@ MONITOR_ERROR = 32
 MONITOR_WORDS = 64
 MONITOR_LIMIT = 32
 KICK_LIMIT = 24
+KICK_ERROR = 8.0
 
 # Sector layout
 PREAMBLE_BITS = 192
@@ -687,12 +686,10 @@ class TimingLoop:
 class Acquisition:
     """Preamble detection and the least-squares phase and frequency fit, batched over runs."""
 
-    def __init__(self, profile, runs, zone_frequency=None, latency=ACQ_LATENCY,
-                 first_latency=FIRST_STEP_LATENCY):
+    def __init__(self, profile, runs, zone_frequency=None, latency=ACQ_LATENCY):
         self.profile = profile
         self.runs = runs
         self.latency = latency
-        self.first_latency = first_latency
         self.known = zone_frequency is not None
         self.zone = np.broadcast_to(np.asarray(0.0 if zone_frequency is None else zone_frequency,
                                                dtype=np.float64), (runs,)).copy()
@@ -730,7 +727,6 @@ class Acquisition:
         the bit centre once more at its first angle and keeps it from then on.
         """
         clean = self.hot_from > word + HOT_GUARD_WORDS
-        detection = np.zeros(self.runs, dtype=bool)
         inside = (self.start >= 0) & (word > self.start) & (word <= self.start + ACQ_FIT_WORDS)
         ended = inside & ~clean & ~self.done
         short = ended & (self.count < FIT_MIN_WORDS)
@@ -746,23 +742,21 @@ class Acquisition:
         first = update & (self.count == 0)
         predicted = self.phase + self.frequency
         residual = wrap(media - predicted)
-        phase = np.where(first | detection, media, predicted + alpha * residual)
-        frequency = np.where(first | detection, self.frequency, self.frequency + beta * residual)
+        phase = np.where(first, media, predicted + alpha * residual)
+        frequency = np.where(first, self.frequency, self.frequency + beta * residual)
         ahead = phase + frequency * (self.latency + CODE_TO_WORD)
         centre = CODES_PER_BIT * np.round((code + ahead) / CODES_PER_BIT)
-        self.centre = np.where(detection | first, centre, self.centre)
+        self.centre = np.where(first, centre, self.centre)
         self.phase = np.where(update, phase, self.phase)
         self.frequency = np.where(update, frequency, self.frequency)
         self.count = count
-        return update | detection, self.centre - ahead, -frequency
-
+        return update, self.centre - ahead, -frequency
 
     def first_step(self, word, media, code):
-        """Step of the word that started acquisition, toward the bit centre nearest its coarse
-        angle."""
-        detection = (self.start >= 0) & (word == self.start) & (self.hot_from > word + HOT_GUARD_WORDS)
-        coarse = FIRST_STEP_CODES * np.round(media / FIRST_STEP_CODES)
-        ahead = coarse + self.zone * (self.first_latency + CODE_TO_WORD)
+        """Step of the word that started acquisition, toward the bit centre nearest its angle."""
+        clean = self.hot_from > word + HOT_GUARD_WORDS
+        detection = (self.start >= 0) & (word == self.start) & clean
+        ahead = media + self.zone * (self.latency + CODE_TO_WORD)
         centre = CODES_PER_BIT * np.round((code + ahead) / CODES_PER_BIT)
         self.centre = np.where(detection, centre, self.centre)
         return detection, centre - ahead, -self.zone
@@ -830,6 +824,7 @@ def run_loop(sampler, profile, cycles=None, closed=True, device=None, zone_frequ
     media = {}
     used = np.zeros(runs, dtype=np.int64)
     block_count = np.zeros(runs, dtype=np.int64)
+    block_error = np.zeros(runs)
     monitor_lost = np.zeros(runs, dtype=bool)
     at_limit = np.zeros(runs, dtype=bool)
     kicked_until = np.full(runs, -1, dtype=np.int64)
@@ -887,7 +882,12 @@ def run_loop(sampler, profile, cycles=None, closed=True, device=None, zone_frequ
                 word >= acquisition.start + MM_FIRST_WORD)
             # Words sampled before a kick took effect would see the kick as an error
             use = use & tracking & (word > kicked_until)
-            shifts = tracking_gear(used, acquisition.fallback, pull_shifts, tracking_shifts,
+            # A read that knows its zone frequency starts tracking at the tracking shifts, except
+            # for the phase pull-in of a fallback
+            warm = acquisition.known & ~acquisition.fallback
+            start_shifts = tuple(np.where(warm, track, pull)
+                                 for pull, track in zip(pull_shifts, tracking_shifts))
+            shifts = tracking_gear(used, acquisition.fallback, start_shifts, tracking_shifts,
                                    pull_words, fallback_words)
             loop.form(cycle, mm, word, mm_delay, shifts, use=use)
             mm_used[:, word] = use
@@ -898,21 +898,24 @@ def run_loop(sampler, profile, cycles=None, closed=True, device=None, zone_frequ
             large = np.count_nonzero(np.abs(equalized[:, lanes] - ideals[:, lanes]) >= MONITOR_ERROR,
                                      axis=1)
             block_count = np.where(use, block_count + large, block_count)
+            block_error = np.where(use, block_error + mm, block_error)
             closing = use & (used % MONITOR_WORDS == 0)
             tripped = closing & (block_count > MONITOR_LIMIT)
             block_count_closed = block_count.copy()
             monitor_lost |= tripped
             block_count = np.where(closing, 0, block_count)
+            block_mean = block_error / MONITOR_WORDS
+            block_error = np.where(closing, 0.0, block_error)
 
             # A fallback pull-in that trips the monitor sits on a false lock point near half a
             # bit, where the decisions agree with the shifted samples, so it is moved by half a bit
-            kick = (closing & (block_count_closed > KICK_LIMIT) & acquisition.fallback
-                    & (used <= fallback_words) & (kicked_until < 0))
+            kick = (closing & (block_count_closed > KICK_LIMIT) & (np.abs(block_mean) < KICK_ERROR)
+                    & acquisition.fallback & (used <= fallback_words) & (kicked_until < 0))
             loop.accumulator = np.where(kick, loop.accumulator + CODES_PER_BIT / 2, loop.accumulator)
             kicked_until = np.where(kick, cycle + 1 + CODE_TO_WORD, kicked_until)
             at_limit |= use & (np.abs(loop.integrator) >= FREQ_LIMIT)
         loop.advance(cycle)
-        first_word = cycle - acquisition.first_latency + 1
+        first_word = cycle - acquisition.latency + 1
         if first_word >= 0:
             update, target, integrator = acquisition.first_step(first_word, media[first_word],
                                                                 loop.code)
@@ -922,7 +925,9 @@ def run_loop(sampler, profile, cycles=None, closed=True, device=None, zone_frequ
             short = acquisition.fallback.copy()
             update, target, integrator = acquisition.fit(fit_word, media[fit_word], loop.code)
             loop.accumulator = np.where(update, target, loop.accumulator)
-            loop.integrator = np.where(update, integrator, loop.integrator)
+
+            # The fit's own drift is not limited, only the integrator loaded from it
+            loop.set_integrator(np.where(update, integrator, loop.integrator))
             short = acquisition.fallback & ~short
             loop.integrator = np.where(short, -acquisition.frequency, loop.integrator)
         loop.slew()

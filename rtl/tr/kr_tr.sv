@@ -1,17 +1,16 @@
 // Timing recovery: zero-phase start, Mueller-Muller tracking loop and PI code
 //
 // Each ADC word is correlated with the period-4 preamble and its angle taken
-// by a pipelined CORDIC. The acquisition control steps the PI code from the
-// first preamble words and loads the frequency, then the second-order loop
-// runs on the preamble angles and, from the acquisition length on, on the
-// Mueller-Muller error of the equalized samples against tentative decisions.
+// by a pipelined CORDIC. A fit of the preamble angles sets the PI code and
+// the loop frequency word by word, and past the preamble the second-order loop
+// tracks on the Mueller-Muller error of the equalized samples against the
+// windowed Viterbi's decisions.
 module kr_tr
   import kr_pkg::*;
 #(
     parameter int unsigned FE_LATENCY = 12,
     parameter int unsigned PI_LATENCY = 6,
-    parameter int unsigned FREQ_LIMIT = 10240,
-    parameter int DOUBT_LIMIT = 24
+    parameter int unsigned FREQ_LIMIT = 10240
 ) (
     input  logic                                  clk,
     input  logic                                  rst_n,
@@ -23,6 +22,7 @@ module kr_tr
     input  rx_cmd_t                               seq_rx_cmd,
     input  profile_t                              seq_rx_profile,
     // verilator lint_on UNUSEDSIGNAL
+    input  logic     [      ADC_W+2:0]            acq_detect,
     input  logic     [ZONE_FREQ_W-1:0]            seq_rx_freq,
     input  logic                                  seq_rx_freq_known,
     input  logic                                  fe_eq_valid,
@@ -37,18 +37,32 @@ module kr_tr
 );
 
   localparam int unsigned IQ_W = ADC_W + 3;
+  localparam int unsigned STRENGTH_W = IQ_W + 1;
+  localparam int unsigned ANGLE_LATENCY = 3;
   localparam int unsigned RAW_SUM_W = ADC_W + 4;
-  localparam int unsigned HOT_DEPTH = 3;
+  localparam int unsigned HOT_DEPTH = 2;
   localparam int unsigned BLOCK_WORDS_W = 6;
   localparam int unsigned LANE_COUNT_W = $clog2(LANES + 1);
   localparam int unsigned BLOCK_COUNT_W = BLOCK_WORDS_W + LANE_COUNT_W;
-  localparam int unsigned LOCK_LIMIT = 64;
+  localparam int unsigned LOCK_LIMIT = 32;
+  localparam int unsigned KICK_LIMIT = 24;
+  localparam int unsigned TARGET_QUIET = VITERBI_STAGES - 3;
+  localparam int unsigned QUIET_W = $clog2(TARGET_QUIET + 1);
+  localparam int unsigned KICK_ERROR_CODES = 8;
+  localparam int unsigned USED_W = 13;
+  localparam int unsigned THRESHOLD_W = USED_W + 1;
+  localparam int unsigned DOUBLINGS_W = 4;
   localparam logic signed [EQ_W-1:0] LARGE_ERROR = 32;
   localparam int unsigned PD_W = 10;
-  localparam int unsigned PD_LATENCY = 6;
-  localparam int unsigned ACQ_DELAY = PI_LATENCY + 5;
+  localparam int unsigned ERROR_SUM_W = PD_W + BLOCK_WORDS_W + 1;
+  localparam logic signed [ERROR_SUM_W-1:0] KICK_ERROR_SUM = ERROR_SUM_W'(
+      KICK_ERROR_CODES * 4 << BLOCK_WORDS_W
+  );
+  localparam int unsigned PD_LATENCY = VITERBI_LATENCY + 2;
+  localparam int unsigned ACQ_DELAY = PI_LATENCY + ANGLE_LATENCY + 1;
   localparam int unsigned TRK_DELAY = PI_LATENCY + FE_LATENCY + PD_LATENCY + 1;
-  localparam logic signed [EQ_W-1:0] DOUBT = EQ_W'(DOUBT_LIMIT);
+  localparam int unsigned KICK_WAIT = TRK_DELAY + 1;
+  localparam int unsigned KICK_WAIT_W = $clog2(KICK_WAIT + 1);
 
   typedef struct packed {
     logic [3:0]  acq_kp_shift;
@@ -77,27 +91,34 @@ module kr_tr
   logic loop_run;
   logic loop_track;
   logic use_track_gains;
-  logic use_mm;
-  logic iq_valid;
-  logic signed [PD_W-1:0] iq_error;
-  logic step_valid;
-  logic [20:0] step_target;
+  logic [IQ_W-1:0] in_phase_size_q;
+  logic [IQ_W-1:0] quadrature_size_q;
+  logic [STRENGTH_W-1:0] strength;
+  logic [ANGLE_LATENCY-2:0] strong_q;
+  logic word_hot;
+  logic phase_load;
+  logic [20:0] phase_target;
   logic integ_load;
   logic signed [17:0] integ_value;
   logic receiving;
-  logic gain_boost;
-  logic [3:0] boost_kp_shift;
-  logic [3:0] boost_ki_shift;
   logic [3:0] kp_shift;
   logic [3:0] ki_shift;
   logic [PI_W+1:0] code_acq_effective;
-  logic dfe_valid;
-  logic dfe_flag;
-  logic slicer_doubt;
-  logic [LANES-1:0] dfe_decision;
-  logic [LANES-1:0][EQ_W-1:0] dfe_error;
-  logic signed [LANES-1:0][EQ_W-1:0] ideal_sample;
-  logic signed [LANES-1:0][EQ_W-1:0] delayed_sample;
+  logic [PI_W+1:0] code;
+  logic target_pending_q;
+  logic [TARGET_TAPS-1:0][TARGET_W-1:0] target_q;
+  logic [QUIET_W-1:0] quiet_q;
+  logic viterbi_load;
+  logic [VITERBI_LATENCY-1:0] ideal_load_q;
+  logic [VITERBI_LATENCY-1:0][LANES-1:0][EQ_W-1:0] sample_line_q;
+  logic [VITERBI_LATENCY-1:0] flag_line_q;
+  logic viterbi_valid;
+  logic [LANES-1:0] viterbi_decision;
+  logic [TARGET_TAPS-2:0] viterbi_history;
+  logic word_valid;
+  logic word_flag;
+  logic [LANES-1:0] word_decision;
+  logic [LANES-1:0][EQ_W-1:0] word_error;
   logic mm_valid;
   logic mm_flag;
   logic signed [PD_W-1:0] mm_error;
@@ -109,6 +130,27 @@ module kr_tr
   logic integ_at_limit;
   logic track_end;
   logic estimate_lost;
+  logic pull_in;
+  logic fell_back_q;
+  logic scheduled;
+  logic error_used;
+  logic [USED_W-1:0] used_q;
+  logic [THRESHOLD_W-1:0] threshold_q;
+  logic [THRESHOLD_W:0] threshold_next;
+  logic [DOUBLINGS_W-1:0] doublings_q;
+  logic [DOUBLINGS_W:0] doublings;
+  logic [THRESHOLD_W-1:0] step_words;
+  logic threshold_reached;
+  logic [DOUBLINGS_W:0] schedule_kp_shift;
+  logic [DOUBLINGS_W+1:0] schedule_ki_shift;
+  logic block_end;
+  logic block_end_q;
+  logic block_crowded_q;
+  logic signed [ERROR_SUM_W-1:0] error_sum_q;
+  logic signed [ERROR_SUM_W-1:0] error_sum;
+  logic kick;
+  logic kicked_q;
+  logic [KICK_WAIT_W-1:0] kick_wait_q;
   logic [LANE_COUNT_W-1:0] large_errors;
   logic monitor_word;
   logic [BLOCK_WORDS_W-1:0] monitor_words_q;
@@ -179,6 +221,7 @@ module kr_tr
   end
 
   assign angle_hot = hot_q[HOT_DEPTH-1] | hot_q[HOT_DEPTH-2];
+  assign word_hot  = hot_q[HOT_DEPTH-1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -197,6 +240,24 @@ module kr_tr
   assign quadrature = IQ_W'(signed'(adc_sample[3])) - IQ_W'(signed'(adc_sample[1])) +
       IQ_W'(signed'(adc_sample[7])) - IQ_W'(signed'(adc_sample[5]));
 
+  // Preamble strength, M = |I| + |Q|, beside the CORDIC. The threshold is
+  // compared as it is, because the first preamble words come before the
+  // start pulse of the read.
+  always_ff @(posedge clk) begin
+    in_phase_size_q   <= in_phase < 0 ? -in_phase : in_phase;
+    quadrature_size_q <= quadrature < 0 ? -quadrature : quadrature;
+  end
+
+  assign strength = STRENGTH_W'(in_phase_size_q) + STRENGTH_W'(quadrature_size_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      strong_q <= '0;
+    end else begin
+      strong_q <= {strong_q[ANGLE_LATENCY-3:0], strength >= STRENGTH_W'(acq_detect)};
+    end
+  end
+
   kr_tr_cordic #(
       .IN_W(IQ_W)
   ) u_cordic (
@@ -209,22 +270,26 @@ module kr_tr
       .out_angle(angle)
   );
 
-  // Tracking waits for the Mueller-Muller error of the second word past the
-  // acquisition length, so the slicer has left the preamble behind
-  kr_tr_acq u_acq (
+  kr_tr_acq #(
+      .PI_LATENCY(PI_LATENCY),
+      .ANGLE_LATENCY(ANGLE_LATENCY),
+      .TRK_LATENCY(FE_LATENCY + PD_LATENCY),
+      .FREQ_LIMIT(FREQ_LIMIT)
+  ) u_acq (
       .clk            (clk),
       .rst_n          (rst_n),
       .read_gate      (read_gate),
       .seq_rx_start   (seq_rx_start),
       .seq_rx_replay  (seq_rx_cmd.replay),
-      .acq_bits       (seq_rx_start ? seq_rx_profile.acq_bits : timing_q.acq_bits),
       .fallback_bits  (timing_q.fallback_bits),
       .angle_hot      (angle_hot),
-      .error_used     (use_mm && mm_valid && !mm_flag),
+      .word_hot       (word_hot),
+      .word_strong    (strong_q[ANGLE_LATENCY-2]),
+      .error_used     (error_used),
       .angle_valid    (angle_valid),
       .angle          (angle),
+      .code           (code),
       .code_effective (code_acq_effective),
-      .mm_warmup      (6'(FE_LATENCY + PD_LATENCY - 2)),
       .zone_known     (zone_known_q),
       .zone_integ     (zone_integ_q),
       .loop_sync      (loop_sync),
@@ -232,74 +297,161 @@ module kr_tr
       .loop_run       (loop_run),
       .loop_track     (loop_track),
       .use_track_gains(use_track_gains),
-      .use_mm         (use_mm),
-      .iq_valid       (iq_valid),
-      .iq_error       (iq_error),
-      .step_valid     (step_valid),
-      .step_target    (step_target),
+      .phase_load     (phase_load),
+      .phase_target   (phase_target),
       .integ_load     (integ_load),
       .integ_value    (integ_value),
       .receiving      (receiving),
-      .gain_boost     (gain_boost),
-      .boost_kp_shift (boost_kp_shift),
-      .boost_ki_shift (boost_ki_shift),
       .track_end      (track_end),
-      .estimate_lost  (estimate_lost)
+      .estimate_lost  (estimate_lost),
+      .pull_in        (pull_in)
   );
 
-  // Loop gains, never below the schedule's while the estimate builds up
-  always_comb begin
-    kp_shift = use_track_gains ? timing_q.trk_kp_shift : timing_q.acq_kp_shift;
-    ki_shift = use_track_gains ? timing_q.trk_ki_shift : timing_q.acq_ki_shift;
-    if (gain_boost && boost_kp_shift < kp_shift) kp_shift = boost_kp_shift;
-    if (gain_boost && boost_ki_shift < ki_shift) ki_shift = boost_ki_shift;
+  // Gain schedule. The shifts grow by one and two each time the count of
+  // used errors reaches step (2^k - 1), with the step the acquisition length
+  // in words. The next threshold is twice the last plus one step, and the
+  // threshold just reached counts at once.
+  assign step_words = THRESHOLD_W'(timing_q.acq_bits >> 3);
+  assign threshold_next = {threshold_q, 1'b0} + (THRESHOLD_W + 1)'(step_words);
+  assign threshold_reached = THRESHOLD_W'(used_q) >= threshold_q && doublings_q != '1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      used_q      <= '0;
+      threshold_q <= '0;
+      doublings_q <= '0;
+    end else if (!use_track_gains) begin
+      used_q      <= '0;
+      threshold_q <= step_words;
+      doublings_q <= '0;
+    end else begin
+      if (error_used && used_q != '1) used_q <= used_q + 1'b1;
+      if (threshold_reached) begin
+        doublings_q <= doublings_q + 1'b1;
+        threshold_q <= threshold_next[THRESHOLD_W] ? '1 : threshold_next[THRESHOLD_W-1:0];
+      end
+    end
   end
 
-  kr_tr_dfe u_dfe (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .target_load   (seq_rx_start),
-      .target        (seq_rx_profile.target),
-      .in_valid      (fe_eq_valid),
-      .in_flag       (fe_ta_flag),
-      .in_sample     (fe_eq_sample),
-      .out_valid     (dfe_valid),
-      .out_flag      (dfe_flag),
-      .out_decision  (dfe_decision),
-      .out_error     (dfe_error),
-      .ideal_sample  (ideal_sample),
-      .delayed_sample(delayed_sample)
+  assign doublings = (DOUBLINGS_W + 1)'(doublings_q) + (DOUBLINGS_W + 1)'(threshold_reached);
+  assign schedule_kp_shift = (DOUBLINGS_W + 1)'(timing_q.acq_kp_shift) + doublings;
+  assign schedule_ki_shift = (DOUBLINGS_W + 2)'(timing_q.acq_ki_shift) +
+      (DOUBLINGS_W + 2)'({doublings, 1'b0});
+
+  // Loop gains. A cold read follows the schedule, and a read with the zone
+  // frequency known tracks with the tracking shifts from its first error. A
+  // fallback pulls in the phase alone with the pull-in Kp shift and the
+  // tracking Ki shift, then tracks with no schedule.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fell_back_q <= 1'b0;
+    end else if (loop_sync) begin
+      fell_back_q <= 1'b0;
+    end else if (pull_in) begin
+      fell_back_q <= 1'b1;
+    end
+  end
+
+  assign scheduled = !fell_back_q && !zone_known_q && step_words != '0;
+
+  always_comb begin
+    kp_shift = timing_q.acq_kp_shift;
+    ki_shift = timing_q.acq_ki_shift;
+    if (pull_in) begin
+      ki_shift = timing_q.trk_ki_shift;
+    end else if (use_track_gains) begin
+      kp_shift = timing_q.trk_kp_shift;
+      ki_shift = timing_q.trk_ki_shift;
+      if (scheduled && schedule_kp_shift < (DOUBLINGS_W + 1)'(timing_q.trk_kp_shift)) begin
+        kp_shift = schedule_kp_shift[3:0];
+      end
+      if (scheduled && schedule_ki_shift < (DOUBLINGS_W + 2)'(timing_q.trk_ki_shift)) begin
+        ki_shift = schedule_ki_shift[3:0];
+      end
+    end
+  end
+
+  // Target of the decisions. At full rate a read starts while the last
+  // read's final words are still in the Viterbi window, so the new target
+  // waits until the window has seen no word for TARGET_QUIET cycles, which
+  // still comes before the new read's first word. The ideal-sample table
+  // follows once those last words have left the window.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      target_pending_q <= 1'b0;
+      target_q         <= '0;
+      quiet_q          <= QUIET_W'(TARGET_QUIET);
+      ideal_load_q     <= '0;
+    end else begin
+      if (seq_rx_start) begin
+        target_pending_q <= 1'b1;
+        target_q         <= seq_rx_profile.target;
+      end else if (viterbi_load) begin
+        target_pending_q <= 1'b0;
+      end
+      if (fe_eq_valid) quiet_q <= '0;
+      else if (quiet_q != QUIET_W'(TARGET_QUIET)) quiet_q <= quiet_q + 1'b1;
+      ideal_load_q <= {ideal_load_q[VITERBI_LATENCY-2:0], viterbi_load};
+    end
+  end
+
+  assign viterbi_load = target_pending_q && !seq_rx_start && !fe_eq_valid &&
+      quiet_q == QUIET_W'(TARGET_QUIET);
+
+  // Decisions. The samples and flags wait beside the Viterbi window.
+  kr_tr_viterbi u_viterbi (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .target_load (viterbi_load),
+      .target      (target_q),
+      .in_valid    (fe_eq_valid),
+      .in_sample   (fe_eq_sample),
+      .out_valid   (viterbi_valid),
+      .out_decision(viterbi_decision),
+      .out_history (viterbi_history)
   );
 
-  // A word with a large slicer error probably holds a wrong decision, and its
-  // timing error would push the loop the wrong way
-  always_comb begin
-    slicer_doubt = 1'b0;
-    for (int unsigned i = 0; i < LANES; i++) begin
-      if (signed'(dfe_error[i]) >= DOUBT || signed'(dfe_error[i]) <= -DOUBT) begin
-        slicer_doubt = 1'b1;
-      end
+  always_ff @(posedge clk) begin
+    sample_line_q <= {sample_line_q[VITERBI_LATENCY-2:0], fe_eq_sample};
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flag_line_q <= '0;
+    end else begin
+      flag_line_q <= {flag_line_q[VITERBI_LATENCY-2:0], fe_eq_valid && fe_ta_flag};
     end
   end
 
   kr_tr_mm #(
       .PD_W(PD_W)
   ) u_mm (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (dfe_valid),
-      .in_flag  (dfe_flag | slicer_doubt),
-      .in_sample(delayed_sample),
-      .in_ideal (ideal_sample),
-      .pd_valid (mm_valid),
-      .pd_flag  (mm_flag),
-      .pd_error (mm_error)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .target_load  (ideal_load_q[VITERBI_LATENCY-1]),
+      .target       (target_q),
+      .in_valid     (viterbi_valid),
+      .in_flag      (flag_line_q[VITERBI_LATENCY-1]),
+      .early_sample (sample_line_q[VITERBI_LATENCY-2]),
+      .in_sample    (sample_line_q[VITERBI_LATENCY-1]),
+      .in_decision  (viterbi_decision),
+      .in_history   (viterbi_history),
+      .word_valid   (word_valid),
+      .word_flag    (word_flag),
+      .word_decision(word_decision),
+      .word_error   (word_error),
+      .pd_valid     (mm_valid),
+      .pd_flag      (mm_flag),
+      .pd_error     (mm_error)
   );
 
-  // Phase error source
-  assign pd_valid = use_mm ? (mm_valid & !mm_flag) : iq_valid;
+  // Phase error source. After a kick the errors of words sampled before the
+  // moved code took effect are dropped, or the loop would undo the move.
+  assign error_used = loop_track && mm_valid && !mm_flag && kick_wait_q == '0;
 
-  assign pd_error = use_mm ? mm_error : iq_error;
+  assign pd_valid   = error_used;
+
+  assign pd_error   = mm_error;
 
   kr_tr_loop #(
       .PD_W      (PD_W),
@@ -317,29 +469,32 @@ module kr_tr
       .ki_shift          (ki_shift),
       .pd_valid          (pd_valid),
       .pd_error          (pd_error),
-      .step_valid        (step_valid),
-      .step_target       (step_target),
+      .phase_load        (phase_load),
+      .phase_target      (phase_target),
+      .kick              (kick),
       .integ_load        (integ_load),
       .integ_value       (integ_value),
       .integrator        (integrator),
       .integ_at_limit    (integ_at_limit),
       .code_acq_effective(code_acq_effective),
+      .code              (code),
       .pi_code           (pi_code)
   );
 
   // Lock monitor. Once tracking uses the Mueller-Muller error we count, in
-  // blocks of 64 words, the samples whose decision error is 32 or more, and
-  // a block with more than 64 of them trips the monitor for the read.
+  // blocks of 64 used words, the samples whose decision error is 32 or more.
+  // A block with more than 32 of them trips the monitor for the read.
   always_comb begin
     large_errors = '0;
     for (int unsigned i = 0; i < LANES; i++) begin
-      if (signed'(dfe_error[i]) >= LARGE_ERROR || signed'(dfe_error[i]) <= -LARGE_ERROR) begin
+      if (signed'(word_error[i]) >= LARGE_ERROR || signed'(word_error[i]) <= -LARGE_ERROR) begin
         large_errors = large_errors + 1'b1;
       end
     end
   end
 
-  assign monitor_word = use_mm && dfe_valid && !dfe_flag;
+  assign monitor_word = loop_track && word_valid && !word_flag && kick_wait_q == '0;
+  assign block_end = monitor_word && monitor_words_q == '1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -352,7 +507,7 @@ module kr_tr
       monitor_tripped_q <= 1'b0;
     end else if (monitor_word) begin
       monitor_words_q <= monitor_words_q + 1'b1;
-      if (monitor_words_q == '1) begin
+      if (block_end) begin
         monitor_count_q <= '0;
         if (monitor_count_q + BLOCK_COUNT_W'(large_errors) > BLOCK_COUNT_W'(LOCK_LIMIT)) begin
           monitor_tripped_q <= 1'b1;
@@ -360,6 +515,53 @@ module kr_tr
       end else begin
         monitor_count_q <= monitor_count_q + BLOCK_COUNT_W'(large_errors);
       end
+    end
+  end
+
+  // Kick out of the false lock point. The first block of a fallback pull-in
+  // with more than 24 large errors and a mean Mueller-Muller error under 8
+  // codes moves the accumulator by half a bit, once a read. From near half a
+  // bit the Mueller-Muller error has a false lock point about 0.42 T off the
+  // bit centre, where the errors average to zero, while a pull-in under way
+  // keeps their sign. The error of a block's last word comes a cycle after
+  // its decisions, so the kick is judged a cycle after the block ends.
+  assign error_sum = error_sum_q + (error_used ? ERROR_SUM_W'(pd_error) : '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      block_end_q     <= 1'b0;
+      block_crowded_q <= 1'b0;
+      error_sum_q     <= '0;
+    end else if (loop_sync) begin
+      block_end_q     <= 1'b0;
+      block_crowded_q <= 1'b0;
+      error_sum_q     <= '0;
+    end else begin
+      block_end_q <= block_end;
+      if (block_end) begin
+        block_crowded_q <= monitor_count_q + BLOCK_COUNT_W'(large_errors) >
+            BLOCK_COUNT_W'(KICK_LIMIT);
+      end
+      error_sum_q <= block_end_q ? '0 : error_sum;
+    end
+  end
+
+  // The mean is in quarter codes over 64 words, so the bound is on the sum
+  assign kick = pull_in && !kicked_q && block_end_q && block_crowded_q &&
+      error_sum < KICK_ERROR_SUM && error_sum > -KICK_ERROR_SUM;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kicked_q    <= 1'b0;
+      kick_wait_q <= '0;
+    end else if (loop_sync) begin
+      kicked_q    <= 1'b0;
+      kick_wait_q <= '0;
+    end else if (kick) begin
+      kicked_q    <= 1'b1;
+      kick_wait_q <= KICK_WAIT_W'(KICK_WAIT);
+    end else if (kick_wait_q != '0) begin
+      kick_wait_q <= kick_wait_q - 1'b1;
     end
   end
 
@@ -387,15 +589,11 @@ module kr_tr
     if (!rst_n) begin
       tr_adapt_valid <= 1'b0;
     end else begin
-      tr_adapt_valid <= dfe_valid & !dfe_flag & receiving;
+      tr_adapt_valid <= viterbi_valid && !flag_line_q[VITERBI_LATENCY-1] && receiving;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (dfe_valid) begin
-      tr_adapt_decision <= dfe_decision;
-      tr_adapt_error    <= dfe_error;
-    end
-  end
+  assign tr_adapt_decision = word_decision;
+  assign tr_adapt_error    = word_error;
 
 endmodule

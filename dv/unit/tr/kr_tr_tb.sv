@@ -1,7 +1,6 @@
 // Timing recovery bring-up: acquisition sweep and a jittered sector on the plant
 module kr_tr_tb #(
     parameter int FREQ_LIMIT    = 10240,
-    parameter int DOUBT_LIMIT   = 24,
     parameter int PI_STEP_LIMIT = 16
 );
   timeunit 1ps; timeprecision 1ps;
@@ -10,6 +9,9 @@ module kr_tr_tb #(
 
   localparam int CH_PERIOD = 2083;
   localparam int FE_LATENCY = 12;
+  // The gate stays low for 12 cycles between reads, as at full rate, so that
+  // a read starts while the last read's words are still in the Viterbi window
+  localparam int READ_GAP = 11;
   localparam int EQ_TAPS = 12;
   localparam int EQ_LEAD = 3;
   localparam int HISTORY = 32;
@@ -30,6 +32,7 @@ module kr_tr_tb #(
   profile_t seq_rx_profile;
   logic [ZONE_FREQ_W-1:0] seq_rx_freq;
   logic seq_rx_freq_known;
+  logic [ADC_W+2:0] acq_detect;
   logic tr_seq_freq_valid;
   logic [ZONE_FREQ_W-1:0] tr_seq_freq;
   logic fe_eq_valid;
@@ -51,9 +54,8 @@ module kr_tr_tb #(
   );
 
   kr_tr #(
-      .FE_LATENCY (FE_LATENCY),
-      .FREQ_LIMIT (FREQ_LIMIT),
-      .DOUBT_LIMIT(DOUBT_LIMIT)
+      .FE_LATENCY(FE_LATENCY),
+      .FREQ_LIMIT(FREQ_LIMIT)
   ) dut (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -62,6 +64,7 @@ module kr_tr_tb #(
       .seq_rx_start     (seq_rx_start),
       .seq_rx_cmd       (seq_rx_cmd),
       .seq_rx_profile   (seq_rx_profile),
+      .acq_detect       (acq_detect),
       .seq_rx_freq      (seq_rx_freq),
       .seq_rx_freq_known(seq_rx_freq_known),
       .fe_eq_valid      (fe_eq_valid),
@@ -109,9 +112,8 @@ module kr_tr_tb #(
   end
 
   assign fe_eq_sample = eq_pipe[FE_LATENCY-1];
-  assign fe_eq_valid  = 1'b1;
 
-  // The asperity flag comes from the real front end on the same ADC words,
+  // The valid and the asperity flag come from the real front end on the same ADC words,
   // with the profile's detector settings
   logic fe_stand_valid;
   logic [LANES-1:0][EQ_W-1:0] fe_stand_sample;
@@ -133,6 +135,8 @@ module kr_tr_tb #(
       .fe_eq_erasure         (fe_stand_erasure),
       .fe_ta_flag            (fe_ta_flag)
   );
+
+  assign fe_eq_valid = fe_stand_valid;
 
   //--------------------------------------------------------------------------
   // Runs
@@ -166,12 +170,12 @@ module kr_tr_tb #(
     // verilator lint_on UNUSEDSIGNAL
     profile                         = '0;
     profile.target                  = TARGET;
-    profile.acq_kp_shift            = 4'h4;
-    profile.acq_ki_shift            = 4'hA;
-    // The angle loop must cover the whole preamble, 16 gate-offset bits and 192 preamble bits
-    profile.acq_bits                = 12'd208;
-    profile.trk_kp_shift            = 4'h6;
-    profile.trk_ki_shift            = 4'hC;
+    // TIMING_ACQ and TIMING_TRK reset values
+    profile.acq_kp_shift            = 4'd5;
+    profile.acq_ki_shift            = 4'd9;
+    profile.acq_bits                = 12'd128;
+    profile.trk_kp_shift            = 4'd8;
+    profile.trk_ki_shift            = 4'd14;
     profile.fallback_bits           = 12'd1024;
     // Front-end register defaults, for the asperity detector
     profile.fir_tap[FIR_TAPS_MAX/2] = 10'h100;
@@ -205,12 +209,37 @@ module kr_tr_tb #(
     seq_rx_start = 1'b0;
     repeat (cycles) @(negedge clk);
     read_gate = 1'b0;
-    repeat (4) @(negedge clk);
+    repeat (READ_GAP) @(negedge clk);
+  endtask
+
+  // Strength and hot check of the first words of a read by the rule of the
+  // specification, for the start word that acquisition should take
+  localparam int START_LIMIT = 10;
+  localparam int ACQ_DETECT_DEFAULT = 100;
+  int word_index;
+  bit gate_seen;
+  int word_strength[START_LIMIT];
+  bit word_is_hot  [START_LIMIT];
+
+  function automatic int expected_start();
+    for (int n = 0; n < START_LIMIT; n++) begin
+      if (word_strength[n] >= int'(acq_detect) && !word_is_hot[n]) return n;
+    end
+    return START_LIMIT;
+  endfunction
+
+  task automatic check_start(input string when);
+    if (int'(dut.u_acq.start_word_q) != expected_start()) begin
+      errors++;
+      $error("%s: start word %0d, expected %0d (strengths %p, threshold %0d)", when,
+             dut.u_acq.start_word_q, expected_start(), word_strength, acq_detect);
+    end
   endtask
 
   task automatic preamble_run(input real phase, input real ppm);
     real rms;
     read_sector(phase, ppm, 0.0, PREAMBLE_CYCLES);
+    check_start("preamble");
     if (trace) begin
       for (int w = 0; w < PREAMBLE_CYCLES; w++) begin
         $display("  word %2d  phase error %7.3f T", w, plant.phase_error(LANES * w));
@@ -227,12 +256,62 @@ module kr_tr_tb #(
     end
   endtask
 
+  // Gain schedule against its rule: k is the largest with used >= step (2^k - 1),
+  // the Kp shift min(acq + k, trk) and the Ki shift min(acq + 2 k, trk)
+  int schedule_used;
+  int schedule_checked;
+  int schedule_changes;
+  int schedule_mismatches;
+  logic [3:0] schedule_last_kp;
+
+  always @(posedge clk) begin
+    int step;
+    int k;
+    int kp_expected;
+    int ki_expected;
+    if (!dut.use_track_gains) begin
+      schedule_used = 0;
+    end else begin
+      if (dut.scheduled) begin
+        step = int'(seq_rx_profile.acq_bits) / LANES;
+        k = 0;
+        while (k < 15 && schedule_used >= step * ((1 << (k + 1)) - 1)) k++;
+        kp_expected = int'(seq_rx_profile.acq_kp_shift) + k;
+        ki_expected = int'(seq_rx_profile.acq_ki_shift) + 2 * k;
+        if (kp_expected > int'(seq_rx_profile.trk_kp_shift))
+          kp_expected = seq_rx_profile.trk_kp_shift;
+        if (ki_expected > int'(seq_rx_profile.trk_ki_shift))
+          ki_expected = seq_rx_profile.trk_ki_shift;
+        if (int'(dut.kp_shift) != kp_expected || int'(dut.ki_shift) != ki_expected) begin
+          if (schedule_mismatches < 4) begin
+            $display("schedule  %0d used errors: shifts %0d %0d, expected %0d %0d", schedule_used,
+                     dut.kp_shift, dut.ki_shift, kp_expected, ki_expected);
+          end
+          schedule_mismatches++;
+        end
+        if (schedule_checked > 0 && dut.kp_shift != schedule_last_kp) schedule_changes++;
+        schedule_last_kp = dut.kp_shift;
+        schedule_checked++;
+      end
+      if (dut.error_used) schedule_used++;
+    end
+  end
+
   task automatic sector_run(input real phase, input real ppm, input real jitter, input real snr_db);
     real rms;
     plant.awgn_on = snr_db > 0.0;
-    plant.snr_db  = snr_db;
+    plant.snr_db = snr_db;
+    schedule_checked = 0;
+    schedule_changes = 0;
+    schedule_mismatches = 0;
     read_sector(phase, ppm, jitter, SECTOR_CYCLES + 8);
     plant.awgn_on = 1'b0;
+    $display("schedule  %0d cycles checked, %0d Kp shift changes, %0d mismatches",
+             schedule_checked, schedule_changes, schedule_mismatches);
+    if (schedule_mismatches != 0 || schedule_changes < 2) begin
+      errors++;
+      $error("the gain schedule did not follow its rule through the sector");
+    end
     rms = plant.rms_phase_error(PREAMBLE_BITS, SECTOR_BITS - 1);
     if (trace) begin
       for (int w = 0; w < SECTOR_CYCLES; w += 64) begin
@@ -273,7 +352,7 @@ module kr_tr_tb #(
       if (fe_ta_flag) begin
         if (flag_first < 0) flag_first = watch_cycle;
         flag_last = watch_cycle;
-        if (dut.integ_load || dut.step_valid) flagged_loads++;
+        if (dut.integ_load || dut.phase_load) flagged_loads++;
       end
       if (dut.loop_track && !dut.use_track_gains && fallback_first < 0) begin
         fallback_first = watch_cycle;
@@ -347,7 +426,7 @@ module kr_tr_tb #(
     // and, with no zone frequency known, the fit's frequency
     if (fallback_first < 0 || fallback_jumps != 0) begin
       errors++;
-      $error("no fallback from the three-word fit, or its frequency was not kept");
+      $error("no fallback from the short fit, or its frequency was not kept");
     end
     if (rms_data < 0.0 || rms_data >= SECTOR_TARGET) begin
       errors++;
@@ -366,10 +445,10 @@ module kr_tr_tb #(
   localparam int TRACE_CYCLES = SECTOR_CYCLES + 16;
   localparam int RESET_AT = 2000;
   localparam int RESET_CYCLES = 16;
-  // The stand-in equalizer is always valid, so the adaptation words up to
-  // this cycle after the gate still hold samples from before the gate, which
-  // differ between the two runs. The codes are compared from the gate on.
-  localparam int ADAPT_CLEAN = FE_LATENCY + 9;
+  // The stand-in equalizer's first words of a read still hold raw samples
+  // from before the gate, which differ between the two runs, so the
+  // adaptation words are compared from the third word of the read on
+  localparam int ADAPT_CLEAN = FE_LATENCY + VITERBI_LATENCY + 4;
 
   typedef struct packed {
     logic [PI_W-1:0]            code;
@@ -424,7 +503,7 @@ module kr_tr_tb #(
     seq_rx_start = 1'b0;
     repeat (SECTOR_CYCLES + 8) @(negedge clk);
     read_gate = 1'b0;
-    repeat (4) @(negedge clk);
+    repeat (READ_GAP) @(negedge clk);
     trace_slot   = 0;
     rms_fresh[0] = plant.rms_phase_error(128, 191);
     rms_fresh[1] = plant.rms_phase_error(PREAMBLE_BITS, SECTOR_BITS - 1);
@@ -467,7 +546,7 @@ module kr_tr_tb #(
     seq_rx_start = 1'b0;
     repeat (SECTOR_CYCLES + 8) @(negedge clk);
     read_gate = 1'b0;
-    repeat (4) @(negedge clk);
+    repeat (READ_GAP) @(negedge clk);
     trace_slot = 0;
     rms_again[0] = plant.rms_phase_error(128, 191);
     rms_again[1] = plant.rms_phase_error(PREAMBLE_BITS, SECTOR_BITS - 1);
@@ -538,6 +617,78 @@ module kr_tr_tb #(
       errors++;
       $error("%s: written frequency %0.1f ppm, plant %0.1f ppm", when, seen_ppm, ppm);
     end
+  endtask
+
+  // Start threshold met exactly. Two reads from reset see the same words up
+  // to the first step, and the second takes the first read's start word
+  // strength as its threshold, which that word meets with equality.
+  task automatic detect_test();
+    int first;
+    for (int p = 0; p < 4; p++) begin
+      rst_n = 1'b0;
+      repeat (4) @(negedge clk);
+      rst_n = 1'b1;
+      repeat (4) @(negedge clk);
+      acq_detect = (ADC_W + 3)'(ACQ_DETECT_DEFAULT);
+      read_sector(-0.5 + p / 4.0, 2000.0, 0.0, PREAMBLE_CYCLES);
+      check_start("default threshold");
+      first = expected_start();
+      rst_n = 1'b0;
+      repeat (4) @(negedge clk);
+      rst_n = 1'b1;
+      repeat (4) @(negedge clk);
+      acq_detect = (ADC_W + 3)'(word_strength[first]);
+      read_sector(-0.5 + p / 4.0, 2000.0, 0.0, PREAMBLE_CYCLES);
+      $display("detect    phase %6.3f T: start word %0d at threshold %0d, word %0d at %0d",
+               -0.5 + p / 4.0, first, ACQ_DETECT_DEFAULT, dut.u_acq.start_word_q, acq_detect);
+      check_start("threshold met exactly");
+      if (expected_start() != first) begin
+        errors++;
+        $error("the second read did not repeat the first one's words");
+      end
+    end
+    acq_detect = (ADC_W + 3)'(ACQ_DETECT_DEFAULT);
+  endtask
+
+  // Half-bit kicks of a fallback pull-in, counted per read
+  int kicks;
+
+  always @(posedge clk) begin
+    if (seq_rx_start) kicks = 0;
+    else if (dut.kick === 1'b1) kicks++;
+  end
+
+  // Fallback reads from the whole range of starting phases, the preamble and
+  // SM1 covered by an asperity. A pull-in that ends in the false lock point
+  // near half a bit must be kicked out of it, once.
+  task automatic kick_test();
+    real rms_data;
+    seq_rx_freq       = '0;
+    seq_rx_freq_known = 1'b0;
+    read_sector(0.0, 2000.0, 2.0, SECTOR_CYCLES + 8);
+    seq_rx_freq_known     = 1'b1;
+    seq_rx_freq           = writeback_value;
+    plant.asperity_on     = 1'b1;
+    plant.asperity_start  = 0;
+    plant.asperity_length = ASPERITY_BITS;
+    plant.asperity_amp    = 1.0;
+    plant.asperity_decay  = 0.0;
+    for (int p = 0; p < 8; p++) begin
+      read_sector(-0.5 + p / 8.0, 2000.0, 2.0, SECTOR_CYCLES + 8);
+      rms_data = plant.rms_phase_error(DATA1_FIRST, SECTOR_BITS - 1);
+      $display("kick      phase %6.3f T: %0d kicks, RMS bits %0d-%0d %0.2f %% T", -0.5 + p / 8.0,
+               kicks, DATA1_FIRST, SECTOR_BITS - 1, 100.0 * rms_data);
+      if (kicks > 1) begin
+        errors++;
+        $error("%0d kicks in one read", kicks);
+      end
+      if (rms_data < 0.0 || rms_data >= SECTOR_TARGET) begin
+        errors++;
+        $error("RMS %0.4f T from the first data block on is not below %0.2f", rms_data,
+               SECTOR_TARGET);
+      end
+    end
+    plant.asperity_on = 1'b0;
   endtask
 
   task automatic zone_freq_test();
@@ -623,6 +774,7 @@ module kr_tr_tb #(
     seq_rx_cmd        = '0;
     seq_rx_freq       = '0;
     seq_rx_freq_known = 1'b0;
+    acq_detect        = (ADC_W + 3)'(ACQ_DETECT_DEFAULT);
     seq_rx_profile    = profile_default();
     for (int i = 0; i < HISTORY; i++) raw_history[i] = 0;
     for (int k = 0; k < FE_LATENCY; k++) eq_pipe[k] = '0;
@@ -646,6 +798,8 @@ module kr_tr_tb #(
         end
         "reset_mid": reset_mid_test(0.125, 2000.0);
         "zone_freq": zone_freq_test();
+        "kick": kick_test();
+        "detect": detect_test();
         default: begin
           errors++;
           $error("unknown test %s", test_name);
@@ -683,6 +837,36 @@ module kr_tr_tb #(
     if (errors == 0) $display("PASS");
     else $error("FAIL: %0d checks", errors);
     $finish;
+  end
+
+  // Word strengths for the start-word check. These processes stay below the
+  // stimulus block, so that its random data bits do not change with them.
+  always @(posedge clk) begin
+    if (read_gate && !gate_seen) word_index = 0;
+    else word_index++;
+    gate_seen = read_gate;
+  end
+
+  always @(negedge clk) begin
+    int in_phase;
+    int quadrature;
+    int sum;
+    if (gate_seen && word_index >= 0 && word_index < START_LIMIT) begin
+      in_phase = 0;
+      quadrature = 0;
+      sum = 0;
+      for (int i = 0; i < LANES; i++) begin
+        int value;
+        value = int'(signed'(adc_sample[i]));
+        sum += value;
+        if (i % 2 == 0) in_phase += (i % 4 == 0) ? value : -value;
+        else quadrature += (i % 4 == 3) ? value : -value;
+      end
+      word_strength[word_index] = (in_phase < 0 ? -in_phase : in_phase) +
+          (quadrature < 0 ? -quadrature : quadrature);
+      word_is_hot[word_index] = seq_rx_profile.ta_threshold != 0 &&
+          (sum < 0 ? -sum : sum) > 2 * int'(seq_rx_profile.ta_threshold);
+    end
   end
 
 endmodule
