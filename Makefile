@@ -187,7 +187,7 @@ uc1:
 # cycles at the 1% point UC4_SNR, random completion backpressure, each read
 # compared with the read model. CI runs eight of them (top/sys_full_rate).
 UC4_SECTORS ?= 64
-UC4_SNR ?= 18.5
+UC4_SNR ?= 18.7
 
 .PHONY: uc4
 uc4:
@@ -198,7 +198,7 @@ uc4:
 # UC6_PASSES replays of its capture at each point of UC6_SNR (the 1% point of use
 # case 1 and a high SNR), then one point on a PW50/T 2.8 plant, each against
 # the Wiener solution of the same samples
-UC6_SNR ?= 18.5 30
+UC6_SNR ?= 18.7 30
 UC6_PASSES ?= 6
 
 .PHONY: uc6

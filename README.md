@@ -32,16 +32,18 @@ over APB4 and two 128-bit AXI4-Stream ports on a 240 MHz host clock.
 |---|---|
 | Shared packages, code tables, common wrappers | built |
 | Host interface `kr_hif`, sequencer `kr_seq`, write formatter `kr_wrf` | built, tested at the top level |
-| Front end `kr_fe`, framer `kr_sync`, detector bank `kr_det`, interleave buffer `kr_ilv`, decoder `kr_ldpc`, scheduler `kr_sched` | built, tested by their own testbenches and by top-level reads |
-| Timing recovery `kr_tr` | built; misses parts of use case 3 (see known issues) |
-| Adaptation `kr_adapt` | LMS of the taps and target, capture, replay, error and LLR histograms built, tested by its own testbench against its bit-exact model |
+| Front end `kr_fe`, framer `kr_sync`, detector bank `kr_det`, interleave buffer `kr_ilv`, decoder `kr_ldpc`, scheduler `kr_sched` | built, tested by their own testbenches and at the top level |
+| Timing recovery `kr_tr` | built with the preamble fit, the windowed Viterbi decisions and the per-zone frequency; misses the channel clock in synthesis (see known issues) |
+| Adaptation `kr_adapt` | LMS of the taps and target, capture, replay, error and LLR histograms built, tested against its bit-exact model |
 
 Host WRITE commands become NRZ bits and precompensation codes at the
-write-driver port, bit-exact with the reference model. A sector written
-through the block and played back by the testbench's head and media plant at
-30 dB reads back with the written data, framed on SM1, on SM2 when SM1 is
-corrupted or erased by an asperity, and reported SYNC_LOST when both marks
-are lost. A read at the wrong LBA fails its CRC and delivers no data.
+write-driver port, bit-exact with the reference model. Sectors written
+through the block and played back by the testbench's head and media plant
+read back with the written data at 30 dB and at the operating points of use
+case 1, framed on SM1, or on SM2 when SM1 is lost or covered by an asperity.
+Reads at full rate, with the descriptor queue full, under completion
+backpressure and with resets of either clock domain run at the top level. A
+read at the wrong LBA fails its CRC and delivers no data.
 
 ## Features
 
@@ -62,8 +64,16 @@ are lost. A read at the wrong LBA fails its CRC and delivers no data.
   spreads any 1,536-bit burst to at most 2 erased bits per check.
 - Max-log-MAP detector bank with modulo path metrics, layered normalized
   min-sum decoder with extrinsic export, dual sync-mark framer, four-slot
-  interleave buffer and a deadline scheduler, each verified against a
-  bit-exact model of its specification.
+  interleave buffer and a deadline scheduler. The detector and the decoder
+  are compared exactly with bit-exact models in their unit testbenches.
+- Timing recovery that fits phase and drift over the preamble on a four-cycle
+  path from the ADC word to the PI code, tracks with Mueller-Muller errors on
+  the decisions of a windowed 16-state Viterbi, keeps the loop frequency per
+  zone and pulls in on it after a lost preamble.
+- Read record of 4,724 words from the read gate, so the gate may rise up to
+  64 bits before the preamble.
+- LMS of the FIR taps and the detector target, LLR histogram and sample
+  capture with REDECODE.
 
 ## Documents
 
@@ -100,6 +110,10 @@ tools are named in `tools/`.
 
 ## Measured results
 
+Each figure names the command that measured it. `make test` figures come from
+the CI run of the landed tree. The use case 1 and 4 runs, synthesis and
+coverage run outside CI.
+
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
 | Write path bit-exact with the model, H·c = 0 (galois), CRC equal to zlib | exact | 0 differences | `make test` (`top/write_*`) |
@@ -108,22 +122,31 @@ tools are named in `tools/`.
 | Back-to-back writes at full rate (4,736 cycles) | no stall | 6 sectors, bit-exact | `make test` (`top/write_full_rate`) |
 | Read at 30 dB, data returned | correct | correct at every parameter corner | `make test` (`top/read_basic*`) |
 | Decoder issue cycles per iteration, two circulants per cycle | about 390 | 384 | `make test` (`unit/ldpc_exact_*`) |
-| Decoder against its bit-exact model | exact | 0 mismatches in 6 builds | `make test` (`unit/ldpc_exact_*`) |
-| Detector core throughput | 256 LLRs per 288 cycles | 288.00 | `make test` (`unit/det_exact*`) |
+| Decoder against its bit-exact model | exact | 0 mismatches in 7 builds | `make test` (`unit/ldpc_exact_*`) |
+| Detector core throughput | 256 LLRs per 288 cycles | 288.00 | `make test` (`unit/det_exact`) |
 | Last inline LLR after the last sample, 10 cores, media rate | about 320 cycles | 332 cycles | `make test` (`unit/det_exact`) |
 | Detector against its bit-exact model | exact | 0 mismatches in 5 builds | `make test` (`unit/det_exact*`) |
-| Use case 3, RMS timing error over preamble bits 128 to 191, 16 phases at ±0.2% | below 3% of T | worst 8.2% of T, 6 of 32 runs miss | `make test` (`unit/tr`) |
-| Use case 3, RMS timing error through a sector with 2% jitter | below 5% of T | 0.92% to 2.45% of T in the unit testbench; lock lost at the top level at 30 dB | `make test` (`unit/tr`, `top/read_jitter`) |
-| Use case 1, block failures against the floating-point model on the same samples, 40 reads at 20, 22 and 24 dB | at most 2 more per point | 39/39, 27/27, 11/11 (equal); timing lock lost on every failing read, so the target points were not reached | `make uc1 UC1_SNR="20 22 24" UC1_SECTORS=40` |
+| Loop decisions against the model's windowed Viterbi | exact | 0 mismatches | `make test` (`unit/tr_viterbi`) |
+| Operating points, floating-point model at the bit centres, 200 sectors | 30%, 10%, 1% | 17.6 dB (24.5%), 17.7 dB (7.5%), 18.7 dB (1.0%) | `make operating-points` |
+| Use case 3, RMS timing error over preamble bits 128 to 191, 32 phases at ±0.2%, no noise | below 3% of T | worst 2.27% of T | `make test` (`unit/tr`) |
+| Use case 3, the same on the model with 2% jitter, 64 runs | below 3% of T | 63 of 64, worst 3.33% of T | `make tr-uc3` |
+| Use case 3, RMS timing error through a sector with 2% jitter | below 5% of T | 0.77% to 1.25% of T in the unit testbench; 2.82% (+0.2%) and 2.57% (-0.2%) of T from the worst phase at 18.5 dB at the top level | `make test` (`unit/tr`, `top/sys_track_*`) |
+| Loop lock losses, windowed Viterbi, 2% jitter, ±0.2%, 200 reads per case | none at 10% and 1%, at most 2 at 30% | 0 with the zone frequency known; 67 to 77 (30%, 10%) and 40 to 44 (1%) on cold reads | `make tr-lock` |
+| Use case 1, block failures against the floating-point model on the same samples, 20 reads at 17.6, 17.7 and 18.7 dB | at most 2 more per point | block 20, 20, 2; model 7, 2, 2; a wrong-LBA read rejected at each point | `make uc1 UC1_SNR="17.6 17.7 18.7" UC1_SECTORS=20` |
+| Use case 4, 64 reads at full rate at 18.7 dB with completion backpressure | no OVERFLOW, deadline misses only where the model fails | 19 reads OK, then 15 DEADLINE among 10 OK, then an OVERFLOW at read 45 halts the queue and flushes the last 20 | `make uc4 UC4_SNR=18.7` |
+| Use case 5, 1,000-bit asperity in data block 1 at 19.5 dB | decodes, erased | decodes with the erasure count | `make test` (`top/sys_asperity_data`) |
+| Use case 5, SM1 corrupted, SM2 frames | decodes | decodes on SM2 at 18.5 dB; the test is listed for its acquisition window | `make test` (`top/sys_sm1_lost`) |
 | Use case 6, a read failed under a mis-set target recovers on REDECODE of its capture | data as written | recovered, target fixed in the profile or through LMS_TARGET | `make test` (`top/adapt_target_*`) |
-| Use case 6, LMS from the default taps, equalizer error above the Wiener solution after a read and six replays, 18.5 and 30 dB | 0.5 dB | 4.7 and 12.8 dB: the taps collapse because the timing unit's decisions lead `tr_adapt_valid`, and the loop then slips | `make uc6` |
-| Mutants killed | all, at most 2 waived | 27 of 27 | `make mutants` |
-| Line and branch coverage, unit testbenches, measured units | 90% | 86.6% lines, 95.5% branches | `make coverage COVERAGE_KIND=unit` |
-| Setup slack on `clk_ch` (2,046 ps), whole design, slow corner | 0 or more | -507 ps before the front-end, sequencer and scheduler fixes; not rerun after them | `make synth` |
+| Use case 6, LMS from the default taps against the Wiener solution, PW50/T 2.8 plant at 30 dB | within 0.5 dB | 2.03 dB above with the default taps, 0.15 dB after the live read, 0.08 dB after two replays | `make test` (`top/adapt_lms_short`) |
+| Mutants killed | all, at most 2 waived | 30 of 30 | `make mutants` |
+| Line and branch coverage, all unit and top-level tests, before the timing-recovery rework merged | 90% | 87.6% lines, 96.5% branches | `make coverage` |
+| Setup slack, whole design, slow corner, `clk_ch` at 2,046 ps | 0 or more | -765.6 ps, 8,283 failing endpoints: timing recovery (loop -765.6, Viterbi -701.0, preamble fit -556.2, Mueller-Muller products -136.2, CORDIC -117.2 ps) and the interleave buffer's reverse transposer (-61.5 ps); every other unit meets it | `make synth` |
+| Setup slack, whole design, slow corner, `clk_host` at 4,167 ps | 0 or more | +1,066.2 ps | `make synth` |
 
-`make synth`, `make coverage` and `make uc1` are outside CI. The reduced and unit-level
-layout runs (`make pnr`) do not exist yet.
-`make uc6` is outside CI too.
+`make synth`, `make coverage`, `make uc1`, `make uc4`, `make uc6`,
+`make mixed-long` and the model's figure runs (`make operating-points`,
+`make tr-uc3`, `make tr-lock`, `make tr-decode`, `make tr-pullin`) are outside
+CI. The reduced and unit-level layout runs (`make pnr`) do not exist yet.
 
 ## Known issues
 
@@ -131,35 +154,53 @@ Each line is a missing feature, a failing test kept in the suite, or an unmet
 target. Failing tests are listed with their reasons in
 `dv/tests/known_issues.txt`.
 
-- Timing recovery misses use case 3 during acquisition: 6 of 32 starting
-  points exceed 3% of T over preamble bits 128 to 191 (worst 8.2%), after
-  three attempts (`unit/tr`). The floating-point model of the documented loop
-  misses in the same way (three `test_signal_model` tests).
-- At the top level the timing loop leaves acquisition with the wrong frequency
-  at +0.2% offset and with 2% jitter at 30 dB, and below about 27 dB, so those
-  reads fail (`top/read_freq_pos`, `top/read_jitter`). Use case 1's SNR points
-  are therefore out of reach for now.
-- After a 1,000-bit asperity in the acquisition windows, the zero-frequency
-  fallback does not bring the loop back (`unit/tr_asperity`, design review
-  finding R10).
-- Not built yet: the 200-sector use case 1 comparison, 64 sectors at full
-  rate (use case 4), the asperity and re-decode cases of use cases 5 and 6,
-  and the top-level cases of a full-rate hard sector and a deadline overrun
-  while the next sector streams (findings R1, R4, R11; the scheduler's own
-  testbench covers them).
-- Synthesis misses the channel clock: the decoder's schedule ROM and RAM
-  address paths, the timing loop's CORDIC and error sum, the detector's
-  branch-metric product, the front end's FIR tap fan-out and the interleave
-  buffer's transposer reads fail setup. The whole design was not synthesized
-  again after the fixes to the front end, sequencer and scheduler.
-- Coverage is below 90% of lines on the measured units, timing recovery and
-  the interleave buffer are not measured, and the top-level coverage build is
-  too slow at full optimization. The interleave buffer's and the decoder's
-  bring-up testbenches fail in Verilator only, where a signal written twice in
-  one time step by one process keeps the first write.
-- The inline detector lag is 332 cycles against the budget's 320.
+- Use case 1 misses at the 30% and 10% points: with timing held, the block
+  fails every one of 20 reads at 17.6 and 17.7 dB, where the floating-point
+  model on the same samples fails 7 and 2, nearly all decoding only in their
+  third global iteration. At 18.7 dB both fail 2 of 20, and the block needs a
+  second global iteration on 3 reads that the model decodes in its first. The
+  detector and decoder match their bit-exact models, so the loss lies between
+  the fixed-point chain and the floating-point model, or in the global
+  iteration path, which no test compares with a model yet. The 200-sector run
+  was not done.
+- Use case 4 misses: at full rate at 18.7 dB reads start to end DEADLINE after
+  about 20 sectors, and an OVERFLOW at read 45 halts the queue
+  (`make uc4 UC4_SNR=18.7`). The short CI version shows one DEADLINE on a
+  sector that the model decodes (`top/sys_full_rate`), and a sector that the
+  model decodes in its third global iteration misses its deadline after two
+  (`top/sys_late_converge`).
+- The timing loop loses lock on cold reads (no zone frequency known) at every
+  operating point on the model (`make tr-lock`), and costs about 15% of
+  sectors at the 10% point against sampling at the bit centres
+  (`make tr-decode`). After an asperity over the preamble and SM1 no clean
+  stretch before SM2 lets every read pull in (1 of 20 still lost with a whole
+  clean data block 0, `make tr-pullin`), so the specification states no bound
+  (finding R10), and `top/sys_asperity_preamble*`, `top/sys_asperity_sm1_long`
+  and `unit/tr_kick` fail.
+- At 18.5 dB the top-level acquisition from the worst phase leaves 9% to 18%
+  of T over the preamble window (`top/sys_track_pos`, `top/sys_sm1_lost`); use
+  case 3 is met only without noise in RTL, and on the model misses 1 of 64
+  runs with 2% jitter.
+- Synthesis misses the channel clock in timing recovery: the four-cycle path
+  from the ADC word to the PI code cannot close with 11 CORDIC iterations, and
+  the windowed Viterbi's branch metrics and add-compare-select, the preamble
+  fit and the Mueller-Muller products also fail (worst -765.6 ps in
+  `make synth`). The interleave buffer's reverse transposer misses by
+  61.5 ps, and the LLR histogram's 32-bit counters missed by 14.6 to
+  100.2 ps in earlier runs of the same flow.
+- The preamble strength threshold `acq_detect` is a port tied to 100 at the
+  top, not a zone profile field.
+- At full rate the last words of the previous read leave on the timing unit's
+  adaptation port after the next read starts, and the adaptation check that
+  its slicer error equals timing recovery's is not enabled.
+- Use case 6 at the 1% point fails: the LMS on the loop's decisions at 18.5 dB
+  drives the taps toward zero (`make uc6`, measured before the reworked loop).
+- Saturated LLRs at the shortened positions are not visible at the ports and
+  are not tested at the top level.
+- One of two seeds of the long random mixed-traffic run ends a 30 dB read and
+  its REDECODE with DECODE_FAIL (`make mixed-long`), not explained.
+- The interleave buffer's one-owner assertion sees the decoder only while it
+  loads or exports a slot.
 - A channel reset returns `pi_code` to 0 in one step, beyond the 16-code slew
-  limit.
-- The write driver outputs are reset by the AND of two synchronized resets,
-  which synthesis flags as a possible reset pulse.
+  limit; the channel logic stays in reset through the short cycle that follows.
 - Formal proofs, layout and equivalence checking have not been run.
