@@ -159,10 +159,16 @@ target. Failing tests are listed with their reasons in
   model on the same samples fails 7 and 2, nearly all decoding only in their
   third global iteration. At 18.7 dB both fail 2 of 20, and the block needs a
   second global iteration on 3 reads that the model decodes in its first. The
-  detector and decoder match their bit-exact models, so the loss lies between
-  the fixed-point chain and the floating-point model, or in the global
-  iteration path, which no test compares with a model yet. The 200-sector run
-  was not done.
+  cause found so far is the decoder's check normalization, which the decoder
+  specification rounds up (0.75 |Q| rounded up passes magnitudes 1 to 3
+  undamped). The bit-exact detector and decoder models, chained over the
+  captured 17.7 dB reads from the floating-point front end, fail every framed
+  read as the block does, and decode all 19 with the normalization rounded
+  down. Rounding down was tried in the RTL and the models, but it fails the
+  decoder's bring-up case at `LLR_W` 5 (150 weak errors no longer converge in
+  four iterations), so it was not adopted without a study over the LLR width
+  range. The block's global iteration path has no test against a model, and
+  the 200-sector run was not done.
 - Use case 4 misses: at full rate at 18.7 dB reads start to end DEADLINE after
   about 20 sectors, and an OVERFLOW at read 45 halts the queue
   (`make uc4 UC4_SNR=18.7`). The short CI version shows one DEADLINE on a
