@@ -163,6 +163,22 @@ def start_of_read(case, sector):
     return read, queued_write, queued_redecode, cut_after
 
 
+def read_back_after_reset(case, after):
+    """The WRITE taken after a channel reset is written, then read back with the reset key."""
+    write_case.encoded_wait(case)
+    case.sector(after)
+    case.expect_cpl(after, write_case.ST_OK)
+    case.wait_ch(2 * write_case.CAPTURE_TAIL)
+    after["capture"] = len(case.gates) - 1
+    case.program(key=0)
+    case.load(after)
+    read = case.push_read(0, after["lba"])
+    case.cmd_idle()
+    case.wait_ch(100)
+    case.read_sector()
+    case.expect_result(read, read_case.ST_OK, bytes.fromhex(after["user"]))
+
+
 def case_mixed_reset_channel(case):
     case.program()
     sector = case.write_sector()
@@ -182,20 +198,8 @@ def case_mixed_reset_channel(case):
     case.apb_expect(write_case.ERR_STATUS, 0, write_case.ERR_ALL)
     case.cpl_none()
 
-    write_case.encoded_wait(case)
-    case.sector(after)
-    case.expect_cpl(after, write_case.ST_OK)
-    case.wait_ch(2 * write_case.CAPTURE_TAIL)
-    after["capture"] = len(case.gates) - 1
-
     # The sector written after the reset reads back, and a REDECODE finds no capture
-    case.program(key=0)
-    case.load(after)
-    read = case.push_read(0, after["lba"])
-    case.cmd_idle()
-    case.wait_ch(100)
-    case.read_sector()
-    case.expect_result(read, read_case.ST_OK, bytes.fromhex(after["user"]))
+    read_back_after_reset(case, after)
     redecode = case.push_redecode(0, after["lba"])
     case.cmd_idle()
     case.wait_ch(100)
@@ -258,19 +262,7 @@ def case_mixed_reset_pulse(case):
     case.apb_expect(write_case.ERR_STATUS, 0, write_case.ERR_ALL)
     case.cpl_none()
 
-    write_case.encoded_wait(case)
-    case.sector(after)
-    case.expect_cpl(after, write_case.ST_OK)
-    case.wait_ch(2 * write_case.CAPTURE_TAIL)
-    after["capture"] = len(case.gates) - 1
-
-    case.program(key=0)
-    case.load(after)
-    read = case.push_read(0, after["lba"])
-    case.cmd_idle()
-    case.wait_ch(100)
-    case.read_sector()
-    case.expect_result(read, read_case.ST_OK, bytes.fromhex(after["user"]))
+    read_back_after_reset(case, after)
     case.apb_expect(write_case.ERR_STATUS, 0, write_case.ERR_ALL)
     case.cpl_none()
 
