@@ -28,9 +28,8 @@ module kr_adapt_hist
   logic [LANES-1:0][   EQ_W-1:0] magnitude;
   logic                          valid_s2_q;
   logic [LANES-1:0][  BIN_W-1:0] bin_s2_q;
-  logic [ BINS-1:0][  HIT_W-1:0] hits;
-  logic                          valid_s3_q;
-  logic [ BINS-1:0][  HIT_W-1:0] hits_s3_q;
+  logic                          valid_s3;
+  logic [ BINS-1:0][  HIT_W-1:0] hits_s3;
   logic [ BINS-1:0][  COUNT_W:0] sum;
   logic [ BINS-1:0][COUNT_W-1:0] count_q;
 
@@ -78,33 +77,23 @@ module kr_adapt_hist
   end
 
   // Lanes per bin
-  always_comb begin
-    for (int bin = 0; bin < BINS; bin++) begin
-      hits[bin] = '0;
-      for (int lane = 0; lane < LANES; lane++) begin
-        hits[bin] = hits[bin] + HIT_W'(bin_s2_q[lane] == BIN_W'(bin));
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_s3_q <= 1'b0;
-    end else begin
-      valid_s3_q <= valid_s2_q && !hist_clear;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_s2_q) begin
-      hits_s3_q <= hits;
-    end
-  end
+  kr_adapt_bin_hits #(
+      .IN_LANES(LANES),
+      .BINS    (BINS)
+  ) u_bin_hits (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .bin_valid (valid_s2_q),
+      .bin_index (bin_s2_q),
+      .hist_clear(hist_clear),
+      .hits_valid(valid_s3),
+      .hits      (hits_s3)
+  );
 
   // Saturating counters
   always_comb begin
     for (int bin = 0; bin < BINS; bin++) begin
-      sum[bin] = {1'b0, count_q[bin]} + (COUNT_W + 1)'(hits_s3_q[bin]);
+      sum[bin] = {1'b0, count_q[bin]} + (COUNT_W + 1)'(hits_s3[bin]);
     end
   end
 
@@ -113,7 +102,7 @@ module kr_adapt_hist
       count_q <= '0;
     end else if (hist_clear) begin
       count_q <= '0;
-    end else if (valid_s3_q) begin
+    end else if (valid_s3) begin
       for (int bin = 0; bin < BINS; bin++) begin
         count_q[bin] <= sum[bin][COUNT_W] ? '1 : sum[bin][COUNT_W-1:0];
       end

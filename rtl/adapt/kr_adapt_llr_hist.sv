@@ -97,34 +97,29 @@ module kr_adapt_llr_hist
     end
   end
 
-  // LLRs per bin
-  logic                       valid_s3_q;
+  // LLRs per bin, and the sector end beside them
+  logic                       valid_s3;
   logic                       end_s3_q;
-  logic [BINS-1:0][HIT_W-1:0] hits;
-  logic [BINS-1:0][HIT_W-1:0] hits_s3_q;
+  logic [BINS-1:0][HIT_W-1:0] hits_s3;
 
-  always_comb begin
-    for (int bin = 0; bin < BINS; bin++) begin
-      hits[bin] = '0;
-      for (int lane = 0; lane < BEAT_LANES; lane++) begin
-        hits[bin] = hits[bin] + HIT_W'(bin_s2_q[lane] == BIN_W'(bin));
-      end
-    end
-  end
+  kr_adapt_bin_hits #(
+      .IN_LANES(BEAT_LANES),
+      .BINS    (BINS)
+  ) u_bin_hits (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .bin_valid (valid_s2_q),
+      .bin_index (bin_s2_q),
+      .hist_clear(hist_clear),
+      .hits_valid(valid_s3),
+      .hits      (hits_s3)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s3_q <= 1'b0;
-      end_s3_q   <= 1'b0;
+      end_s3_q <= 1'b0;
     end else begin
-      valid_s3_q <= valid_s2_q && !hist_clear;
-      end_s3_q   <= end_s2_q && !hist_clear;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_s2_q) begin
-      hits_s3_q <= hits;
+      end_s3_q <= end_s2_q && !hist_clear;
     end
   end
 
@@ -142,10 +137,10 @@ module kr_adapt_llr_hist
 
   always_comb begin
     for (int bin = 0; bin < BINS; bin++) begin
-      sum[bin] = {1'b0, count_q[bin]} + (COUNT_W + 1)'(valid_s3_q ? hits_s3_q[bin] : '0);
+      sum[bin] = {1'b0, count_q[bin]} + (COUNT_W + 1)'(valid_s3 ? hits_s3[bin] : '0);
       count[bin] = sum[bin][COUNT_W] ? '1 : sum[bin][COUNT_W-1:0];
       low_sum[bin] = {1'b0, count_q[bin][SNAPSHOT_W-1:0]} +
-          (SNAPSHOT_W + 1)'(valid_s3_q ? hits_s3_q[bin] : '0);
+          (SNAPSHOT_W + 1)'(valid_s3 ? hits_s3[bin] : '0);
       if (count_q[bin][COUNT_W-1:SNAPSHOT_W] != '0 || low_sum[bin][SNAPSHOT_W]) begin
         snapshot[bin] = '1;
       end else begin
@@ -166,7 +161,7 @@ module kr_adapt_llr_hist
     end else if (snapshot_take) begin
       count_q <= '0;
       snapshot_q <= snapshot;
-    end else if (valid_s3_q) begin
+    end else if (valid_s3) begin
       count_q <= count;
     end
   end
