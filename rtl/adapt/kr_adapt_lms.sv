@@ -72,10 +72,6 @@ module kr_adapt_lms
   localparam int unsigned TARGET_MOVE_W = WORK_TARGET_W + 2;
   localparam int unsigned TAP_SPLIT = TAP_MOVE_W / 2;
   localparam int unsigned TAP_UPPER = TAP_MOVE_W - TAP_SPLIT;
-  localparam logic [TAP_STEP_W-1:0] TAP_STEP_MAX = {1'b0, {(TAP_STEP_W - 1) {1'b1}}};
-  localparam logic [TAP_STEP_W-1:0] TAP_STEP_MIN = {1'b1, {(TAP_STEP_W - 1) {1'b0}}};
-  localparam logic [TARGET_STEP_W-1:0] TARGET_STEP_MAX = {1'b0, {(TARGET_STEP_W - 1) {1'b1}}};
-  localparam logic [TARGET_STEP_W-1:0] TARGET_STEP_MIN = {1'b1, {(TARGET_STEP_W - 1) {1'b0}}};
   localparam logic signed [TAP_MOVE_W-1:0] TAP_MAX = TAP_MOVE_W'((1 << (TAP_W - 1)) - 1);
   localparam logic signed [TAP_MOVE_W-1:0] TAP_MIN = -TAP_MAX - 1;
   localparam logic signed [TARGET_MOVE_W-1:0] TARGET_MAX =
@@ -174,22 +170,19 @@ module kr_adapt_lms
     return (shift != '0) && value[INDEX_W'(shift)-INDEX_W'(1)];
   endfunction
 
-  function automatic logic [TAP_STEP_W-1:0] tap_clamp(input logic [SUM_W-1:0] value);
-    if (signed'(value) > signed'(SUM_W'(TAP_STEP_MAX))) begin
-      return TAP_STEP_MAX;
-    end else if (signed'(value) < signed'(SUM_W'(signed'(TAP_STEP_MIN)))) begin
-      return TAP_STEP_MIN;
+  // Saturate to a signed step of the given width
+  function automatic logic [SUM_W-1:0] saturate(input logic [SUM_W-1:0] value,
+                                                input int unsigned width);
+    logic signed [SUM_W-1:0] high;
+    logic signed [SUM_W-1:0] low;
+    high = SUM_W'((64'(1) << (width - 1)) - 64'(1));
+    low  = -high - SUM_W'(1);
+    if (signed'(value) > high) begin
+      return high;
+    end else if (signed'(value) < low) begin
+      return low;
     end
-    return value[TAP_STEP_W-1:0];
-  endfunction
-
-  function automatic logic [TARGET_STEP_W-1:0] target_clamp(input logic [SUM_W-1:0] value);
-    if (signed'(value) > signed'(SUM_W'(TARGET_STEP_MAX))) begin
-      return TARGET_STEP_MAX;
-    end else if (signed'(value) < signed'(SUM_W'(signed'(TARGET_STEP_MIN)))) begin
-      return TARGET_STEP_MIN;
-    end
-    return value[TARGET_STEP_W-1:0];
+    return value;
   endfunction
 
   logic                                       update_q;
@@ -209,11 +202,13 @@ module kr_adapt_lms
   always_ff @(posedge clk) begin
     if (sum_last_q) begin
       for (int k = 0; k < FIR_TAPS_MAX; k++) begin
-        step_tap_q[k]  <= tap_clamp(shift_down(sum_tap[k], tap_mu));
+        step_tap_q[k]  <= TAP_STEP_W'(saturate(shift_down(sum_tap[k], tap_mu), TAP_STEP_W));
         round_tap_q[k] <= round_bit(sum_tap[k], tap_mu);
       end
       for (int j = 1; j < TARGET_TAPS; j++) begin
-        step_target_q[j]  <= target_clamp(shift_down(SUM_W'(signed'(sum_target_q[j])), target_mu));
+        step_target_q[j] <= TARGET_STEP_W'(saturate(
+            shift_down(SUM_W'(signed'(sum_target_q[j])), target_mu), TARGET_STEP_W
+        ));
         round_target_q[j] <= round_bit(SUM_W'(signed'(sum_target_q[j])), target_mu);
       end
     end
