@@ -396,8 +396,20 @@ def shifted_windows(marks):
     return np.stack(windows, axis=-1)
 
 
+def short_runs(values):
+    """True where a 24-bit word has a run of one bit, at its ends included."""
+    change = values ^ (values >> np.uint32(1))
+    inner = (change & (change >> np.uint32(1))) & np.uint32((1 << (MARK_BITS - 2)) - 1)
+    ends = (change & np.uint32(1)) | ((change >> np.uint32(MARK_BITS - 2)) & np.uint32(1))
+    return (inner | ends) != 0
+
+
 def pick_marks(sample=6000):
+    # The detector's common error events flip bits in alternating patterns, so
+    # a mark with an isolated bit takes errors more often than random data.
+    # Only marks whose runs are all two bits or longer are candidates.
     candidates = np.arange(1 << MARK_BITS, dtype=np.uint32)
+    candidates = candidates[~short_runs(candidates)]
     own = np.full(candidates.shape, MARK_BITS, np.uint8)
     for phase in PREAMBLE_PHASES:
         own = np.minimum(own, popcount(candidates ^ np.uint32(phase)))
@@ -411,9 +423,9 @@ def pick_marks(sample=6000):
     # Scoring every pair of the best single marks (about 335,000) is too slow,
     # so pairs are drawn from an evenly spaced sample of them.
     best_own = int(own.max())
-    pool = candidates[own >= best_own - 1]
-    pool = pool[:: max(1, len(pool) // sample)]
-    own_pool = own[pool]
+    keep = own >= best_own - 1
+    pool = candidates[keep][:: max(1, int(keep.sum()) // sample)]
+    own_pool = own[keep][:: max(1, int(keep.sum()) // sample)]
     windows = shifted_windows(pool)
     cross = np.empty((len(pool), len(pool)), np.uint8)
     for first in range(0, len(pool), 64):

@@ -434,3 +434,13 @@ def test_marks_against_each_other(marks):
                 marks[name], sequence, list(range(1, MARK_BITS)) + list(range(MARK_BITS + 1, 2 * MARK_BITS)))
     print(f"distance between marks: {direct}, to shifted marks: {min(found.values())}")
     assert min(found.values()) >= MIN_MARK_DISTANCE
+
+
+def test_marks_have_no_isolated_bit(marks):
+    # Runs of one bit draw the detector's alternating error events
+    for name, mark in marks.items():
+        bits = mark_bits(mark)
+        edges = np.flatnonzero(np.diff(bits)) + 1
+        runs = np.diff(np.concatenate([[0], edges, [MARK_BITS]]))
+        print(f"{name} {mark:06x} runs {runs.tolist()}")
+        assert runs.min() >= 2

@@ -394,8 +394,8 @@ package kr_code_pkg;
   // verilog_format: on
 
   // Sync marks, bit 23 first
-  localparam logic [23:0] SYNC_MARK1 = 24'h4d13ea;
-  localparam logic [23:0] SYNC_MARK2 = 24'h96b0eb;
+  localparam logic [23:0] SYNC_MARK1 = 24'hc31e7c;
+  localparam logic [23:0] SYNC_MARK2 = 24'hce703c;
 
   // verilator lint_on UNUSEDPARAM
 
