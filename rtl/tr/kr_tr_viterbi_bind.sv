@@ -10,8 +10,8 @@ bind kr_tr_viterbi kr_tr_viterbi_checker u_checker (
 );
 
 bind kr_tr_viterbi_stage kr_tr_viterbi_stage_checker u_checker (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .metric  (metric),
-    .branch_q(branch_q)
+    .clk   (clk),
+    .rst_n (rst_n),
+    .metric(metric),
+    .pair  (pair)
 );

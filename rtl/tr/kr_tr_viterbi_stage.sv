@@ -1,11 +1,12 @@
 // One stage of the windowed Viterbi: two trellis steps of one window
 //
-// The branch metrics of the stage's two samples are registered a cycle ahead
-// of the add-compare-select. The two steps are taken as one radix-4 step, so
-// every state keeps the best of four paths. The candidate order (dropped bit of
-// the second step first, then that of the first) makes the lowest-index minimum
-// the path that two radix-2 steps would keep when they break ties towards a
-// dropped bit of 0.
+// The stage sums the branch metrics of its two samples into the 64 metrics of
+// two-step branches a cycle ahead of the add-compare-select, and takes the two
+// steps as one radix-4 step, so every state keeps the best of four paths. The
+// compares work on the four-term differences of metric and branch, so they do
+// not wait for the candidate sums. The candidate order (dropped bit of the
+// second step high, that of the first low) makes the lowest-index minimum the
+// path that two radix-2 steps keep when they break ties towards a dropped 0.
 module kr_tr_viterbi_stage
   import kr_pkg::*;
 #(
@@ -25,7 +26,9 @@ module kr_tr_viterbi_stage
 );
 
   localparam int unsigned CANDIDATES = 4;
+  localparam int unsigned PAIRS = VITERBI_STATES * CANDIDATES;
   localparam int unsigned DIFFERENCE_W = VITERBI_DISTANCE_W + 1;
+  localparam int unsigned COMPARE_W = VITERBI_METRIC_W + 2;
 
   // Bits leave the state 4 steps after they enter it. The stage decides
   // window bits 2 STAGE - 4 and 2 STAGE - 3 and keeps them if they fall in
@@ -34,56 +37,86 @@ module kr_tr_viterbi_stage
   localparam bit KEEPS = KEEP_INDEX >= 0 && KEEP_INDEX < int'(VITERBI_KEPT);
   localparam int unsigned KEEP_AT = KEEPS ? unsigned'(KEEP_INDEX) : 0;
 
-  logic [VITERBI_STEPS_PER_STAGE-1:0][VITERBI_HYPOTHESES-1:0][VITERBI_BRANCH_W-1:0] branch_q;
+  logic [VITERBI_STEPS_PER_STAGE-1:0][VITERBI_HYPOTHESES-1:0][DIFFERENCE_W-1:0] difference;
+  logic [PAIRS-1:0][VITERBI_PAIR_W-1:0] pair;
   logic [VITERBI_STATES-1:0][VITERBI_METRIC_W-1:0] metric_d;
   logic [VITERBI_STATES-1:0][VITERBI_KEPT-1:0] survivor_d;
 
-  // Branch metrics
-  always_ff @(posedge clk) begin
+  // Two-step branch metrics
+  always_comb begin
     for (int unsigned step = 0; step < VITERBI_STEPS_PER_STAGE; step++) begin
       for (int unsigned h = 0; h < VITERBI_HYPOTHESES; h++) begin
-        branch_q[step][h] <= branch_of(sample[step], ideal[h]);
+        difference[step][h] = DIFFERENCE_W'(signed'(sample[step]))
+            - DIFFERENCE_W'(signed'(ideal[h]));
       end
     end
   end
 
-  function automatic logic [VITERBI_BRANCH_W-1:0] branch_of(
-      input logic [EQ_W-1:0] value, input logic [VITERBI_IDEAL_W-1:0] level);
-    logic signed [DIFFERENCE_W-1:0] difference;
-    logic [VITERBI_DISTANCE_W-1:0] distance;
-    difference = DIFFERENCE_W'(signed'(value)) - DIFFERENCE_W'(signed'(level));
-    distance   = VITERBI_DISTANCE_W'(difference < 0 ? -difference : difference);
-    return VITERBI_BRANCH_W'(distance) * VITERBI_BRANCH_W'(distance);
+  always_ff @(posedge clk) begin
+    pair <= pairs_of(difference);
+  end
+
+  // Pair p = {first dropped bit, second dropped bit, state} sums the branch
+  // into the middle state and the branch from it into the state. The square
+  // of a difference is below 2^20, so the low bits of the sign-extended
+  // product are exact and no absolute value is needed.
+  function automatic logic [PAIRS-1:0][VITERBI_PAIR_W-1:0] pairs_of(
+      input logic [VITERBI_STEPS_PER_STAGE-1:0][VITERBI_HYPOTHESES-1:0][DIFFERENCE_W-1:0] value);
+    logic [VITERBI_STEPS_PER_STAGE-1:0][VITERBI_HYPOTHESES-1:0][VITERBI_BRANCH_W-1:0] branch;
+    logic [PAIRS-1:0][VITERBI_PAIR_W-1:0] sum;
+    for (int unsigned step = 0; step < VITERBI_STEPS_PER_STAGE; step++) begin
+      for (int unsigned h = 0; h < VITERBI_HYPOTHESES; h++) begin
+        logic signed [VITERBI_BRANCH_W-1:0] wide;
+        wide = VITERBI_BRANCH_W'(signed'(value[step][h]));
+        branch[step][h] = wide * wide;
+      end
+    end
+    for (int unsigned p = 0; p < PAIRS; p++) begin
+      logic [VITERBI_HISTORY+1:0] path;
+      path = (VITERBI_HISTORY + 2)'(p);
+      sum[p] = VITERBI_PAIR_W'(branch[0][path[VITERBI_HISTORY+1:1]])
+          + VITERBI_PAIR_W'(branch[1][path[VITERBI_HISTORY:0]]);
+    end
+    return sum;
   endfunction
 
   // Add, compare, select
   always_comb begin
     for (int unsigned t = 0; t < VITERBI_STATES; t++) begin
       logic [VITERBI_HISTORY-1:0] state;
-      logic [CANDIDATES-1:0][VITERBI_METRIC_W-1:0] candidate;
       logic [CANDIDATES-1:0][VITERBI_HISTORY-1:0] origin;
+      logic [CANDIDATES-1:0][VITERBI_PAIR_W-1:0] branch;
+      logic [CANDIDATES-1:0][VITERBI_METRIC_W-1:0] candidate;
+      logic [CANDIDATES-1:0][CANDIDATES-1:0] below;
       logic [CANDIDATES-1:0] wins;
       state = VITERBI_HISTORY'(t);
 
       for (int unsigned i = 0; i < CANDIDATES; i++) begin
         logic first_dropped;
         logic second_dropped;
-        logic [VITERBI_HISTORY:0] first_branch;
-        logic [VITERBI_HISTORY:0] second_branch;
         first_dropped = i[0];
         second_dropped = i[1];
         origin[i] = {first_dropped, second_dropped, state[VITERBI_HISTORY-1:2]};
-        first_branch = {first_dropped, second_dropped, state[VITERBI_HISTORY-1:1]};
-        second_branch = {second_dropped, state};
-        candidate[i] = metric[origin[i]] + VITERBI_METRIC_W'(branch_q[0][first_branch])
-            + VITERBI_METRIC_W'(branch_q[1][second_branch]);
+        branch[i] = pair[{first_dropped, second_dropped, state}];
+        candidate[i] = metric[origin[i]] + VITERBI_METRIC_W'(branch[i]);
+      end
+
+      // below[a][b]: candidate b is strictly smaller than candidate a, a < b
+      below = '0;
+      for (int unsigned a = 0; a < CANDIDATES; a++) begin
+        for (int unsigned b = a + 1; b < CANDIDATES; b++) begin
+          logic signed [COMPARE_W-1:0] gap;
+          gap = COMPARE_W'(metric[origin[b]]) + COMPARE_W'(branch[b])
+              - COMPARE_W'(metric[origin[a]]) - COMPARE_W'(branch[a]);
+          below[a][b] = gap < 0;
+        end
       end
 
       for (int unsigned i = 0; i < CANDIDATES; i++) begin
         wins[i] = 1'b1;
         for (int unsigned j = 0; j < CANDIDATES; j++) begin
-          if (j < i && candidate[j] <= candidate[i]) wins[i] = 1'b0;
-          if (j > i && candidate[j] < candidate[i]) wins[i] = 1'b0;
+          if (j < i && !below[j][i]) wins[i] = 1'b0;
+          if (j > i && below[i][j]) wins[i] = 1'b0;
         end
       end
 

@@ -2,17 +2,18 @@
 module kr_tr_viterbi_stage_checker
   import kr_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
-    input logic [VITERBI_STATES-1:0][VITERBI_METRIC_W-1:0] metric,
-    input logic [VITERBI_STEPS_PER_STAGE-1:0][VITERBI_HYPOTHESES-1:0][VITERBI_BRANCH_W-1:0] branch_q
+    input logic                                              clk,
+    input logic                                              rst_n,
+    input logic [  VITERBI_STATES-1:0][VITERBI_METRIC_W-1:0] metric,
+    input logic [4*VITERBI_STATES-1:0][  VITERBI_PAIR_W-1:0] pair
 );
 
-  localparam int unsigned WIDE_W = VITERBI_METRIC_W + 2;
+  localparam int unsigned WIDE_W = VITERBI_METRIC_W + 1;
+  localparam int unsigned PAIR_MAX = 2 * VITERBI_BRANCH_MAX;
   localparam int unsigned SETTLE_CYCLES = VITERBI_STAGES + 2;
   localparam int unsigned SETTLE_W = $clog2(SETTLE_CYCLES + 1);
 
-  logic branch_too_large;
+  logic pair_too_large;
   logic metric_wraps;
   logic [SETTLE_W-1:0] settle_q;
   logic settled;
@@ -29,44 +30,38 @@ module kr_tr_viterbi_stage_checker
 
   assign settled = settle_q == SETTLE_W'(SETTLE_CYCLES);
 
-  // The metric bound rests on every branch metric staying within its bound
+  // The metric bound rests on every two-step branch metric staying within its
+  // bound, and is checked directly as well
   always_comb begin
-    branch_too_large = 1'b0;
-    metric_wraps = 1'b0;
-    for (int unsigned step = 0; step < VITERBI_STEPS_PER_STAGE; step++) begin
-      for (int unsigned h = 0; h < VITERBI_HYPOTHESES; h++) begin
-        if (branch_q[step][h] > VITERBI_BRANCH_W'(VITERBI_BRANCH_MAX)) branch_too_large = 1'b1;
-      end
+    logic [VITERBI_PAIR_W-1:0] largest_pair;
+    pair_too_large = 1'b0;
+    metric_wraps   = 1'b0;
+    largest_pair   = '0;
+    for (int unsigned p = 0; p < 4 * VITERBI_STATES; p++) begin
+      if (pair[p] > VITERBI_PAIR_W'(PAIR_MAX)) pair_too_large = 1'b1;
+      if (pair[p] > largest_pair) largest_pair = pair[p];
     end
     for (int unsigned u = 0; u < VITERBI_STATES; u++) begin
-      logic [WIDE_W-1:0] largest;
-      largest = WIDE_W'(metric[u]);
-      for (int unsigned step = 0; step < VITERBI_STEPS_PER_STAGE; step++) begin
-        logic [VITERBI_BRANCH_W-1:0] step_largest;
-        step_largest = '0;
-        for (int unsigned h = 0; h < VITERBI_HYPOTHESES; h++) begin
-          if (branch_q[step][h] > step_largest) step_largest = branch_q[step][h];
-        end
-        largest = largest + WIDE_W'(step_largest);
+      if ((WIDE_W'(metric[u]) + WIDE_W'(largest_pair)) >> VITERBI_METRIC_W != 0) begin
+        metric_wraps = 1'b1;
       end
-      if (largest >> VITERBI_METRIC_W != 0) metric_wraps = 1'b1;
     end
   end
 
-  property branch_bounded;
+  property pair_bounded;
     @(posedge clk) disable iff (!rst_n) settled && !$isunknown(
-        branch_q
-    ) |-> !branch_too_large;
+        pair
+    ) |-> !pair_too_large;
   endproperty
 
   property metric_in_range;
     @(posedge clk) disable iff (!rst_n) settled && !$isunknown(
-        {metric, branch_q}
+        {metric, pair}
     ) |-> !metric_wraps;
   endproperty
 
-  assert property (branch_bounded)
-  else $error("a branch metric above %0d", VITERBI_BRANCH_MAX);
+  assert property (pair_bounded)
+  else $error("a two-step branch metric above %0d", PAIR_MAX);
 
   assert property (metric_in_range)
   else $error("a path metric would wrap");
