@@ -497,6 +497,8 @@ class WindowViterbi:
     """
 
     name = "viterbi"
+    # Cycles between a window's first word and its first add-compare-select
+    branch_cycles = 1
 
     def __init__(self, target, runs, before=16, after=16):
         self.target = np.asarray(target, dtype=np.float64)
@@ -559,7 +561,8 @@ def device_latency(device):
     """Cycles from an equalized word on the unit's input to its Mueller-Muller error."""
     if isinstance(device, WindowViterbi):
         steps = device.before + LANES + device.after
-        return device.lag_words + -(-steps // VITERBI_STEPS_PER_CYCLE) + VITERBI_EXTRA_CYCLES
+        return (device.lag_words + device.branch_cycles + -(-steps // VITERBI_STEPS_PER_CYCLE)
+                + VITERBI_EXTRA_CYCLES)
     return SLICER_CYCLES
 
 

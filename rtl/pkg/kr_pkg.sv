@@ -81,8 +81,9 @@ package kr_pkg;
   localparam int unsigned PI_CODE_LATENCY = 6;
   localparam int unsigned CH_RESET_HOLD = PI_CODE_LATENCY + 2;
   // Timing loop decisions: cycles from an equalized word to its decisions,
-  // one word of look-ahead and the 12 stages of the Viterbi window
-  localparam int unsigned VITERBI_LATENCY = 13;
+  // one word of look-ahead, a cycle of branch metrics and the 12 stages of the
+  // Viterbi window
+  localparam int unsigned VITERBI_LATENCY = 14;
 
   // Scrambler
   localparam int unsigned LFSR_W = 32;

@@ -2,7 +2,8 @@
 //
 // Every equalized word gets its own window of 24 samples (the word before it,
 // its own and the word after), run from equal metrics through a pipeline of 12
-// stages of two steps, so one window starts and one ends every cycle. Register
+// stages of two steps, so one window starts and one ends every cycle. A stage
+// works on its samples two cycles before its add-compare-select. Register
 // exchange carries the bits of the word and its 4-bit history along with the
 // metrics, and an all-pairs search picks the lowest-numbered best end state.
 // A cycle without a valid word reads as a word of zero samples.
@@ -21,7 +22,7 @@ module kr_tr_viterbi
 );
 
   // Stage s takes its samples from the word (2 s) / 8 places into the window,
-  // and their branch metrics one cycle before its own, so stage 0 works on the
+  // s cycles after the window's first word arrives, so stage 0 works on the
   // input port and stage s on the word that arrived s - 1 - (2 s) / 8 cycles
   // before the line's first entry.
   localparam int unsigned WORD_STAGES = LANES / VITERBI_STEPS_PER_STAGE;

@@ -13,8 +13,8 @@ module kr_tr_viterbi_checker
 
   localparam int unsigned LOAD_QUIET_BEFORE = VITERBI_STAGES - 3;
 
-  if (VITERBI_LATENCY != VITERBI_STAGES + 1) begin : g_latency_mismatch
-    $error("VITERBI_LATENCY must be one word of look-ahead plus one cycle a stage");
+  if (VITERBI_LATENCY != VITERBI_STAGES + 2) begin : g_latency_mismatch
+    $error("VITERBI_LATENCY must be one word of look-ahead, a branch cycle and one cycle a stage");
   end
 
   if (VITERBI_STEPS * VITERBI_BRANCH_MAX >= 2.0 ** VITERBI_METRIC_W) begin : g_metric_too_narrow

@@ -1,7 +1,8 @@
 // One stage of the windowed Viterbi: two trellis steps of one window
 //
-// The stage sums the branch metrics of its two samples into the 64 metrics of
-// two-step branches a cycle ahead of the add-compare-select, and takes the two
+// The stage takes the differences between its two samples and the 32 ideal
+// samples two cycles ahead of the add-compare-select, and squares and sums them
+// into the 64 metrics of two-step branches one cycle ahead. It takes the two
 // steps as one radix-4 step, so every state keeps the best of four paths. The
 // compares work on the four-term differences of metric and branch, so they do
 // not wait for the candidate sums. The candidate order (dropped bit of the
@@ -29,6 +30,8 @@ module kr_tr_viterbi_stage
   localparam int unsigned PAIRS = VITERBI_STATES * CANDIDATES;
   localparam int unsigned DIFFERENCE_W = VITERBI_DISTANCE_W + 1;
   localparam int unsigned COMPARE_W = VITERBI_METRIC_W + 2;
+  localparam int unsigned LOW_W = COMPARE_W / 2;
+  localparam int unsigned HIGH_W = COMPARE_W - LOW_W;
 
   // Bits leave the state 4 steps after they enter it. The stage decides
   // window bits 2 STAGE - 4 and 2 STAGE - 3 and keeps them if they fall in
@@ -37,23 +40,23 @@ module kr_tr_viterbi_stage
   localparam bit KEEPS = KEEP_INDEX >= 0 && KEEP_INDEX < int'(VITERBI_KEPT);
   localparam int unsigned KEEP_AT = KEEPS ? unsigned'(KEEP_INDEX) : 0;
 
-  logic [VITERBI_STEPS_PER_STAGE-1:0][VITERBI_HYPOTHESES-1:0][DIFFERENCE_W-1:0] difference;
+  logic [VITERBI_STEPS_PER_STAGE-1:0][VITERBI_HYPOTHESES-1:0][DIFFERENCE_W-1:0] difference_q;
   logic [PAIRS-1:0][VITERBI_PAIR_W-1:0] pair;
   logic [VITERBI_STATES-1:0][VITERBI_METRIC_W-1:0] metric_d;
   logic [VITERBI_STATES-1:0][VITERBI_KEPT-1:0] survivor_d;
 
   // Two-step branch metrics
-  always_comb begin
+  always_ff @(posedge clk) begin
     for (int unsigned step = 0; step < VITERBI_STEPS_PER_STAGE; step++) begin
       for (int unsigned h = 0; h < VITERBI_HYPOTHESES; h++) begin
-        difference[step][h] = DIFFERENCE_W'(signed'(sample[step]))
+        difference_q[step][h] <= DIFFERENCE_W'(signed'(sample[step]))
             - DIFFERENCE_W'(signed'(ideal[h]));
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    pair <= pairs_of(difference);
+    pair <= pairs_of(difference_q);
   end
 
   // Pair p = {first dropped bit, second dropped bit, state} sums the branch
@@ -78,6 +81,48 @@ module kr_tr_viterbi_stage
           + VITERBI_PAIR_W'(branch[1][path[VITERBI_HISTORY:0]]);
     end
     return sum;
+  endfunction
+
+  // Sign of (plus_metric + plus_branch) - (minus_metric + minus_branch). Two
+  // carry-save rows take the four terms to two words, and the sign of their sum
+  // is a carry select on two half-width adds, because a full-width ripple
+  // compare does not fit the add-compare-select cycle.
+  function automatic logic negative(input logic [VITERBI_METRIC_W-1:0] plus_metric,
+                                    input logic [VITERBI_PAIR_W-1:0] plus_branch,
+                                    input logic [VITERBI_METRIC_W-1:0] minus_metric,
+                                    input logic [VITERBI_PAIR_W-1:0] minus_branch);
+    logic [COMPARE_W-1:0] first;
+    logic [COMPARE_W-1:0] second;
+    logic [COMPARE_W-1:0] third;
+    logic [COMPARE_W-1:0] fourth;
+    logic [COMPARE_W-1:0] partial;
+    logic [COMPARE_W-1:0] partial_carry;
+    logic [COMPARE_W-1:0] sum;
+    logic [COMPARE_W-1:0] carry;
+    logic [LOW_W:0] low;
+    logic [HIGH_W-1:0] high;
+    logic [HIGH_W-1:0] high_carried;
+
+    // The two subtracted terms are inverted, and their two +1 go in the free
+    // low bits of the carry rows
+    first = COMPARE_W'(plus_metric);
+    second = COMPARE_W'(plus_branch);
+    third = ~COMPARE_W'(minus_metric);
+    fourth = ~COMPARE_W'(minus_branch);
+    partial = first ^ second ^ third;
+    partial_carry = (majority(first, second, third) << 1) | COMPARE_W'(1);
+    sum = partial ^ partial_carry ^ fourth;
+    carry = (majority(partial, partial_carry, fourth) << 1) | COMPARE_W'(1);
+
+    low = (LOW_W + 1)'(sum[LOW_W-1:0]) + (LOW_W + 1)'(carry[LOW_W-1:0]);
+    high = sum[COMPARE_W-1:LOW_W] + carry[COMPARE_W-1:LOW_W];
+    high_carried = sum[COMPARE_W-1:LOW_W] + carry[COMPARE_W-1:LOW_W] + 1'b1;
+    return low[LOW_W] ? high_carried[HIGH_W-1] : high[HIGH_W-1];
+  endfunction
+
+  function automatic logic [COMPARE_W-1:0] majority(
+      input logic [COMPARE_W-1:0] x, input logic [COMPARE_W-1:0] y, input logic [COMPARE_W-1:0] z);
+    return (x & y) | (x & z) | (y & z);
   endfunction
 
   // Add, compare, select
@@ -105,10 +150,7 @@ module kr_tr_viterbi_stage
       below = '0;
       for (int unsigned a = 0; a < CANDIDATES; a++) begin
         for (int unsigned b = a + 1; b < CANDIDATES; b++) begin
-          logic signed [COMPARE_W-1:0] gap;
-          gap = COMPARE_W'(metric[origin[b]]) + COMPARE_W'(branch[b])
-              - COMPARE_W'(metric[origin[a]]) - COMPARE_W'(branch[a]);
-          below[a][b] = gap < 0;
+          below[a][b] = negative(metric[origin[b]], branch[b], metric[origin[a]], branch[a]);
         end
       end
 

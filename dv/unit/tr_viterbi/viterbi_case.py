@@ -29,7 +29,8 @@ SEED = 20261220
 
 def model_latency():
     device = model.WindowViterbi(np.zeros(TAPS), 1, BEFORE, AFTER)
-    return device.lag_words + -(-(BEFORE + LANES + AFTER) // model.VITERBI_STEPS_PER_CYCLE)
+    steps = BEFORE + LANES + AFTER
+    return device.lag_words + device.branch_cycles + -(-steps // model.VITERBI_STEPS_PER_CYCLE)
 
 
 class Stream:
