@@ -30,8 +30,8 @@ module kr_tr_viterbi_stage
   localparam int unsigned PAIRS = VITERBI_STATES * CANDIDATES;
   localparam int unsigned DIFFERENCE_W = VITERBI_DISTANCE_W + 1;
   localparam int unsigned COMPARE_W = VITERBI_METRIC_W + 2;
-  localparam int unsigned LOW_W = COMPARE_W / 2;
-  localparam int unsigned HIGH_W = COMPARE_W - LOW_W;
+  localparam int unsigned LOW_W = VITERBI_METRIC_W / 2;
+  localparam int unsigned HIGH_W = VITERBI_METRIC_W - LOW_W;
 
   // Bits leave the state 4 steps after they enter it. The stage decides
   // window bits 2 STAGE - 4 and 2 STAGE - 3 and keeps them if they fall in
@@ -84,9 +84,9 @@ module kr_tr_viterbi_stage
   endfunction
 
   // Sign of (plus_metric + plus_branch) - (minus_metric + minus_branch). Two
-  // carry-save rows take the four terms to two words, and the sign of their sum
-  // is a carry select on two half-width adds, because a full-width ripple
-  // compare does not fit the add-compare-select cycle.
+  // carry-save rows take the four terms to two words, and the carry into their
+  // top bit comes from a tree of generate and propagate terms, because a
+  // rippled compare does not fit the add-compare-select cycle.
   function automatic logic negative(input logic [VITERBI_METRIC_W-1:0] plus_metric,
                                     input logic [VITERBI_PAIR_W-1:0] plus_branch,
                                     input logic [VITERBI_METRIC_W-1:0] minus_metric,
@@ -99,9 +99,8 @@ module kr_tr_viterbi_stage
     logic [COMPARE_W-1:0] partial_carry;
     logic [COMPARE_W-1:0] sum;
     logic [COMPARE_W-1:0] carry;
-    logic [LOW_W:0] low;
-    logic [HIGH_W-1:0] high;
-    logic [HIGH_W-1:0] high_carried;
+    logic [COMPARE_W-2:0] generates;
+    logic [COMPARE_W-2:0] propagates;
 
     // The two subtracted terms are inverted, and their two +1 go in the free
     // low bits of the carry rows
@@ -114,10 +113,31 @@ module kr_tr_viterbi_stage
     sum = partial ^ partial_carry ^ fourth;
     carry = (majority(partial, partial_carry, fourth) << 1) | COMPARE_W'(1);
 
-    low = (LOW_W + 1)'(sum[LOW_W-1:0]) + (LOW_W + 1)'(carry[LOW_W-1:0]);
-    high = sum[COMPARE_W-1:LOW_W] + carry[COMPARE_W-1:LOW_W];
-    high_carried = sum[COMPARE_W-1:LOW_W] + carry[COMPARE_W-1:LOW_W] + 1'b1;
-    return low[LOW_W] ? high_carried[HIGH_W-1] : high[HIGH_W-1];
+    // Block k covers bits k to k + 2 span - 1 after the step of that span
+    generates = sum[COMPARE_W-2:0] & carry[COMPARE_W-2:0];
+    propagates = sum[COMPARE_W-2:0] | carry[COMPARE_W-2:0];
+    for (int unsigned span = 1; span < COMPARE_W - 1; span = span * 2) begin
+      for (int unsigned k = 0; k + span < COMPARE_W - 1; k = k + 2 * span) begin
+        generates[k]  = generates[k+span] | (propagates[k+span] & generates[k]);
+        propagates[k] = propagates[k+span] & propagates[k];
+      end
+    end
+    return sum[COMPARE_W-1] ^ carry[COMPARE_W-1] ^ generates[0];
+  endfunction
+
+  // Candidate metric, as a carry select on two half-width adds so that it is
+  // ready with the compares
+  function automatic logic [VITERBI_METRIC_W-1:0] sum_of(input logic [VITERBI_METRIC_W-1:0] path,
+                                                         input logic [VITERBI_PAIR_W-1:0] branch);
+    logic [VITERBI_METRIC_W-1:0] wide;
+    logic [LOW_W:0] low;
+    logic [HIGH_W-1:0] high;
+    logic [HIGH_W-1:0] high_carried;
+    wide = VITERBI_METRIC_W'(branch);
+    low = (LOW_W + 1)'(path[LOW_W-1:0]) + (LOW_W + 1)'(wide[LOW_W-1:0]);
+    high = path[VITERBI_METRIC_W-1:LOW_W] + wide[VITERBI_METRIC_W-1:LOW_W];
+    high_carried = path[VITERBI_METRIC_W-1:LOW_W] + wide[VITERBI_METRIC_W-1:LOW_W] + 1'b1;
+    return {low[LOW_W] ? high_carried : high, low[LOW_W-1:0]};
   endfunction
 
   function automatic logic [COMPARE_W-1:0] majority(
@@ -143,7 +163,7 @@ module kr_tr_viterbi_stage
         second_dropped = i[1];
         origin[i] = {first_dropped, second_dropped, state[VITERBI_HISTORY-1:2]};
         branch[i] = pair[{first_dropped, second_dropped, state}];
-        candidate[i] = metric[origin[i]] + VITERBI_METRIC_W'(branch[i]);
+        candidate[i] = sum_of(metric[origin[i]], branch[i]);
       end
 
       // below[a][b]: candidate b is strictly smaller than candidate a, a < b
