@@ -44,7 +44,7 @@ FIT_MIN_WORDS = 8
 # Decision device pipelines, cycles from the equalized word to its Mueller-Muller error
 SLICER_CYCLES = 3
 VITERBI_STEPS_PER_CYCLE = 2
-VITERBI_EXTRA_CYCLES = 2
+VITERBI_EXTRA_CYCLES = 3
 DEFAULT_DEVICE = "viterbi:8,8"
 
 # Weights of the ki term of the errors formed one and two cycles ago

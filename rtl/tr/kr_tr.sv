@@ -58,7 +58,7 @@ module kr_tr
   localparam logic signed [ERROR_SUM_W-1:0] KICK_ERROR_SUM = ERROR_SUM_W'(
       KICK_ERROR_CODES * 4 << BLOCK_WORDS_W
   );
-  localparam int unsigned PD_LATENCY = VITERBI_LATENCY + 2;
+  localparam int unsigned PD_LATENCY = VITERBI_LATENCY + 3;
   localparam int unsigned ACQ_DELAY = PI_LATENCY + ANGLE_LATENCY + 1;
   localparam int unsigned TRK_DELAY = PI_LATENCY + FE_LATENCY + PD_LATENCY + 1;
   localparam int unsigned KICK_WAIT = TRK_DELAY + 1;
