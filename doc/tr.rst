@@ -334,11 +334,51 @@ and the branch metric ``(y[k] - yhat)^2``. Each state keeps the smaller of its
 two candidates and, on a tie, the one whose dropped bit ``x[k-4]`` is 0. The end
 state is the lowest-numbered state of smallest metric. The decisions of the
 word and the four bits before it give the word's ideal samples by the formula
-above. The unit runs two Viterbi steps per cycle, so a window takes 12
-cycles. The Mueller-Muller error of word ``w`` is ready 15 cycles after the
-equalized word ``w`` arrives (one cycle for word ``w + 1``, twelve for the
-window, two for the ideal samples and the error sum), 27 cycles after its raw
-word.
+above.
+
+The unit (``kr_tr_viterbi``) runs the window in a pipeline of 12 stages of
+two Viterbi steps, so one window starts and one ends every cycle. Stage ``s``
+takes steps ``2s`` and ``2s + 1``: it subtracts the 32 ideal samples from its
+two samples, squares and sums the differences into the 64 metrics of
+two-step branches a cycle later, and takes both steps as one radix-4
+add-compare-select a cycle after that. A state keeps the lowest-index
+candidate of smallest metric, the index being the dropped bit of the second
+step (high) and of the first (low), which is the path that two radix-2 steps
+with the tie rule above keep. For example, with candidate metrics (7, 5, 5, 9)
+both keep candidate 1. The compares take the sign of metric plus branch of one
+candidate less those of the other, so they do not wait for the sums. Survivor
+registers of 12 bits (the word and its four history bits) travel with the
+metrics, and after stage 11 every pair of end metrics is compared to find the
+end state.
+
+A sample lies in -128 to 127 and an ideal sample in -640 to 640, so a branch
+metric is at most 768^2 = 589,824 and a window of 24 steps at most
+14,155,776, which fits the 24-bit path metrics. The metrics start at zero in
+every window and never wrap, so the unit needs no normalization and its
+decisions are exactly those of the model on integer inputs.
+
+A cycle without a valid word enters the window as a word of zero samples. A
+target load changes the ideal samples from the next cycle on, so no word may
+arrive in the 9 cycles before ``target_load``, in its cycle or in the cycle
+after. Reset clears the sample line, the ideal samples and the valid
+pipeline, and drops the words in flight.
+
+The Mueller-Muller error of word ``w`` is ready 17 cycles after the equalized
+word ``w`` arrives, 29 cycles after its raw word:
+
+==============================================  ======
+Step                                            Cycles
+==============================================  ======
+Two-step branch metrics of stage 0              1
+Add-compare-select, 12 stages                   12
+End state and decisions                         1
+Ideal samples, errors, first carry-save levels  1
+Remaining carry-save levels                     1
+Final sum and saturation                        1
+==============================================  ======
+
+The branch differences of stage 0 are taken in the cycle that word ``w - 1``
+arrives, so the window of word ``w`` is already under way when ``w`` arrives.
 
 The Mueller-Muller error of a word is
 
@@ -349,9 +389,13 @@ The Mueller-Muller error of a word is
 over the eight samples of the word, the first one paired with the last sample
 of the previous word, saturated to 10 bits. With a 2.5 PW50 channel equalized
 to the target (16, 32, 0, -32, -16) its slope is about 1.3 codes per code of
-error on random data.
+error on random data. The unit (``kr_tr_mm``) forms the products of every
+sample with every tap a cycle ahead, so each cross product is a signed sum of
+five of them chosen by the decisions. A tree of carry-save adders takes the 80
+signed products of a word to 16 words in the first stage and to two in the
+second, and the third stage adds the two and saturates.
 
-Decisions and errors leave on ``tr_adapt_*`` 14 cycles after their equalized
+Decisions and errors leave on ``tr_adapt_*`` 15 cycles after their equalized
 word, and ``tr_adapt_valid`` is high for them while a read or replay is active
 and the word is not flagged. The error is ``y[k] - yhat[k]`` saturated to 8
 bits.
