@@ -130,11 +130,11 @@ Quantity                          Bits         Range
 ================================  ===========  ==============================================
 Channel LLR ``L``                 ``W``        ``-LMAX`` to ``LMAX``, ``LMAX = 2^(W-1) - 1``
 Posterior ``P``, message ``Q``    ``W + 2``    ``-PMAX`` to ``PMAX``, ``PMAX = 2^(W+1) - 1``
-Check message magnitude           ``W + 1``    0 to ``PMAX - (PMAX >> 2)``
+Check message magnitude           ``W + 1``    0 to ``(3 * PMAX) >> 2``
 Extrinsic ``E``                   ``W``        ``-LMAX`` to ``LMAX``
 ================================  ===========  ==============================================
 
-For ``W = 6`` these are 31, 127 and 96. ``satP(x)`` clips an integer to
+For ``W = 6`` these are 31, 127 and 95. ``satP(x)`` clips an integer to
 ``[-PMAX, PMAX]`` and ``satL(x)`` to ``[-LMAX, LMAX]``. Every sum below is
 formed exactly and then clipped.
 
@@ -153,8 +153,8 @@ in iteration 1:
 
 1. For every column ``c`` in ``N(j)``: ``Q_c = satP(P_v - R_old_c)``, the
    sign bit ``s_c = 1`` if ``Q_c < 0`` else 0, and the normalized magnitude
-   ``m_c = |Q_c| - (|Q_c| >> 2)``. This is 0.75 times ``|Q_c|`` rounded up,
-   so a magnitude of 1, 2 or 3 passes unchanged and 4 becomes 3.
+   ``m_c = (3 * |Q_c|) >> 2``. This is 0.75 times ``|Q_c|`` rounded down,
+   so magnitudes 1, 2, 3 and 4 become 0, 1, 2 and 3.
 2. ``min1`` is the smallest ``m_c``, ``k`` is a column where it occurs, and
    ``min2`` is the smallest ``m_c`` over the columns other than ``k``.
    ``S`` is the XOR of all ``s_c``.
@@ -169,9 +169,20 @@ not matter either, because then ``min2 = min1``. Normalizing each ``|Q_c|``
 before taking the minima is the same as normalizing the minima, since the
 map is monotonic.
 
+The normalization rounds down on purpose. A magnitude of 1 then sends no
+message at all and other small magnitudes lose up to one more step than the
+factor 0.75 alone takes, which acts like a small offset on top of the scale.
+Rounding up or to the nearest value passes the smallest magnitudes at full
+weight, and on the read channel's LLRs the chain of the bit-exact detector and
+decoder then fails far more sectors than the floating-point model (section
+Results). The price is slower convergence where most checks hold a channel
+LLR of magnitude 1. With ``W = 5``, magnitudes drawn evenly from 1 to 15 and
+150 weak wrong-sign bits, a round needs five or six iterations where the
+floating-point decoder needs three or four.
+
 A new message is negative for ``S xor s_c = 1`` even when its magnitude is 0,
 and then ``R_new_c = 0`` all the same. Example for ``W = 6``: ``P_v = 40`` and
-``R_old = -70`` give ``Q = satP(110) = 110`` and ``m = 110 - 27 = 83``. If
+``R_old = -70`` give ``Q = satP(110) = 110`` and ``m = 330 >> 2 = 82``. If
 another column of the check holds ``min1 = 9``, this column gets magnitude
 9. With ``S = 1`` and ``s_c = 0`` the new message is ``-9``, and
 ``P_v = 101``.

@@ -87,8 +87,8 @@ class RoundResult:
 
 # Fixed point
 def normalize(magnitude):
-    """0.75 times a message magnitude, rounded up."""
-    return magnitude - (magnitude >> 2)
+    """0.75 times a message magnitude, rounded down."""
+    return (3 * magnitude) >> 2
 
 
 def check_update(posterior, message_old, width):

@@ -48,6 +48,7 @@ module kr_ldpc_vnu
   logic [CIRC_BITS-1:0][QBUF_W-1:0] qbuf_q;
   logic [CIRC_BITS-1:0]             changed_q;
   logic [CIRC_BITS-1:0][ MAG_W-1:0] absolute;
+  logic [CIRC_BITS-1:0][ MAG_W+1:0] triple;
   logic [CIRC_BITS-1:0]             message_negative;
   logic [CIRC_BITS-1:0][POST_W-1:0] message;
   logic [CIRC_BITS-1:0][POST_W-1:0] updated;
@@ -97,17 +98,18 @@ module kr_ldpc_vnu
     end
   end
 
-  // Normalized magnitude, |Q| - floor(|Q| / 4)
+  // Normalized magnitude, floor(3 |Q| / 4)
   always_comb begin
     for (int lane = 0; lane < int'(CIRC_BITS); lane++) begin
       absolute[lane] = q_s4[lane][POST_W-1] ? MAG_W'(-q_s4[lane]) : MAG_W'(q_s4[lane]);
+      triple[lane]   = {1'b0, absolute[lane], 1'b0} + (MAG_W + 2)'(absolute[lane]);
     end
   end
 
   always_ff @(posedge clk) begin
     if (update_en_s4) begin
       for (int lane = 0; lane < int'(CIRC_BITS); lane++) begin
-        magnitude_s5[lane] <= absolute[lane] - (absolute[lane] >> 2);
+        magnitude_s5[lane] <= triple[lane][MAG_W+1:2];
         sign_s5[lane]      <= q_s4[lane][POST_W-1];
       end
     end

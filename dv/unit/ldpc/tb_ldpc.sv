@@ -129,14 +129,14 @@ module tb_ldpc;
     end
   endtask
 
-  // Channel LLRs: correct sign with a random magnitude, and a given number of
-  // weak wrong-sign bits. The shortened circulant gets garbage, which the
-  // decoder must ignore.
-  task automatic make_llrs(int flips, int weak_max);
+  // Channel LLRs: correct sign with a random magnitude from strong_min up, and
+  // a given number of weak wrong-sign bits. The shortened circulant gets
+  // garbage, which the decoder must ignore.
+  task automatic make_llrs(int flips, int weak_max, int strong_min = 1);
     for (int col = 0; col < int'(CODE_CIRCS); col++) begin
       for (int offset = 0; offset < int'(CIRC_BITS); offset++) begin
         int magnitude;
-        magnitude = 1 + int'($urandom_range(LLR_MAX - 1));
+        magnitude = strong_min + int'($urandom_range(LLR_MAX - strong_min));
         llr[col][offset] = code[col][offset] ? -magnitude : magnitude;
         if (col == int'(SHORT_CIRC)) begin
           llr[col][offset] = int'($urandom_range(2 * LLR_MAX + 1)) - LLR_MAX - 1;
@@ -351,9 +351,13 @@ module tb_ldpc;
     make_llrs(0, 1);
     expect_hd("noiseless", 4, 1);
 
-    // Weak errors: the decoder must correct them
+    // Weak errors: the decoder must correct them. Correct bits start at
+    // magnitude 2, because a magnitude of 1 sends no check message after the
+    // rounded-down normalization. At LLR_W 5 one bit in 15 would draw it, most
+    // checks would start with a zero minimum, and the model then needs five or
+    // six iterations.
     make_codeword();
-    make_llrs(150, 3);
+    make_llrs(150, 3, 2);
     random_ready = 1'b1;
     expect_hd("weak errors", 4, 0);
     random_ready = 1'b0;
