@@ -218,6 +218,16 @@ operating-points:
 tr-uc3:
 	$(PYTHON) dv/model/timing_study.py uc3
 
+# Bit-exact detector and decoder chain against the floating-point read model at
+# the use case 1 points, for each LLR width and check-message rounding
+CODEC_SECTORS ?= 60
+CODEC_RULES ?= up down
+
+.PHONY: codec-study
+codec-study:
+	$(PYTHON) dv/model/codec_study.py --sectors $(CODEC_SECTORS) --rules $(CODEC_RULES) \
+	  --jobs $(FIGURE_JOBS) --cache $(BUILD)/codec_study
+
 tr-lock:
 	@test -s $(BUILD)/operating_points.txt || { echo "tr-lock: run make operating-points first"; exit 1; }
 	$(PYTHON) dv/model/timing_study.py lock --devices $(TR_DEVICES) \
