@@ -95,6 +95,8 @@ altogether. Its load data is ignored, it is never read in an iteration, its
 hard decisions are 0 and its extrinsic output is 0. This gives the same result
 as loading the most positive LLR and keeping it there, without relying on
 saturation to hold it.
+The checker asserts that the posterior of circulant 171 is never read and
+never written by an update.
 
 Iterations
 ~~~~~~~~~~
@@ -207,7 +209,11 @@ whole iteration and every check was satisfied when its layer was visited.
 The test is made after every iteration, the last one included. A round whose
 last layer changes a hard decision does not converge in that iteration even
 if the new hard decisions happen to form a codeword. ``ldpc_sched_iters`` is
-``n`` on convergence and ``K`` otherwise.
+``n`` on convergence and ``K`` otherwise. The checker forms each layer's parity
+from the hard decisions as the layer reads them, apart from the decoder's own
+tracking, and asserts that a round which converges after iteration ``n`` had
+all 24 layers of that iteration checked with zero parity and no changed
+decision.
 
 Note that an input of all zero LLRs (a fully erased sector) converges in
 iteration 1 to the all-zero word, because every posterior stays 0 and 0

@@ -222,6 +222,9 @@ Test                         What it checks                                     
 ``read_model_compare``       Block against the floating-point read model on the same     Use case 1 (short; known to
                              ADC words at 22 and 12 dB                                   fail at 22 dB)
 ``read_model_compare_30db``  The same at 30 and 12 dB                                    Use case 1 (short)
+``read_low_snr_covers``      Three reads at 18.7 dB and one at 12 dB against the read    Corner case: saturated LLRs
+                             model, failing unless the decoder checker's shortened-      at the shortened positions
+                             circulant and converged-syndrome checks were reached
 ``read_cut_output``          Channel reset during the data beats of a read: one          Review case 3
                              closing beat with ``tlast`` and ``tuser``, CNT_OUT_CUT,
                              then the next read arrives whole
@@ -417,10 +420,14 @@ Use case 4, 64 reads at full rate at   no OVERFLOW, DEADLINE only where  64 and 
 
 Saturated LLRs at the shortened positions are not visible at the block's
 ports, because a completion carries neither the syndrome nor the decisions of
-circulant 171. The top level therefore sees only that sectors decode. The
-decoder's own testbench (``unit/ldpc``) feeds random LLRs into circulant 171,
-which the decoder must replace with saturated zeros, and checks that the hard
-decisions there stay zero.
+circulant 171. The decoder's checker therefore asserts that the posterior of
+circulant 171 is never read, nor written by an update, and that a round which
+converges had all 24 layers checked with zero parity and no changed decision
+in its last iteration. It forms that parity itself from the hard decisions as
+each layer reads them. ``read_low_snr_covers`` fails when either check was
+never reached. The decoder's exact testbench drives circulant 171 to the most
+negative code and compares every output with the model, whose decisions there
+are 0, and ``unit/ldpc`` feeds random values into it.
 Adaptation and use case 6
 -------------------------
 

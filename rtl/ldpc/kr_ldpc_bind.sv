@@ -9,6 +9,7 @@ bind kr_ldpc kr_ldpc_checker #(
     .sched_ldpc_abort     (sched_ldpc_abort),
     .ldpc_sched_busy      (ldpc_sched_busy),
     .ldpc_sched_done      (ldpc_sched_done),
+    .ldpc_sched_converged (ldpc_sched_converged),
     .ldpc_sched_iters     (ldpc_sched_iters),
     .ldpc_ilv_load_req    (ldpc_ilv_load_req),
     .ilv_ldpc_load_valid  (ilv_ldpc_load_valid),
@@ -26,5 +27,15 @@ bind kr_ldpc kr_ldpc_checker #(
     .post_read_en         (post_read_en),
     .post_read_addr       (post_read_addr),
     .post_write_en        (post_write_en),
-    .post_write_addr      (post_write_addr)
+    .post_write_addr      (post_write_addr),
+    .read_layer           (u_ctrl.fetch_q.layer),
+    .parity_en            (update_en_s4),
+    .parity_first         (layer_first_s4),
+    .parity_last          (layer_last_s4),
+    .parity_iter          (u_ctrl.ctl_q[4].iter),
+    .parity_slot_valid    (slot_valid_s4),
+    .parity_hd            (hd_s4),
+    .change_en            (sign_write_en),
+    .change_iter          (u_ctrl.ctl_q[u_ctrl.LAST_STAGE].iter),
+    .hd_changed           (hd_changed)
 );

@@ -1,11 +1,13 @@
 // Assertions of the LDPC decoder: posterior hazards, stream handshakes, round protocol
 module kr_ldpc_checker
   import kr_pkg::*;
+  import kr_code_pkg::*;
 #(
     parameter  int unsigned LLR_W   = 6,
     parameter  int unsigned DEC_CPC = 2,
     localparam int unsigned WORDS   = CODE_CIRCS / DEC_CPC,
-    localparam int unsigned WORD_W  = $clog2(WORDS)
+    localparam int unsigned WORD_W  = $clog2(WORDS),
+    localparam int unsigned LAYER_W = $clog2(CODE_ROWS)
 ) (
     input logic                                         clk,
     input logic                                         rst_n,
@@ -13,6 +15,7 @@ module kr_ldpc_checker
     input logic                                         sched_ldpc_abort,
     input logic                                         ldpc_sched_busy,
     input logic                                         ldpc_sched_done,
+    input logic                                         ldpc_sched_converged,
     input logic [        2:0]                           ldpc_sched_iters,
     input logic                                         ldpc_ilv_load_req,
     input logic                                         ilv_ldpc_load_valid,
@@ -30,8 +33,35 @@ module kr_ldpc_checker
     input logic [DEC_CPC-1:0]                           post_read_en,
     input logic [DEC_CPC-1:0][   WORD_W-1:0]            post_read_addr,
     input logic [DEC_CPC-1:0]                           post_write_en,
-    input logic [DEC_CPC-1:0][   WORD_W-1:0]            post_write_addr
+    input logic [DEC_CPC-1:0][   WORD_W-1:0]            post_write_addr,
+    input logic [LAYER_W-1:0]                           read_layer,
+    input logic                                         parity_en,
+    input logic                                         parity_first,
+    input logic                                         parity_last,
+    input logic [        2:0]                           parity_iter,
+    input logic [DEC_CPC-1:0]                           parity_slot_valid,
+    input logic [DEC_CPC-1:0][CIRC_BITS-1:0]            parity_hd,
+    input logic                                         change_en,
+    input logic [        2:0]                           change_iter,
+    input logic [DEC_CPC-1:0]                           hd_changed
 );
+
+  localparam int unsigned SHORT_SLOT = SHORT_CIRC % DEC_CPC;
+  localparam logic [WORD_W-1:0] SHORT_WORD = WORD_W'(SHORT_CIRC / DEC_CPC);
+  localparam int unsigned ITERS = 1 << 3;
+
+  // Layers of the base matrix that hold the shortened circulant
+  function automatic logic [CODE_ROWS-1:0] short_rows();
+    shortint shifts[CODE_ROWS][CODE_COLS];
+    logic [CODE_ROWS-1:0] rows;
+    shifts = BASE_SHIFT;
+    for (int row = 0; row < int'(CODE_ROWS); row++) begin
+      rows[row] = shifts[row][SHORT_CIRC] >= 0;
+    end
+    return rows;
+  endfunction
+
+  localparam logic [CODE_ROWS-1:0] SHORT_ROWS = short_rows();
 
   // Posterior words read for an update and not yet written back
   logic [DEC_CPC-1:0][WORDS-1:0] in_flight_q;
@@ -119,6 +149,115 @@ module kr_ldpc_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       (ldpc_ilv_export_valid || ldpc_sched_hd_valid || ldpc_ilv_load_req) |-> ldpc_sched_busy)
   else $error("decoder output outside a round");
+
+  // Shortened circulant: its posterior is never read in a layer or an output
+  // pass and never written by an update, whatever its load data held
+  logic short_layer_read;
+
+  assign short_layer_read = issue_update && (|post_read_en) && SHORT_ROWS[read_layer];
+
+  a_short_never_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      post_read_en[SHORT_SLOT] |-> post_read_addr[SHORT_SLOT] != SHORT_WORD)
+  else $error("posterior of the shortened circulant read");
+
+  a_short_never_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      post_write_en[SHORT_SLOT] |-> post_write_addr[SHORT_SLOT] != SHORT_WORD)
+  else $error("posterior of the shortened circulant written by an update");
+
+  c_short_layer_read :
+  cover property (@(posedge clk) disable iff (!rst_n) short_layer_read);
+
+  // Syndrome of every iteration, kept here from the hard decisions as each
+  // layer reads them, apart from the decoder's own early-stop tracking
+  logic [CIRC_BITS-1:0] parity;
+  logic [CIRC_BITS-1:0] parity_q;
+  logic [ITERS-1:0][LAYER_W:0] layers_checked_q;
+  logic [ITERS-1:0] syndrome_fail_q;
+  logic [ITERS-1:0] changed_q;
+  logic converged_done;
+
+  always_comb begin
+    parity = parity_first ? '0 : parity_q;
+    for (int slot = 0; slot < int'(DEC_CPC); slot++) begin
+      if (parity_slot_valid[slot]) begin
+        parity ^= parity_hd[slot];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parity_q         <= '0;
+      layers_checked_q <= '0;
+      syndrome_fail_q  <= '0;
+      changed_q        <= '0;
+    end else if (sched_ldpc_start && !ldpc_sched_busy) begin
+      layers_checked_q <= '0;
+      syndrome_fail_q  <= '0;
+      changed_q        <= '0;
+    end else begin
+      if (parity_en) begin
+        parity_q <= parity;
+        if (parity_last) begin
+          layers_checked_q[parity_iter] <= layers_checked_q[parity_iter] + 1'b1;
+          syndrome_fail_q[parity_iter]  <= syndrome_fail_q[parity_iter] || (|parity);
+        end
+      end
+      if (change_en && (|hd_changed)) begin
+        changed_q[change_iter] <= 1'b1;
+      end
+    end
+  end
+
+  assign converged_done = ldpc_sched_done && ldpc_sched_converged;
+
+  a_converged_zero_syndrome :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      converged_done |-> layers_checked_q[ldpc_sched_iters] == (LAYER_W + 1)'(CODE_ROWS) &&
+      !syndrome_fail_q[ldpc_sched_iters] && !changed_q[ldpc_sched_iters])
+  else
+    $error(
+        "converged after iteration %0d: %0d layers checked, syndrome failed %0b, decisions changed %0b",
+        ldpc_sched_iters,
+        layers_checked_q[ldpc_sched_iters],
+        syndrome_fail_q[ldpc_sched_iters],
+        changed_q[ldpc_sched_iters]
+    );
+
+  c_converged_after_several :
+  cover property (@(posedge clk) disable iff (!rst_n) converged_done && ldpc_sched_iters >= 3'd2);
+
+  // Hits of the two covers above, for tests that must show they were reached
+  int unsigned short_layer_reads_q;
+  int unsigned converged_rounds_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      short_layer_reads_q <= 0;
+      converged_rounds_q  <= 0;
+    end else begin
+      if (short_layer_read) begin
+        short_layer_reads_q <= short_layer_reads_q + 1;
+      end
+      if (converged_done && ldpc_sched_iters >= 3'd2) begin
+        converged_rounds_q <= converged_rounds_q + 1;
+      end
+    end
+  end
+
+  final begin
+    if ($test$plusargs("ldpc_covers")) begin
+      $display(
+          "kr_ldpc_checker: %0d posterior reads in layers with the shortened circulant, %0d rounds converged after two or more iterations",
+          short_layer_reads_q, converged_rounds_q);
+      if (short_layer_reads_q == 0 || converged_rounds_q == 0) begin
+        $display(
+            "FAIL kr_ldpc_checker: a cover of the shortened-circulant or converged-syndrome check never fired");
+      end
+    end
+  end
 
   // Extrinsic values stay in the symmetric range
   logic export_at_min_code;

@@ -355,7 +355,7 @@ module tb_ldpc;
     // magnitude 2, because a magnitude of 1 sends no check message after the
     // rounded-down normalization. At LLR_W 5 one bit in 15 would draw it, most
     // checks would start with a zero minimum, and the model then needs five or
-    // six iterations.
+    // six iterations. The exact tests keep that draw.
     make_codeword();
     make_llrs(150, 3, 2);
     random_ready = 1'b1;

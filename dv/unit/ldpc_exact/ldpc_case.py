@@ -42,7 +42,7 @@ CODE_RATE = 171 / 195
 @dataclass
 class Data:
     snr_db: float
-    # Iterations to converge at K = 4
+    # Iterations to converge at K = 4, unused for a built input
     want: int
     special: str = ""
 
@@ -65,6 +65,9 @@ DATA = [
     Data(8.5, 2),
     Data(7.0, 3, "erasures"),
     Data(4.5, 4),
+    Data(7.0, 3, "shortened_negative"),
+    Data(0.0, 0, "weak"),
+    Data(0.0, 0, "lone_bit"),
 ]
 
 ROUNDS = [
@@ -80,6 +83,10 @@ ROUNDS = [
     Round(3, 3, READY_MOSTLY),
     Round(None, 3, READY_HALF, start_in_done=True),
     Round(0, 1, READY_HIGH),
+    Round(4, 4, READY_HIGH),
+    Round(4, 1, READY_HALF),
+    Round(5, 4, READY_HIGH),
+    Round(6, 2, READY_HIGH),
 ]
 
 
@@ -132,6 +139,32 @@ def channel_llrs(word, width, snr_db, rng):
     return llr
 
 
+def weak_llrs(word, width, rng):
+    """Correct signs with magnitudes 1 to LMAX and 150 wrong signs of magnitude 1 or 2."""
+    lmax, _ = ldpc.limits(width)
+    magnitude = rng.integers(1, lmax + 1, word.shape)
+    llr = np.where(word == 1, -magnitude, magnitude).astype(np.int64)
+    flat = llr.reshape(-1)
+    shortened = np.arange(ldpc.SHORT_CIRC * ldpc.CIRC, (ldpc.SHORT_CIRC + 1) * ldpc.CIRC)
+    data_bits = np.setdiff1d(np.arange(flat.size), shortened)
+    wrong = rng.choice(data_bits, 150, False)
+    flat[wrong] = np.where(word.reshape(-1)[wrong] == 1, 1, -1) * rng.integers(1, 3, 150)
+    llr[ldpc.SHORT_CIRC] = lmax
+    return llr
+
+
+def lone_bit_llrs(word, width, rng):
+    """Every LLR erased but one at -LMAX: its checks fail and no decision ever changes."""
+    lmax, _ = ldpc.limits(width)
+    llr = np.zeros(word.shape, dtype=np.int64)
+    llr[int(rng.integers(0, ldpc.SHORT_CIRC)), int(rng.integers(0, ldpc.CIRC))] = -lmax
+    return llr
+
+
+# Inputs built without the channel
+BUILT = {"weak": weak_llrs, "lone_bit": lone_bit_llrs}
+
+
 def special_input(llr, special, width, rng):
     lmax, _ = ldpc.limits(width)
     if special == "erasures":
@@ -147,6 +180,9 @@ def special_input(llr, special, width, rng):
         negative = np.flatnonzero(flat == -lmax)
         flat[rng.choice(negative, min(200, len(negative)), False)] = -lmax - 1
         llr[ldpc.SHORT_CIRC] = rng.integers(-lmax - 1, lmax + 1, ldpc.CIRC)
+    elif special == "shortened_negative":
+        # The known zeros at the most negative code, which the decoder must still decide as 0
+        llr[ldpc.SHORT_CIRC] = -lmax - 1
     return llr
 
 
@@ -156,6 +192,8 @@ def draw_data(data, width, encoder, schedule, rng):
         info = np.zeros((ldpc.SHORT_CIRC + 1, ldpc.CIRC), dtype=np.uint8)
         info[: ldpc.PAYLOAD_CIRCS] = rng.integers(0, 2, (ldpc.PAYLOAD_CIRCS, ldpc.CIRC))
         word = encoder.encode(info)
+        if data.special in BUILT:
+            return BUILT[data.special](word, width, rng)
         llr = special_input(channel_llrs(word, width, data.snr_db, rng), data.special, width, rng)
         result = ldpc.decode_round(llr, width, ldpc.MAX_ITERS, schedule)
         if result.converged and result.iterations == data.want:
