@@ -380,3 +380,28 @@ Failed round, ``K = 1``, with export      513            1,011
 Failed round, ``K = 4``, with export      1,665          3,315
 Abort to busy low, longest seen           25             41
 ========================================  =============  =============
+
+The fixed-point loss was measured with ``make codec-study`` on 60 sectors per
+point. Each sector is written by the codec model, played through the plant at
+the bit centres and equalized by the floating-point front end. The
+floating-point read model decodes the equalized samples, and so does the chain
+of the bit-exact detector and decoder models after the samples are rounded to
+8 bits, with three global iterations of four local ones in both. The table
+gives the sectors that fail out of 60 at the three points of use case 1.
+
+=========  ==============  =====================  =====================
+SNR        Floating point  Rounded down,          Rounded up,
+                           ``W`` = 5, 6, 7        ``W`` = 5, 6, 7
+=========  ==============  =====================  =====================
+17.6 dB    15              10, 10, 10             60, 60, 60
+17.7 dB    4               2, 2, 2                58, 58, 58
+18.7 dB    0               0, 0, 0                0, 0, 0
+=========  ==============  =====================  =====================
+
+Rounding to the nearest value, and rounding with one fraction bit on the
+posteriors and messages, were only screened on the first 8 sectors at
+17.7 dB (``codec_study.py --snr 17.7 --sectors 8`` with every rule). There the
+floating-point model failed 1, rounding down 0, rounding down with a
+magnitude of 1 kept at 1 failed 3, rounding to nearest 7, and one fraction bit
+2 when rounded down and 4 when rounded to nearest. A fraction bit would also
+widen the posteriors past ``W + 2`` bits.
