@@ -219,7 +219,7 @@ module kr_ldpc_checker
       !syndrome_fail_q[ldpc_sched_iters] && !changed_q[ldpc_sched_iters])
   else
     $error(
-        "converged after iteration %0d: %0d layers checked, syndrome failed %0b, decisions changed %0b",
+        "converged after iteration %0d: %0d layers checked, parity failed %0b, changed %0b",
         ldpc_sched_iters,
         layers_checked_q[ldpc_sched_iters],
         syndrome_fail_q[ldpc_sched_iters],
@@ -247,14 +247,13 @@ module kr_ldpc_checker
     end
   end
 
+  // A test run with +ldpc_covers fails here if either check was never reached
   final begin
     if ($test$plusargs("ldpc_covers")) begin
-      $display(
-          "kr_ldpc_checker: %0d posterior reads in layers with the shortened circulant, %0d rounds converged after two or more iterations",
-          short_layer_reads_q, converged_rounds_q);
+      $display("kr_ldpc_checker: %0d reads in layers with circulant 171, %0d rounds converged late",
+               short_layer_reads_q, converged_rounds_q);
       if (short_layer_reads_q == 0 || converged_rounds_q == 0) begin
-        $display(
-            "FAIL kr_ldpc_checker: a cover of the shortened-circulant or converged-syndrome check never fired");
+        $display("FAIL kr_ldpc_checker: a shortened-circulant or syndrome cover never fired");
       end
     end
   end
