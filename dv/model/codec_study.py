@@ -101,19 +101,19 @@ def decode(llr, width, max_iters, schedule, rule):
 
 
 def read_fixed(samples, erasures, profile, lba, width, rules, tables, schedule):
-    """Status per rule of the bit-exact detector and decoder chain on equalized samples."""
+    """Status and global iterations per rule of the bit-exact chain on equalized samples."""
     samples = np.clip(np.round(samples), SAMPLE_MIN, SAMPLE_MAX).astype(np.int64)
     lmax = det.llr_max(width)
     zero = np.zeros(len(samples), dtype=np.int64)
     inline = det.detect(samples, erasures, zero, profile.target, profile.llr_scale, width)
     mark, data_start = read_model.frame(inline.hard, tables)
     if mark == read_model.MARK_NONE:
-        return {rule: read_model.SYNC_LOST for rule in rules}
+        return {rule: (read_model.SYNC_LOST, 0) for rule in rules}
     llr = np.where(erasures, 0, inline.llr)
     first = codec.deinterleave(read_model.media_values(llr, data_start).astype(np.int64), tables.ilv_skew)
     status = {}
     for rule in rules:
-        status[rule] = read_model.DECODE_FAIL
+        status[rule] = (read_model.DECODE_FAIL, profile.global_iters)
         channel = first
         for number in range(profile.global_iters):
             if number > 0:
@@ -124,7 +124,8 @@ def read_fixed(samples, erasures, profile, lba, width, rules, tables, schedule):
                 channel = codec.deinterleave(media, tables.ilv_skew)
             converged, _, hard, extrinsic = decode(channel, width, profile.local_iters, schedule, rule)
             if converged:
-                status[rule], _ = read_model.check_payload(hard, lba, operating_points.KEY)
+                checked, _ = read_model.check_payload(hard, lba, operating_points.KEY)
+                status[rule] = (checked, number + 1)
                 break
     return status
 
@@ -162,12 +163,13 @@ def read_one(job):
     reference = _worker["reader"].read_equalized(samples, erasures, profile, lba, operating_points.KEY)
     if reference.status == read_model.OK and reference.data != user:
         raise RuntimeError(f"sector {number} at {snr_db} dB: the model delivered wrong data")
-    outcome = {"float": reference.status != read_model.OK}
+    outcome = {"float": (reference.status != read_model.OK, reference.global_iters)}
     for width in widths:
         status = read_fixed(samples, erasures, profile, lba, width, rules, _worker["tables"],
                             _worker["schedule"])
         for rule in rules:
-            outcome[(width, rule)] = status[rule] != read_model.OK
+            checked, rounds = status[rule]
+            outcome[(width, rule)] = (checked != read_model.OK, rounds)
     return number, outcome
 
 
@@ -190,20 +192,25 @@ def main():
             jobs = [(snr_db, args.seed, number, args.widths, args.rules, args.cache)
                     for number in range(args.sectors)]
             totals = {"float": 0, **{column: 0 for column in columns}}
+            rounds = dict.fromkeys(totals, 0)
             extra = {column: [] for column in columns}
             for number, outcome in pool.map(read_one, jobs, chunksize=2):
-                for key, failed in outcome.items():
+                for key, (failed, used) in outcome.items():
                     totals[key] += failed
+                    rounds[key] += used
                 for column in columns:
-                    if outcome[column] and not outcome["float"]:
+                    if outcome[column][0] and not outcome["float"][0]:
                         extra[column].append(number)
             print(f"\n{snr_db:.1f} dB, {args.sectors} sectors, floating-point model fails "
-                  f"{totals['float']} ({time.monotonic() - start:.0f} s)")
-            print(f"{'LLR_W':>5} {'rule':>13} {'fails':>5} {'more':>4}  sectors failing only here")
+                  f"{totals['float']}, {rounds['float']} global iterations "
+                  f"({time.monotonic() - start:.0f} s)")
+            print(f"{'LLR_W':>5} {'rule':>13} {'fails':>5} {'more':>4} {'global':>6}  "
+                  "sectors failing only here")
             for width, rule in columns:
                 more = totals[(width, rule)] - totals["float"]
-                print(f"{width:5d} {rule:>13} {totals[(width, rule)]:5d} {more:+4d}  "
-                      f"{' '.join(map(str, extra[(width, rule)]))}", flush=True)
+                print(f"{width:5d} {rule:>13} {totals[(width, rule)]:5d} {more:+4d} "
+                      f"{rounds[(width, rule)]:6d}  {' '.join(map(str, extra[(width, rule)]))}",
+                      flush=True)
     return 0
 
 
