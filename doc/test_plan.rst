@@ -428,6 +428,7 @@ each layer reads them. ``read_low_snr_covers`` fails when either check was
 never reached. The decoder's exact testbench drives circulant 171 to the most
 negative code and compares every output with the model, whose decisions there
 are 0, and ``unit/ldpc`` feeds random values into it.
+
 Adaptation and use case 6
 -------------------------
 
