@@ -177,10 +177,11 @@ factor 0.75 alone takes, which acts like a small offset on top of the scale.
 Rounding up or to the nearest value passes the smallest magnitudes at full
 weight, and on the read channel's LLRs the chain of the bit-exact detector and
 decoder then fails far more sectors than the floating-point model (section
-Results). The price is slower convergence where most checks hold a channel
-LLR of magnitude 1. With ``W = 5``, magnitudes drawn evenly from 1 to 15 and
-150 weak wrong-sign bits, a round needs five or six iterations where the
-floating-point decoder needs three or four.
+Results). The price is slower convergence, both where most sectors decode
+and where most checks hold a channel LLR of magnitude 1. With ``W = 5``,
+magnitudes drawn evenly from 1 to 15 and 150 weak wrong-sign bits, a round
+needs five or six iterations where the floating-point decoder needs three or
+four.
 
 A new message is negative for ``S xor s_c = 1`` even when its magnitude is 0,
 and then ``R_new_c = 0`` all the same. Example for ``W = 6``: ``P_v = 40`` and
@@ -381,22 +382,33 @@ Failed round, ``K = 4``, with export      1,665          3,315
 Abort to busy low, longest seen           25             41
 ========================================  =============  =============
 
-The fixed-point loss was measured with ``make codec-study`` on 60 sectors per
-point. Each sector is written by the codec model, played through the plant at
-the bit centres and equalized by the floating-point front end. The
-floating-point read model decodes the equalized samples, and so does the chain
-of the bit-exact detector and decoder models after the samples are rounded to
-8 bits, with three global iterations of four local ones in both. The table
-gives the sectors that fail out of 60 at the three points of use case 1.
+The fixed-point loss was measured with ``make codec-study``. Each sector is
+written by the codec model, played through the plant at the bit centres and
+equalized by the floating-point front end. The floating-point read model
+decodes the equalized samples, and so does the chain of the bit-exact detector
+and decoder models after the samples are rounded to 8 bits, with three global
+iterations of four local ones in both. The table gives the sectors that fail
+out of 200 at the three points of use case 1, and the global iterations run
+over the 200 (``make codec-study CODEC_SECTORS=200 CODEC_RULES=down``). Every
+width failed the same sectors with the same iteration counts.
 
-=========  ==============  =====================  =====================
-SNR        Floating point  Rounded down,          Rounded up,
-                           ``W`` = 5, 6, 7        ``W`` = 5, 6, 7
-=========  ==============  =====================  =====================
-17.6 dB    15              10, 10, 10             60, 60, 60
-17.7 dB    4               2, 2, 2                58, 58, 58
-18.7 dB    0               0, 0, 0                0, 0, 0
-=========  ==============  =====================  =====================
+=========  =================  =================  ====================
+SNR        Floating point     Rounded down,      Global iterations,
+           fails              ``W`` = 5, 6, 7    floating point and
+                                                 rounded down
+=========  =================  =================  ====================
+17.6 dB    49                 38, 38, 38         554 and 560
+17.7 dB    15                 12, 12, 12         514 and 539
+18.7 dB    2                  0, 0, 0            207 and 255
+=========  =================  =================  ====================
+
+Rounding down costs iterations where most sectors decode. At 18.7 dB it runs
+about a fifth more global iterations than the floating-point model, while
+rounding up and rounding to nearest run about as many (65 and 64 against 63
+on the first 60 sectors at ``W = 6``, measured by ``codec_study.py --snr 18.7
+--sectors 60 --rules up down nearest --widths 6``). Rounding up failed 60, 58 and 0 of the
+first 60 sectors at the three points, at every width, where the floating-point
+model failed 15, 4 and 0 (``make codec-study``).
 
 Rounding to the nearest value, and rounding with one fraction bit on the
 posteriors and messages, were only screened on the first 8 sectors at
