@@ -144,12 +144,15 @@ module kr_ilv
   logic [RX_ENTRIES-1:0] rx_lost_q;
   logic [RX_ENTRIES-1:0][STREAM_W-1:0] rx_data_start_q;
   logic [SLOTS-1:0][STREAM_W-1:0] slot_data_start_q;
-  rx_pointer_t push_q, writer_q, reader_q, decide_q, llr_q;
+  rx_pointer_t push_q, writer_q, reader_q, decide_q, frame_q, llr_q;
   logic [SLOT_W-1:0] writer_slot;
   logic [SLOT_W-1:0] reader_slot;
+  logic [SLOT_W-1:0] frame_slot;
   logic [SLOT_W-1:0] llr_slot;
   logic writer_active;
   logic reader_active;
+  logic frame_decided;
+  logic frame_lost;
   logic llr_active;
   logic llr_decided;
   logic llr_lost;
@@ -157,12 +160,15 @@ module kr_ilv
 
   assign writer_slot = rx_slot_q[writer_q[RX_INDEX_W-1:0]];
   assign reader_slot = rx_slot_q[reader_q[RX_INDEX_W-1:0]];
+  assign frame_slot = rx_slot_q[frame_q[RX_INDEX_W-1:0]];
   assign llr_slot = rx_slot_q[llr_q[RX_INDEX_W-1:0]];
   assign writer_active = (writer_q != push_q);
   assign reader_active = (reader_q != push_q);
   assign llr_active = (llr_q != push_q);
   assign llr_decided = llr_active && (llr_q != decide_q);
   assign llr_lost = rx_lost_q[llr_q[RX_INDEX_W-1:0]];
+  assign frame_decided = (frame_q != push_q) && (frame_q != decide_q);
+  assign frame_lost = rx_lost_q[frame_q[RX_INDEX_W-1:0]];
   assign frame_take = sync_ilv_frame_valid && (decide_q != push_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -282,8 +288,8 @@ module kr_ilv
   logic [STREAM_W-1:0] framed_sample_step;
   logic [GROUP_W-1:0] framed_group_q;
   logic signed [LOCAL_W-1:0] framed_local_q;
-  logic framed_all_q;
-  logic llr_decided_q;
+  logic frame_decided_q;
+  logic frame_advance;
   logic framed_open;
   logic framed_take;
   logic rx_fwd_ready;
@@ -300,28 +306,32 @@ module kr_ilv
   logic rx_done_framed;
   logic rx_done_lost;
 
-  assign framed_open = llr_decided_q && !llr_lost && !framed_all_q;
+  // Framed beats run one sector ahead of the word writes, so the next sector
+  // enters the transposer while the last group of the previous one drains
+  assign framed_open = frame_decided_q && !frame_lost;
   assign sync_ilv_ready = framed_open && rx_fwd_ready;
   assign framed_take = sync_ilv_valid && sync_ilv_ready;
+  assign frame_advance = frame_decided &&
+      (frame_lost || (framed_take && (framed_beat_q == FRAMED_BEAT_W'(FRAMED_BEATS - 1))));
 
   // The stream bit of the next framed beat is formed a cycle ahead of its
   // take, so the erasure map is addressed from a flop. Both candidates are
   // summed from registers and the take only selects one. For the same reason
   // a sector opens for framed beats one cycle after its decision and after
-  // the previous sector's end, when the sum has caught up.
+  // the previous sector's last beat, when the sum has caught up.
   assign framed_beat_step = framed_beat_q + 1'b1;
-  assign framed_sample_stay = rx_data_start_q[llr_q[RX_INDEX_W-1:0]] +
+  assign framed_sample_stay = rx_data_start_q[frame_q[RX_INDEX_W-1:0]] +
       {framed_beat_q, LANE_W'(0)} +
       ((framed_beat_q >= FRAMED_BEAT_W'(BLOCK0_BEATS)) ? STREAM_W'(MARK_BITS) : '0);
-  assign framed_sample_step = rx_data_start_q[llr_q[RX_INDEX_W-1:0]] +
+  assign framed_sample_step = rx_data_start_q[frame_q[RX_INDEX_W-1:0]] +
       {framed_beat_step, LANE_W'(0)} +
       ((framed_beat_step >= FRAMED_BEAT_W'(BLOCK0_BEATS)) ? STREAM_W'(MARK_BITS) : '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      llr_decided_q <= 1'b0;
+      frame_decided_q <= 1'b0;
     end else begin
-      llr_decided_q <= llr_decided && !ilv_sched_rx_done;
+      frame_decided_q <= frame_decided && !frame_advance;
     end
   end
 
@@ -334,7 +344,7 @@ module kr_ilv
   always_ff @(posedge clk) begin
     if (framed_take) begin
       framed_shift_q <= framed_sample_q[LANE_W-1:0];
-      map_slot_q     <= llr_slot;
+      map_slot_q     <= frame_slot;
     end
   end
 
@@ -371,7 +381,7 @@ module kr_ilv
       framed_beat_q  <= '0;
       framed_group_q <= '0;
       framed_local_q <= '0;
-      framed_all_q   <= 1'b0;
+      frame_q        <= '0;
       llr_q          <= '0;
     end else begin
       if (framed_take) begin
@@ -382,16 +392,15 @@ module kr_ilv
         end else begin
           framed_local_q <= framed_local_q + LOCAL_W'(LANES);
         end
-        if (framed_beat_q == FRAMED_BEAT_W'(FRAMED_BEATS - 1)) begin
-          framed_all_q <= 1'b1;
-        end
       end
-      if (ilv_sched_rx_done) begin
+      if (frame_advance) begin
         framed_beat_q  <= '0;
         framed_group_q <= '0;
         framed_local_q <= '0;
-        framed_all_q   <= 1'b0;
-        llr_q          <= llr_q + 1'b1;
+        frame_q        <= frame_q + 1'b1;
+      end
+      if (ilv_sched_rx_done) begin
+        llr_q <= llr_q + 1'b1;
       end
     end
   end
@@ -543,7 +552,7 @@ module kr_ilv
         slot_sample_read_en[s]   = gdet_sample_req && (gdet_slot_q == SLOT_W'(s));
         slot_sample_read_pair[s] = gdet_sample_pair;
       end
-      slot_map_read_en[s] = framed_take && (llr_slot == SLOT_W'(s));
+      slot_map_read_en[s] = framed_take && (frame_slot == SLOT_W'(s));
 
       for (int k = 0; k < LLR_BANKS; k++) begin
         logic [LLR_BANK_W-1:0] bank;
