@@ -39,5 +39,19 @@ bind kr_sched kr_sched_checker #(
     .rbuf_check           (u_rbuf.check_rbuf_q),
     .rbuf_out_start       (u_rbuf.out_start_q),
     .rbuf_out_busy        (u_rbuf.out_busy),
-    .rbuf_out             (u_rbuf.out_rbuf_q)
+    .rbuf_out             (u_rbuf.out_rbuf_q),
+    .rbuf_job             (u_rbuf.job_q),
+    .slot_owner           (u_jobs.slot_owner_q),
+    .dec_live             (u_jobs.dec_live_q),
+    .det_live             (u_jobs.det_live_q),
+    .ldpc_ilv_load_req    (ldpc_ilv_load_req),
+    .sched_ilv_ldpc_slot  (sched_ilv_ldpc_slot),
+    .sched_ilv_gdet_slot  (sched_ilv_gdet_slot),
+    .sector_pulse         (sector_pulse),
+    .sched_seq_admit      (sched_seq_admit),
+    .sched_ldpc_abort     (sched_ldpc_abort),
+    .ldpc_sched_done      (ldpc_sched_done),
+    .ldpc_sched_converged (ldpc_sched_converged),
+    .sched_ilv_gdet_abort (sched_ilv_gdet_abort),
+    .ilv_sched_gdet_done  (ilv_sched_gdet_done)
 );

@@ -45,30 +45,66 @@ module kr_sched_checker
     input logic    [        RBUF_W-1:0]             rbuf_check,
     input logic                                     rbuf_out_start,
     input logic                                     rbuf_out_busy,
-    input logic    [        RBUF_W-1:0]             rbuf_out
+    input logic    [        RBUF_W-1:0]             rbuf_out,
+    input logic    [RESULT_BUFFERS-1:0][ JOB_W-1:0] rbuf_job,
+    input logic    [         SLOTS-1:0][       2:0] slot_owner,
+    input logic                                     dec_live,
+    input logic                                     det_live,
+    input logic                                     ldpc_ilv_load_req,
+    input logic    [        SLOT_W-1:0]             sched_ilv_ldpc_slot,
+    input logic    [        SLOT_W-1:0]             sched_ilv_gdet_slot,
+    // Trace only
+    input logic                                     sector_pulse,
+    input logic                                     sched_seq_admit,
+    input logic                                     sched_ldpc_abort,
+    input logic                                     ldpc_sched_done,
+    input logic                                     ldpc_sched_converged,
+    input logic                                     sched_ilv_gdet_abort,
+    input logic                                     ilv_sched_gdet_done
 );
 
-  // State codes of the job and buffer records
+  // State codes of the job, slot and buffer records
+  localparam logic [3:0] JOB_IDLE = 4'd0;
   localparam logic [3:0] JOB_RX = 4'd1;
+  localparam logic [3:0] JOB_WAIT_DEC = 4'd2;
+  localparam logic [3:0] JOB_DEC = 4'd3;
+  localparam logic [3:0] JOB_WAIT_DET = 4'd4;
   localparam logic [3:0] JOB_DET = 4'd5;
   localparam logic [3:0] JOB_LAST_LOAD = 4'd6;
+  localparam logic [3:0] JOB_LAST = 4'd7;
   localparam logic [3:0] JOB_HARD = 4'd8;
   localparam logic [3:0] JOB_CHECK = 4'd9;
   localparam logic [3:0] JOB_CPL = 4'd10;
+  localparam logic [2:0] SLOT_FREE = 3'd0;
+  localparam logic [2:0] SLOT_RECEIVER = 3'd1;
+  localparam logic [2:0] SLOT_HELD = 3'd2;
+  localparam logic [2:0] SLOT_DECODER = 3'd3;
+  localparam logic [2:0] SLOT_PASS = 3'd4;
   localparam logic [2:0] BUF_FREE = 3'd0;
   localparam logic [2:0] BUF_FILL = 3'd1;
+  localparam logic [2:0] BUF_FILLED = 3'd2;
   localparam logic [2:0] BUF_CHECK = 3'd3;
+  localparam logic [2:0] BUF_CHECKED = 3'd4;
   localparam logic [2:0] BUF_HELD = 3'd5;
   localparam logic [2:0] BUF_OUT = 3'd6;
 
-  // Slot owners
-  logic [SLOTS-1:0][JOBS-1:0] slot_owner;
+  // Slot holders by job, and the owner that the job records imply
+  logic [SLOTS-1:0][JOBS-1:0] slot_holders;
+  logic [SLOTS-1:0][2:0] record_owner;
 
   always_comb begin
-    slot_owner = '0;
+    slot_holders = '0;
+    record_owner = '0;
     for (int j = 0; j < JOBS; j++) begin
       if (holds_slot[j]) begin
-        slot_owner[job_slot[j]][j] = 1'b1;
+        slot_holders[job_slot[j]][j] = 1'b1;
+        unique case (job_state[j])
+          JOB_RX: record_owner[job_slot[j]] = SLOT_RECEIVER;
+          JOB_WAIT_DEC, JOB_WAIT_DET: record_owner[job_slot[j]] = SLOT_HELD;
+          JOB_DEC, JOB_LAST_LOAD: record_owner[job_slot[j]] = SLOT_DECODER;
+          JOB_DET: record_owner[job_slot[j]] = SLOT_PASS;
+          default: record_owner[job_slot[j]] = '1;
+        endcase
       end
     end
   end
@@ -77,13 +113,43 @@ module kr_sched_checker
   // verilator lint_off SYNCASYNCNET
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
     a_one_owner :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(slot_owner[s]));
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(slot_holders[s]));
+    a_slot_table :
+    assert property (@(posedge clk) disable iff (!rst_n) slot_owner[s] == record_owner[s])
+    else
+      $error(
+          "slot %0d: table %0d, records %0d", s, $sampled(slot_owner[s]), $sampled(record_owner[s])
+      );
+
+    // The same two as single expressions, for a proof
+    f_one_owner :
+    assert property (@(posedge clk) !rst_n || $onehot0(slot_holders[s]));
+    f_slot_table :
+    assert property (@(posedge clk) !rst_n || (slot_owner[s] == record_owner[s]));
   end
   // verilator lint_on SYNCASYNCNET
 
   a_start_free_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_rx_start |-> (slot_owner[seq_rx_cmd.slot] == '0) && (is_idle != '0));
+      seq_rx_start |-> (slot_owner[seq_rx_cmd.slot] == SLOT_FREE) && (is_idle != '0));
+
+  // Each engine touches only a slot that the table gives it
+  a_round_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_ldpc_start |-> slot_owner[sched_ilv_ldpc_slot] == SLOT_DECODER);
+  a_load_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_live && ldpc_ilv_load_req |-> slot_owner[sched_ilv_ldpc_slot] == SLOT_DECODER);
+  a_pass_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      det_live |-> slot_owner[sched_ilv_gdet_slot] == SLOT_PASS);
+  f_load_slot :
+  assert property (@(posedge clk)
+      !rst_n || !(dec_live && ldpc_ilv_load_req) ||
+      (slot_owner[sched_ilv_ldpc_slot] == SLOT_DECODER));
+  f_pass_slot :
+  assert property (@(posedge clk)
+      !rst_n || !det_live || (slot_owner[sched_ilv_gdet_slot] == SLOT_PASS));
 
   // Reads outstanding by tag
   logic [CMD_QUEUE_DEPTH-1:0] outstanding_q;
@@ -138,6 +204,32 @@ module kr_sched_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       sched_ilv_gdet_start |-> job_state[det_job] == JOB_DET);
 
+  // Every read in flight has a free result buffer waiting for it, so a read
+  // is started only while the free buffers outnumber the reads in flight
+  int free_buffers;
+  int flight_reads;
+
+  always_comb begin
+    free_buffers = 0;
+    for (int b = 0; b < RESULT_BUFFERS; b++) begin
+      free_buffers += int'(rbuf_state[b] == BUF_FREE);
+    end
+    flight_reads = 0;
+    for (int j = 0; j < JOBS; j++) begin
+      flight_reads += int'(holds_slot[j] || (job_state[j] == JOB_LAST));
+    end
+  end
+
+  a_admit_buffers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_rx_start |-> free_buffers > flight_reads);
+  a_flight_buffers :
+  assert property (@(posedge clk) disable iff (!rst_n) flight_reads <= free_buffers);
+  f_admit_buffers :
+  assert property (@(posedge clk) !rst_n || !seq_rx_start || (free_buffers > flight_reads));
+  f_flight_buffers :
+  assert property (@(posedge clk) !rst_n || (flight_reads <= free_buffers));
+
   // Result buffers
   logic [RESULT_BUFFERS-1:0][JOBS-1:0] rbuf_owner;
 
@@ -159,9 +251,14 @@ module kr_sched_checker
   a_bind_on_beat :
   assert property (@(posedge clk) disable iff (!rst_n) bind_now |-> ldpc_sched_hd_valid);
 
-  // Only jobs that really bound a buffer count, so the check is on HARD and CHECK
+  // A buffer is bound to at most one sector. A record in CPL still names the
+  // buffer of an OK read that its completion hands over, so only HARD and
+  // CHECK count as bound. A buffer between fill and check names its job, and
+  // that job names the buffer back.
   for (genvar b = 0; b < RESULT_BUFFERS; b++) begin : g_rbuf
     logic [JOBS-1:0] bound_jobs;
+    logic in_job;
+    logic named_back;
 
     always_comb begin
       for (int j = 0; j < JOBS; j++) begin
@@ -169,11 +266,23 @@ module kr_sched_checker
       end
     end
 
+    assign in_job = (rbuf_state[b] == BUF_FILL) || (rbuf_state[b] == BUF_FILLED) ||
+        (rbuf_state[b] == BUF_CHECK) || (rbuf_state[b] == BUF_CHECKED);
+    assign named_back = (job_rbuf[rbuf_job[b]] == RBUF_W'(b)) &&
+        ((job_state[rbuf_job[b]] == JOB_HARD) || (job_state[rbuf_job[b]] == JOB_CHECK) ||
+         (job_state[rbuf_job[b]] == JOB_CPL));
+
     a_one_binding :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bound_jobs));
     a_bound_not_free :
     assert property (@(posedge clk) disable iff (!rst_n)
         (bound_jobs != '0) |-> rbuf_state[b] != BUF_FREE);
+    a_buffer_job :
+    assert property (@(posedge clk) disable iff (!rst_n) in_job |-> named_back);
+    f_one_binding :
+    assert property (@(posedge clk) !rst_n || $onehot0(bound_jobs));
+    f_buffer_job :
+    assert property (@(posedge clk) !rst_n || !in_job || named_back);
   end
 
   // Result-buffer users: the hard-decision writer, the checker and the output
@@ -226,5 +335,73 @@ module kr_sched_checker
   ) && $stable(
       sched_seq_data_last
   ));
+
+  // Trace of jobs, slots and engines under +sched_trace, one line per event
+  // and a summary at every sector pulse
+  logic [31:0] cycle_q;
+  logic [JOBS-1:0][3:0] job_state_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_q     <= '0;
+      job_state_q <= '0;
+    end else begin
+      cycle_q     <= cycle_q + 1'b1;
+      job_state_q <= job_state;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && $test$plusargs("sched_trace")) begin
+      if (sector_pulse) begin
+        string text;
+        text = $sformatf(
+            "sched %0d pulse admit %0d free %0d flight %0d jobs",
+            cycle_q,
+            sched_seq_admit,
+            free_buffers,
+            flight_reads
+        );
+        for (int j = 0; j < JOBS; j++) begin
+          text = {text, $sformatf(" %0d:%0d/%0d/%0d", j, job_state[j], job_remain[j], job_slot[j])};
+        end
+        text = {text, " slots"};
+        for (int s = 0; s < SLOTS; s++) begin
+          text = {text, $sformatf(" %0d", slot_owner[s])};
+        end
+        text = {text, " rbufs"};
+        for (int b = 0; b < RESULT_BUFFERS; b++) begin
+          text = {text, $sformatf(" %0d", rbuf_state[b])};
+        end
+        $info("%s", text);
+      end
+      for (int j = 0; j < JOBS; j++) begin
+        if (job_state[j] != job_state_q[j]) begin
+          $info("sched %0d job %0d state %0d to %0d", cycle_q, j, job_state_q[j], job_state[j]);
+        end
+      end
+      if (seq_rx_start) begin
+        $info("sched %0d receive tag %0d slot %0d", cycle_q, seq_rx_cmd.tag, seq_rx_cmd.slot);
+      end
+      if (sched_ldpc_start) begin
+        $info("sched %0d round start job %0d slot %0d", cycle_q, dec_job, sched_ilv_ldpc_slot);
+      end
+      if (ldpc_sched_done) begin
+        $info("sched %0d round done job %0d converged %0d", cycle_q, dec_job, ldpc_sched_converged);
+      end
+      if (sched_ldpc_abort) begin
+        $info("sched %0d round abort job %0d", cycle_q, dec_job);
+      end
+      if (sched_ilv_gdet_start) begin
+        $info("sched %0d pass start job %0d slot %0d", cycle_q, det_job, sched_ilv_gdet_slot);
+      end
+      if (ilv_sched_gdet_done) begin
+        $info("sched %0d pass done job %0d", cycle_q, det_job);
+      end
+      if (sched_ilv_gdet_abort) begin
+        $info("sched %0d pass abort job %0d", cycle_q, det_job);
+      end
+    end
+  end
 
 endmodule

@@ -83,6 +83,14 @@ module kr_sched_jobs
     JOB_CPL
   } job_state_e;
 
+  typedef enum logic [2:0] {
+    SLOT_FREE,
+    SLOT_RECEIVER,
+    SLOT_HELD,
+    SLOT_DECODER,
+    SLOT_PASS
+  } slot_owner_e;
+
   typedef enum logic [1:0] {
     DEC_IDLE,
     DEC_ARM,
@@ -113,6 +121,7 @@ module kr_sched_jobs
   job_t [JOBS-1:0] job_q;
   logic [JOBS-1:0][REMAIN_W-1:0] remain_q;
   logic [JOBS-1:0][JOBS-1:0] older_q;
+  slot_owner_e [SLOTS-1:0] slot_owner_q;
 
   // State classes
   logic [JOBS-1:0][SLOT_W-1:0] job_slot;
@@ -468,13 +477,12 @@ module kr_sched_jobs
   logic [COUNT_W-1:0] flight_count;
 
   always_comb begin
-    slot_held = '0;
     flight_count = '0;
     for (int j = 0; j < JOBS; j++) begin
-      if (holds_slot[j]) begin
-        slot_held[job_slot[j]] = 1'b1;
-      end
       flight_count = flight_count + COUNT_W'(in_flight[j]);
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_held[s] = (slot_owner_q[s] != SLOT_FREE);
     end
     free_slot = '0;
     free_slot_valid = 1'b0;
@@ -507,19 +515,22 @@ module kr_sched_jobs
   // Records
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q  <= {JOBS{JOB_IDLE}};
-      job_q    <= '0;
-      remain_q <= '0;
-      older_q  <= '0;
+      state_q      <= {JOBS{JOB_IDLE}};
+      job_q        <= '0;
+      remain_q     <= '0;
+      older_q      <= '0;
+      slot_owner_q <= {SLOTS{SLOT_FREE}};
     end else begin
       for (int j = 0; j < JOBS; j++) begin
-        logic  mine_decide;
-        logic  mine_dec;
-        mark_e final_mark;
+        logic               mine_decide;
+        logic               mine_dec;
+        mark_e              final_mark;
+        logic  [SLOT_W-1:0] own_slot;
 
         mine_decide = decide_event && (decide_job == JOB_W'(j));
         mine_dec = (dec_job_q == JOB_W'(j));
         final_mark = mine_decide ? sync_sched_mark : job_q[j].mark;
+        own_slot = job_slot[j];
 
         if (sector_pulse && (remain_q[j] != '0)) begin
           remain_q[j] <= remain_q[j] - REMAIN_W'(1);
@@ -531,20 +542,21 @@ module kr_sched_jobs
         unique case (state_q[j])
           JOB_IDLE: begin
             if (seq_rx_start && (alloc_job == JOB_W'(j))) begin
-              state_q[j]          <= JOB_RX;
-              job_q[j]            <= '0;
-              job_q[j].tag        <= seq_rx_cmd.tag;
-              job_q[j].slot       <= seq_rx_cmd.slot;
-              job_q[j].lba        <= seq_rx_cmd.lba[TAG_W-1:0];
-              job_q[j].seed       <= seq_rx_cmd.seed;
-              job_q[j].target     <= seq_rx_profile.target;
-              job_q[j].llr_scale  <= seq_rx_profile.llr_scale;
-              job_q[j].rounds_max <= seq_rx_profile.global_iters;
-              job_q[j].local_max  <= seq_rx_profile.local_iters;
-              job_q[j].mark       <= MARK_NONE;
-              job_q[j].status     <= ST_OK;
-              job_q[j].expired    <= sector_pulse && (deadline == REMAIN_W'(1));
-              remain_q[j]         <= deadline - REMAIN_W'(sector_pulse);
+              state_q[j]                    <= JOB_RX;
+              slot_owner_q[seq_rx_cmd.slot] <= SLOT_RECEIVER;
+              job_q[j]                      <= '0;
+              job_q[j].tag                  <= seq_rx_cmd.tag;
+              job_q[j].slot                 <= seq_rx_cmd.slot;
+              job_q[j].lba                  <= seq_rx_cmd.lba[TAG_W-1:0];
+              job_q[j].seed                 <= seq_rx_cmd.seed;
+              job_q[j].target               <= seq_rx_profile.target;
+              job_q[j].llr_scale            <= seq_rx_profile.llr_scale;
+              job_q[j].rounds_max           <= seq_rx_profile.global_iters;
+              job_q[j].local_max            <= seq_rx_profile.local_iters;
+              job_q[j].mark                 <= MARK_NONE;
+              job_q[j].status               <= ST_OK;
+              job_q[j].expired              <= sector_pulse && (deadline == REMAIN_W'(1));
+              remain_q[j]                   <= deadline - REMAIN_W'(sector_pulse);
               for (int k = 0; k < JOBS; k++) begin
                 older_q[j][k] <= 1'b0;
                 if (k != j) begin
@@ -564,11 +576,14 @@ module kr_sched_jobs
               if (job_q[j].expired || expire[j]) begin
                 state_q[j] <= JOB_CPL;
                 job_q[j].status <= ST_DEADLINE;
+                slot_owner_q[own_slot] <= SLOT_FREE;
               end else if (final_mark == MARK_NONE) begin
                 state_q[j] <= JOB_CPL;
                 job_q[j].status <= ST_SYNC_LOST;
+                slot_owner_q[own_slot] <= SLOT_FREE;
               end else begin
                 state_q[j] <= JOB_WAIT_DEC;
+                slot_owner_q[own_slot] <= SLOT_HELD;
               end
             end
           end
@@ -576,8 +591,10 @@ module kr_sched_jobs
             if (expire[j]) begin
               state_q[j] <= JOB_CPL;
               job_q[j].status <= ST_DEADLINE;
+              slot_owner_q[own_slot] <= SLOT_FREE;
             end else if (dec_grant && (dec_pick == JOB_W'(j))) begin
               state_q[j] <= dec_last ? JOB_LAST_LOAD : JOB_DEC;
+              slot_owner_q[own_slot] <= SLOT_DECODER;
             end
           end
           JOB_DEC: begin
@@ -585,18 +602,22 @@ module kr_sched_jobs
               state_q[j] <= JOB_HARD;
               job_q[j].rbuf <= bind_rbuf;
               job_q[j].has_rbuf <= 1'b1;
+              slot_owner_q[own_slot] <= SLOT_FREE;
             end else if (dec_done && mine_dec) begin
               job_q[j].rounds <= job_q[j].rounds + 2'd1;
               job_q[j].local_sum <= job_q[j].local_sum + 4'(ldpc_sched_iters);
               if (expire[j]) begin
                 state_q[j] <= JOB_CPL;
                 job_q[j].status <= ST_DEADLINE;
+                slot_owner_q[own_slot] <= SLOT_FREE;
               end else begin
                 state_q[j] <= JOB_WAIT_DET;
+                slot_owner_q[own_slot] <= SLOT_HELD;
               end
             end else if (expire[j]) begin
               state_q[j] <= JOB_CPL;
               job_q[j].status <= ST_DEADLINE;
+              slot_owner_q[own_slot] <= SLOT_FREE;
             end
           end
           JOB_LAST_LOAD: begin
@@ -604,11 +625,14 @@ module kr_sched_jobs
               state_q[j] <= JOB_HARD;
               job_q[j].rbuf <= bind_rbuf;
               job_q[j].has_rbuf <= 1'b1;
+              slot_owner_q[own_slot] <= SLOT_FREE;
             end else if (load_end && mine_dec) begin
               state_q[j] <= JOB_LAST;
+              slot_owner_q[own_slot] <= SLOT_FREE;
             end else if (expire[j]) begin
               state_q[j] <= JOB_CPL;
               job_q[j].status <= ST_DEADLINE;
+              slot_owner_q[own_slot] <= SLOT_FREE;
             end
           end
           JOB_LAST: begin
@@ -634,16 +658,20 @@ module kr_sched_jobs
             if (expire[j]) begin
               state_q[j] <= JOB_CPL;
               job_q[j].status <= ST_DEADLINE;
+              slot_owner_q[own_slot] <= SLOT_FREE;
             end else if (det_grant && (det_pick == JOB_W'(j))) begin
               state_q[j] <= JOB_DET;
+              slot_owner_q[own_slot] <= SLOT_PASS;
             end
           end
           JOB_DET: begin
             if (expire[j]) begin
               state_q[j] <= JOB_CPL;
               job_q[j].status <= ST_DEADLINE;
+              slot_owner_q[own_slot] <= SLOT_FREE;
             end else if (det_done && det_live_q && (det_job_q == JOB_W'(j))) begin
               state_q[j] <= JOB_WAIT_DEC;
+              slot_owner_q[own_slot] <= SLOT_HELD;
             end
           end
           JOB_CHECK: begin
