@@ -253,6 +253,9 @@ module kr_sched_jobs
   // need the bank as much as one whose round runs. Reserving only for running
   // rounds lets a later job take the bank while the earlier one waits for the
   // decoder, even for a single cycle between its pass and its next round.
+  // A job whose next pulse is its deadline reserves nothing, because a round
+  // and a pass after it never fit in one sector period at full rate, and the
+  // bank would stand idle for a pass that is aborted anyway.
   logic [JOBS-1:0] next_round_last;
 
   always_comb begin
@@ -261,8 +264,8 @@ module kr_sched_jobs
                             ((job_q[j].rounds_max == 2'd0) ? 32'd3 : 32'(job_q[j].rounds_max)));
       dec_request[j] = (state_q[j] == JOB_WAIT_DEC);
       det_request[j] = (state_q[j] == JOB_WAIT_DET);
-      det_reserve[j] = (state_q[j] == JOB_DEC) ||
-          ((state_q[j] == JOB_WAIT_DEC) && !next_round_last[j]);
+      det_reserve[j] = (remain_q[j] > REMAIN_W'(1)) && ((state_q[j] == JOB_DEC) ||
+          ((state_q[j] == JOB_WAIT_DEC) && !next_round_last[j]));
     end
   end
 
