@@ -17,6 +17,8 @@ rtl/sync/kr_sync_checker.sv
 rtl/sync/kr_sync_bind.sv
 rtl/ilv/kr_ilv_checker.sv
 rtl/ilv/kr_ilv_bind.sv
+rtl/ilv/kr_ilv_owner_checker.sv
+rtl/ilv/kr_ilv_owner_bind.sv
 rtl/sched/kr_sched_checker.sv
 rtl/sched/kr_sched_bind.sv
 rtl/adapt/kr_adapt_checker.sv
