@@ -245,13 +245,23 @@ Inline path
 A framed beat of index ``8k`` goes to the media side after erasure injection.
 The stream bit of the next beat, which addresses the erasure map, is formed
 one cycle ahead of the beat, so a sector takes framed beats from the second
-cycle after its framing decision and after the end of the previous sector.
-When the last entry of a group (``l = 4679``) has been written, the word side
-drains the half: for ``p`` from 0 to 194 it reads column ``p`` and writes word
-``(c, (g + ILV_SKEW[c]) mod 8)`` into the receiving slot. The half is free
-again after column 194 and takes group ``g + 2``. ``sync_ilv_ready`` is low
-while the half of the next beat is still draining. Because the groups are
-whole beats, a framed beat never crosses a group boundary.
+cycle after its framing decision and after the last framed beat of the
+previous sector. When the last entry of a group (``l = 4679``) has been
+written, the word side drains the half: for ``p`` from 0 to 194 it reads
+column ``p`` and writes word ``(c, (g + ILV_SKEW[c]) mod 8)`` into the
+receiving slot. The half is free again after column 194 and takes group
+``g + 2``. ``sync_ilv_ready`` is low while the half of the next beat is still
+draining. Because the groups are whole beats, a framed beat never crosses a
+group boundary.
+
+The framed side and the word side follow the reception queue with pointers of
+their own. The framed side moves to the next reception after its last beat
+(or at once for a lost sector), and the word side after
+``ilv_sched_rx_done``. Group 0 of a sector therefore enters half 0 while group
+7 of the previous sector still drains from half 1 into the previous slot.
+Waiting for the previous reception to end would cost every sector the
+390-cycle drain, and at full rate the receptions would fall 342 cycles
+further behind at each sector until a read gate found no free slot.
 
 Global pass
 ~~~~~~~~~~~
@@ -307,10 +317,20 @@ to read it
 Framed beat accepted to its transposer write           4
 Transposer read to its data                            3
 Last framed beat accepted to ``ilv_sched_rx_done``     up to about 400 (group 7 drain)
+Receive start to ``ilv_sched_rx_done``, full rate      5,475 to 5,613 (10 cores)
+Global pass, ``sched_ilv_gdet_start`` to               5,268 (10 cores)
+``ilv_sched_gdet_done``
 ``ldpc_ilv_load_req`` rise to the first load beat      2
 Load, ``DEC_CPC = 2`` / ``DEC_CPC = 1``                98 / 196 consecutive beats
 Export beat accepted to its slot write                 1
 =====================================================  ============================
+
+The two figures at 10 cores were read from the scheduler's trace
+(``+sched_trace``) in a simulation of the 64-read case of ``make uc4`` at
+18.7 dB. Receptions framed late in the search window end later, and every
+pass took 5,267 or 5,268 cycles. Of the pass, the bank takes
+its input in 4,298 cycles at the cores' pace, returns its last LLR 579 cycles
+later, and the forward transposer drains the last group in the remaining 391.
 
 Memories
 --------
@@ -333,7 +353,17 @@ The checker bound to ``kr_ilv`` asserts in every cycle that each slot has at
 most one owner, counting every open reception, the global pass and the
 decoder, so two receptions on one slot are caught as well. The decoder counts
 as an owner only while it loads or exports, because the rest of its round is
-not visible at the buffer's ports. The checker also asserts that a reception
+not visible at the buffer's ports. The whole job is checked on the top level
+against the scheduler's slot table, which names the owner of every slot from
+receive start to release (receiver, decoder round, global pass, or the job
+between engines). A second checker, bound to the top level because it needs
+both units, asserts that every sample write, inline read, erasure-map read
+and word write of a reception falls in a slot of the receiver, every load
+read and export write in a slot of the decoder, and every read and write of
+a pass in a slot of the pass. The decoder may still touch its slot in the
+cycle of ``sched_ldpc_abort`` and the one after, and the pass in the cycle of
+``sched_ilv_gdet_abort``, as the scheduler contract above allows, while the
+table frees the slot in the cycle of the abort pulse. The checker also asserts that a reception
 or a pass starts only on a slot that no other owner holds, that the two sides
 of each transposer never meet in a bank, that the framed beats arrive in
 index order, that the inline reader never meets the writer in a bank, and

@@ -89,7 +89,8 @@ and among equal counts the older job (earlier receive start) comes first.
   that first job is waiting. A job reserves the bank while its round runs in
   DEC and while it waits in WAIT_DEC for a round that is not its last, because
   either round will need the bank if it fails. Jobs in LAST_LOAD and LAST
-  never need the bank again and do not reserve it.
+  never need the bank again and do not reserve it, and neither does a job
+  whose next sector pulse is its deadline.
 * No grant is made in a cycle in which ``sector_pulse`` is high, so a grant
   and a deadline abort never act on one job in the same cycle.
 
@@ -99,6 +100,17 @@ A waits in WAIT_DEC and B's round ends with B in WAIT_DET and the bank idle.
 B does not get it, because A is earlier and reserves it, first while it waits
 for the decoder and then while its second round runs. If A fails again, A
 takes the bank first, and if A converges, B takes it.
+
+A job at its last pulse cannot use the bank in time at full rate, because a
+round and a pass after it (about 1,765 and 5,268 cycles) never fit in one
+sector period of 4,736 cycles. If it reserved the bank, a later job that
+could still be saved would wait for nothing. In the 64-read case of ``make
+uc4`` this cost a sector its second iteration: the earlier job waited 1,413
+cycles for the decoder and then converged, while the later job's pass was
+held back 2,337 cycles and its second round was aborted at its deadline.
+Reserving by pulses left keeps the rule exact at full rate. With sectors
+further apart the rule gives up some protection at the last pulse, when the
+engines are less busy.
 
 Reserving the bank only for running rounds, as the block design states it,
 leaves a gap. Whenever the earlier job waits for the decoder between its pass
@@ -113,6 +125,23 @@ LLR scale and pulses the starts in the cycle after the decision.
 
 Admission and slots
 -------------------
+
+The scheduler keeps a slot table with one owner for each of the four slots:
+
+============  ===================================================  =========================
+Owner         Held                                                 Job states
+============  ===================================================  =========================
+FREE          From release to the next receive start               none
+RECEIVER      From ``seq_rx_start`` to ``ilv_sched_rx_done``       RX
+HELD          Between engines                                      WAIT_DEC, WAIT_DET
+DECODER       From the decoder grant to the end of the round,      DEC, LAST_LOAD
+              or to the end of the load for a last round
+PASS          From the bank grant to ``ilv_sched_gdet_done``       DET
+              or the abort
+============  ===================================================  =========================
+
+The table is updated by the same events that move the job records, and a
+slot is released at the points given under Jobs. Admission reads the table.
 
 ``sched_seq_admit`` is high when a slot is free, a job record is free, and
 the free result buffers outnumber the reads in flight. A read is in flight
@@ -320,31 +349,39 @@ Port                        Dir  Width               Description
 Budget
 ------
 
-The figures below are derived from the architecture's budgets and the
-decoder's measured round lengths at two circulants per cycle and 10 cores,
-not measured on this unit. A round that fails takes 98 load cycles and 1,665
-to done, 1,763 in all. A global pass takes about 4,600 cycles, and the
-interleave buffer ends a reception about 395 cycles after the last inline LLR.
+The figures below were read from the checker's trace (``+sched_trace``) at
+10 cores and two circulants per cycle, for the hard sector of
+``top/sys_hard_sector`` (a sector that fails every round, with idle engines)
+and for the 64 reads of the ``make uc4`` case at 18.7 dB. Cycles count from
+the job's receive start, which follows its sector pulse by 4 cycles. The
+architecture's budget is given beside them.
 
-=====================================================  ==========
-Step (one hard sector, engines free, full rate)        Cycle
-=====================================================  ==========
-Read gate                                              0
-Reception ends (5,030 + 395)                           5,425
-Round 1 fails                                          7,188
-Pass 2 ends                                            11,788
-Round 2 fails                                          13,551
-Pass 3 ends                                            18,151
-Load of round 3 ends, slot free                        18,249
-Fourth following read gate, slot needed again          18,944
-=====================================================  ==========
+=====================================================  ==========  ============
+Step (one hard sector, engines free, full rate)        Measured    Budget
+=====================================================  ==========  ============
+Reception ends                                         5,477       5,425
+Round 1 fails (1,765 cycles)                           7,244       7,188
+Pass 2 ends (5,268 cycles)                             12,514      11,788
+Round 2 fails                                          14,282      13,551
+Deadline pulse (fourth after its own)                  18,940      18,940
+Pass 3 ends                                            19,552      18,151
+Load of round 3 ends, slot free                        19,657      18,249
+=====================================================  ==========  ============
 
-A hard sector with idle engines gets three global iterations with about 700
-cycles to spare, and its deadline (the fourth pulse after its own, just before
-the fourth following gate) only catches it in round 3, which it keeps.
+A hard sector with idle engines therefore does not get its third global
+iteration at full rate. Its deadline stops the third pass 612 cycles before
+its end, and the round would have needed about 105 more. The gap of about
+720 cycles comes from the global pass, which takes 5,268 cycles against the
+budget's 4,600. The bank takes its input in 4,298 cycles at the cores' pace
+and returns its last LLR 579 cycles after that, which is 277 cycles more than
+the budget allows for the whole pass. The forward transposer then drains the
+last group in 391 cycles, which the budget does not count. Receptions end
+5,475 to 5,613 cycles after their start, 50 to 188 over the budget, and a
+failed round matches it. The glue between the engines is 2 or 3 cycles per
+hand-over.
 
-The reservation costs the later sector the bank's idle time while the
-earlier sector waits for its round and runs it, at most one failed round
+With the budget's figures, the reservation costs the later sector the bank's
+idle time while the earlier sector waits for its round and runs it, at most one failed round
 (1,763 cycles) plus the wait for the decoder. Take A and B one sector apart,
 both hard (the bring-up testbench runs this case). A's first pass ends at
 11,788 and B's first round at 11,924, from when A's second round runs to
@@ -361,16 +398,29 @@ the first one whole.
 Assertions
 ----------
 
-The checker bound to ``kr_sched`` asserts that a slot is never held by two
-records, that the interleave buffer is never given a slot that is held, that
-every receive start takes a free record and a free slot, that every record
-that leaves its last state does so through exactly one completion, that a
-result buffer is bound to at most one job and never bound while in use, that
-the hard-decision writer, the checker and the output reader each work only on
-a buffer in their own state and never two of them on the same buffer, that
-data is asked only of a buffer that holds an OK sector, that the engines are
-started only when idle, that a last round never exports, and that the
-completion and data streams hold their contents while stalled.
+The checker bound to ``kr_sched`` asserts:
+
+* the slot table equals the owner that the job records give, and a slot is
+  held by at most one record;
+* a receive start takes a free record and a slot that the table has free;
+* a round starts, and a load reads, only on a slot the table gives the
+  decoder, and a running pass only on a slot it gives the pass;
+* a receive start happens only while the free result buffers outnumber the
+  reads in flight, and the reads in flight never outnumber the free buffers;
+* a result buffer is bound to at most one job, a bound buffer is never free,
+  and a buffer between fill and check names a job that names it back;
+* the hard-decision writer, the checker and the output reader each work only
+  on a buffer in their own state and never two of them on the same buffer;
+* data is asked only of a buffer that holds an OK sector;
+* the engines are started only when idle, and a last round never exports;
+* every record that leaves its last state does so through exactly one
+  completion, and the completion and data streams hold while stalled.
+
+The slot, binding and buffer-budget properties are also written as single
+clocked expressions (the ``f_`` assertions) for a proof. With the plusarg
+``+sched_trace`` the checker logs every receive start, round and pass event
+and job state change, and at every sector pulse the jobs with their state,
+pulses left and slot, the slot table and the result buffers.
 
 Bring-up test
 -------------

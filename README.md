@@ -133,7 +133,7 @@ coverage run outside CI.
 | Use case 3, RMS timing error through a sector with 2% jitter | below 5% of T | 0.77% to 1.25% of T in the unit testbench; 2.82% (+0.2%) and 2.57% (-0.2%) of T from the worst phase at 18.5 dB at the top level | `make test` (`unit/tr`, `top/sys_track_*`) |
 | Loop lock losses, windowed Viterbi, 2% jitter, ±0.2%, 200 reads per case | none at 10% and 1%, at most 2 at 30% | 0 with the zone frequency known; 67 to 77 (30%, 10%) and 40 to 44 (1%) on cold reads | `make tr-lock` |
 | Use case 1, block failures against the floating-point model on the same samples, 20 reads at 17.6, 17.7 and 18.7 dB | at most 2 more per point | block 20, 20, 2; model 7, 2, 2; a wrong-LBA read rejected at each point | `make uc1 UC1_SNR="17.6 17.7 18.7" UC1_SECTORS=20` |
-| Use case 4, 64 reads at full rate at 18.7 dB with completion backpressure | no OVERFLOW, deadline misses only where the model fails | 19 reads OK, then 15 DEADLINE among 10 OK, then an OVERFLOW at read 45 halts the queue and flushes the last 20 | `make uc4 UC4_SNR=18.7` |
+| Use case 4, 64 reads at full rate at 18.7 dB with completion backpressure | no OVERFLOW, deadline misses only where the model fails | 64 of 64 OK, no OVERFLOW and no DEADLINE; the model fails 1 | `make uc4 UC4_SNR=18.7` |
 | Use case 5, 1,000-bit asperity in data block 1 at 19.5 dB | decodes, erased | decodes with the erasure count | `make test` (`top/sys_asperity_data`) |
 | Use case 5, SM1 corrupted, SM2 frames | decodes | decodes on SM2 at 18.5 dB; the test is listed for its acquisition window | `make test` (`top/sys_sm1_lost`) |
 | Use case 6, a read failed under a mis-set target recovers on REDECODE of its capture | data as written | recovered, target fixed in the profile or through LMS_TARGET | `make test` (`top/adapt_target_*`) |
@@ -169,12 +169,13 @@ target. Failing tests are listed with their reasons in
   four iterations), so it was not adopted without a study over the LLR width
   range. The block's global iteration path has no test against a model, and
   the 200-sector run was not done.
-- Use case 4 misses: at full rate at 18.7 dB reads start to end DEADLINE after
-  about 20 sectors, and an OVERFLOW at read 45 halts the queue
-  (`make uc4 UC4_SNR=18.7`). The short CI version shows one DEADLINE on a
-  sector that the model decodes (`top/sys_full_rate`), and a sector that the
-  model decodes in its third global iteration misses its deadline after two
-  (`top/sys_late_converge`).
+- A sector that needs its third global iteration does not get it at full
+  rate, because a global pass takes 5,268 cycles against the budget's 4,600
+  (the bank 4,877, the last transposer drain 391), so the third pass ends
+  about 610 cycles after the deadline pulse. A sector that the model decodes
+  in its third global iteration ends DEADLINE after two
+  (`top/sys_late_converge`). `top/sys_hard_sector` passes only because no
+  sector pulse follows its last read.
 - The timing loop loses lock on cold reads (no zone frequency known) at every
   operating point on the model (`make tr-lock`), and costs about 15% of
   sectors at the 10% point against sampling at the bit centres
@@ -205,8 +206,6 @@ target. Failing tests are listed with their reasons in
   are not tested at the top level.
 - One of two seeds of the long random mixed-traffic run ends a 30 dB read and
   its REDECODE with DECODE_FAIL (`make mixed-long`), not explained.
-- The interleave buffer's one-owner assertion sees the decoder only while it
-  loads or exports a slot.
 - A channel reset returns `pi_code` to 0 in one step, beyond the 16-code slew
   limit; the channel logic stays in reset through the short cycle that follows.
 - Formal proofs, layout and equivalence checking have not been run.
