@@ -93,6 +93,11 @@ module tb_kr_ilv;
     return ((d * 13 + (d >> 5)) % 61) - 30;
   endfunction
 
+  // The second sector of the back-to-back receptions
+  function automatic int framed_next_of(int d);
+    return ((d * 7 + (d >> 4)) % 53) - 26;
+  endfunction
+
   function automatic int export_of(int c, int o);
     return ((c * 5 + o * 3) % 59) - 29;
   endfunction
@@ -130,8 +135,8 @@ module tb_kr_ilv;
         flags[i] = erased(8 * w + i);
       end
       @(posedge clk);
-      fe_eq_valid <= 1'b1;
-      fe_eq_sample <= word;
+      fe_eq_valid   <= 1'b1;
+      fe_eq_sample  <= word;
       fe_eq_erasure <= flags;
     end
     @(posedge clk);
@@ -159,8 +164,11 @@ module tb_kr_ilv;
     end
   end
 
-  // Framer: decision, then 4,680 beats with gaps
-  task automatic send_framed();
+  // Framer: decision, then 4,680 beats, with gaps unless at full rate
+  int framed_first_take;
+  int framed_last_take;
+
+  task automatic send_framed(bit next_sector, bit full_rate);
     @(posedge clk);
     sync_ilv_frame_valid <= 1'b1;
     sync_ilv_frame_mark  <= MARK_SM1;
@@ -170,11 +178,11 @@ module tb_kr_ilv;
     for (int k = 0; k < MEDIA_BITS / LANES; k++) begin
       logic [LANES-1:0][LLR_W-1:0] beat;
       for (int i = 0; i < LANES; i++) begin
-        beat[i] = LLR_W'(framed_of(8 * k + i));
+        beat[i] = LLR_W'(next_sector ? framed_next_of(8 * k + i) : framed_of(8 * k + i));
       end
-      while ($urandom_range(
+      while (!full_rate && ($urandom_range(
           0, 4
-      ) == 0) begin
+      ) == 0)) begin
         sync_ilv_valid <= 1'b0;
         @(posedge clk);
       end
@@ -183,8 +191,28 @@ module tb_kr_ilv;
       sync_ilv_llr   <= beat;
       @(posedge clk);
       while (!sync_ilv_ready) @(posedge clk);
+      if (k == 0) begin
+        framed_first_take = cycle;
+      end
     end
+    framed_last_take = cycle;
     sync_ilv_valid <= 1'b0;
+  endtask
+
+  // Expected framed contents of a sector, with erasure injection
+  task automatic expect_framed(bit next_sector);
+    int c, o;
+    for (int k = 0; k < CODE_CIRCS; k++) begin
+      for (int b = 0; b < CIRC_BITS; b++) begin
+        expect_known[k][b] = 1'b0;
+      end
+    end
+    for (int d = 0; d < MEDIA_BITS; d++) begin
+      place(d, c, o);
+      expect_llr[c][o] = erased(stream_of(d)) ?
+          0 : (next_sector ? framed_next_of(d) : framed_of(d));
+      expect_known[c][o] = 1'b1;
+    end
   endtask
 
   // Decoder load, checked against the expected slot contents
@@ -339,7 +367,7 @@ module tb_kr_ilv;
       send_samples();
       begin
         repeat (400) @(posedge clk);
-        send_framed();
+        send_framed(1'b0, 1'b0);
       end
     join
     while (!ilv_sched_rx_done) @(posedge clk);
@@ -350,11 +378,7 @@ module tb_kr_ilv;
     end
 
     // Placement and erasure injection
-    for (int d = 0; d < MEDIA_BITS; d++) begin
-      place(d, c, o);
-      expect_llr[c][o]   = erased(stream_of(d)) ? 0 : framed_of(d);
-      expect_known[c][o] = 1'b1;
-    end
+    expect_framed(1'b0);
     sched_ilv_ldpc_slot <= SLOT_W'(SLOT);
     load_and_check("framed");
 
@@ -379,6 +403,60 @@ module tb_kr_ilv;
       expect_llr[c][o] = global_of(stream_of(d));
     end
     load_and_check("global");
+
+    // Two receptions at full rate. The second sector's framed beats follow
+    // the first sector's last beat while its last group still drains, and
+    // each sector's words must land in its own slot.
+    begin
+      int first_end;
+      int second_start;
+      int done_count;
+      done_count = 0;
+      fork
+        begin
+          sched_ilv_rx_start <= 1'b1;
+          sched_ilv_rx_slot  <= SLOT_W'(0);
+          @(posedge clk);
+          sched_ilv_rx_start <= 1'b0;
+          send_samples();
+        end
+        begin
+          repeat (FULL_RATE_CYCLES) @(posedge clk);
+          sched_ilv_rx_start <= 1'b1;
+          sched_ilv_rx_slot  <= SLOT_W'(1);
+          @(posedge clk);
+          sched_ilv_rx_start <= 1'b0;
+          send_samples();
+        end
+        begin
+          repeat (600) @(posedge clk);
+          send_framed(1'b0, 1'b1);
+          first_end = framed_last_take;
+          send_framed(1'b1, 1'b1);
+          second_start = framed_first_take;
+        end
+        begin
+          while (done_count < 2) begin
+            @(posedge clk);
+            if (ilv_sched_rx_done) begin
+              done_count++;
+            end
+          end
+        end
+      join
+      $display("back to back: second sector's first framed beat %0d cycles after the first's last",
+               second_start - first_end);
+      if (second_start - first_end > 8) begin
+        $error("second sector waited %0d cycles for the first to end", second_start - first_end);
+        errors++;
+      end
+      expect_framed(1'b0);
+      sched_ilv_ldpc_slot <= SLOT_W'(0);
+      load_and_check("first of two");
+      expect_framed(1'b1);
+      sched_ilv_ldpc_slot <= SLOT_W'(1);
+      load_and_check("second of two");
+    end
 
     if (errors == 0) begin
       $display("PASS");
