@@ -370,4 +370,7 @@ index order, that the inline reader never meets the writer in a bank, and
 that a load sends no more than ``196 / DEC_CPC`` beats. The
 read-before-overwrite order has no assertion of its own yet. The unit
 testbench checks it through the a-priori values of a global pass whose bank
-model answers 40 beats behind its input.
+model answers 40 beats behind its input. The testbench also runs two
+receptions at full rate and requires the second sector's framed beats to
+follow the first sector's last beat within 8 cycles, with each slot holding
+its own sector's LLRs.

@@ -439,6 +439,8 @@ erasures) and every data beat against the payload, and it covers:
   deadline abort of a decoder round, and a sector that fails all three
   rounds, with the slot checked free two cycles after its last load;
 * admission with completions held, expecting the seventh read to be refused
-  when six result buffers are bound.
+  when six result buffers are bound;
+* a job whose pass ends after its third pulse, expecting a later job that
+  waits for the bank to get it at once (bank order A, B).
 
 It runs at ``DEC_CPC = 2`` only.

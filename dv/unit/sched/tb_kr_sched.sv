@@ -868,6 +868,22 @@ module tb_kr_sched;
     wait_all(0, 7);
     $display("%0d: admission done, %0d admitted, %0d refused", cycle, admitted, refused);
 
+    // Reservation at the last pulse: A's pass ends after its third pulse,
+    // so A's second round cannot be followed by a pass in time and A must not
+    // hold the bank from B, which waits for its pass. B then converges in its
+    // second round, and A ends DEADLINE while B's pass runs.
+    plan_sector(8, 3, 1763, 7200, ST_DEADLINE, 2);
+    plan_sector(9, 2, 1763, 4600, ST_OK, 2);
+    plan_sector(10, 1, 521, 4600, ST_OK, 1);
+    for (int t = 8; t <= 10; t++) make_sector(t, 48'h0000_0500_0000 + 48'(t));
+    det_order.delete();
+    for (int t = 8; t <= 10; t++) sector(t, 1'b1);
+    idle_pulses(6);
+    wait_all(8, 10);
+    if (det_order.size() != 2 || det_order[0] != 8 || det_order[1] != 9)
+      fail($sformatf("global bank order %p, expected A B", det_order));
+    $display("%0d: reservation at the last pulse done, bank order %p", cycle, det_order);
+
     if (det_aborts == 0 || dec_aborts == 0 || aborts_while_streaming == 0)
       fail($sformatf(
            "aborts: pass %0d, decoder %0d, while streaming %0d",
