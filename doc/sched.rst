@@ -101,22 +101,23 @@ B does not get it, because A is earlier and reserves it, first while it waits
 for the decoder and then while its second round runs. If A fails again, A
 takes the bank first, and if A converges, B takes it.
 
-A job at its last pulse cannot use the bank in time at full rate, because a
-round and a pass after it (about 1,765 and 5,268 cycles) never fit in one
-sector period of 4,736 cycles. If it reserved the bank, a later job that
-could still be saved would wait for nothing. In the 64-read case of ``make
-uc4`` this cost a sector its second iteration: the earlier job waited 1,413
-cycles for the decoder and then converged, while the later job's pass was
-held back 2,337 cycles and its second round was aborted at its deadline.
-Reserving by pulses left keeps the rule exact at full rate. With sectors
-further apart the rule gives up some protection at the last pulse, when the
-engines are less busy.
-
 Reserving the bank only for running rounds, as the block design states it,
 leaves a gap. Whenever the earlier job waits for the decoder between its pass
 and its next round (here for 136 cycles, and at least for the cycle in which
 the grant is made), the later job takes the bank. We therefore count a job
 that waits for a round other than its last as reserving.
+
+A job at its last pulse cannot use the bank in time at full rate, because a
+round and a pass after it (about 1,765 and 5,268 cycles) never fit in one
+sector period of 4,736 cycles. If it reserved the bank, a later job that
+could still be saved would wait for nothing. Before this exception, a sector
+of the 64-read case of ``make uc4`` lost its second iteration that way: the
+earlier job waited 1,413 cycles for the decoder and then converged, while
+the later job's pass was held back 2,337 cycles and its second round was
+aborted at its deadline. Reserving by pulses left keeps the rule exact at
+full rate. With sectors
+further apart the rule gives up some protection at the last pulse, when the
+engines are less busy.
 
 A decoder grant sets ``sched_ilv_ldpc_slot``, ``sched_ilv_ldpc_export`` and
 ``sched_ldpc_local_iters`` in the cycle after the grant decision and pulses
