@@ -328,9 +328,18 @@ Export beat accepted to its slot write                 1
 The two figures at 10 cores were read from the scheduler's trace
 (``+sched_trace``) in a simulation of the 64-read case of ``make uc4`` at
 18.7 dB. Receptions framed late in the search window end later, and every
-pass took 5,267 or 5,268 cycles. Of the pass, the bank takes
-its input in 4,298 cycles at the cores' pace, returns its last LLR 579 cycles
-later, and the forward transposer drains the last group in the remaining 391.
+pass took 5,267 or 5,268 cycles. At the start of a pass the bank gets the
+beats before the data at once and then waits while the reverse transposer
+reads group 0 (195 words at one per two cycles), so the buffer leaves it
+without input for 383 of the first 600 cycles, and for 144 more while the
+next groups are read. The bank takes its last input beat 4,298 cycles after
+the start and returns its last LLR 579 cycles later, and the forward
+transposer drains the last group in the remaining 391. The fill of group 0
+and the drain of group 7 both take two cycles per word because a half has 16
+banks. With 32 banks per half a word would take one cycle (195 is still 3
+modulo 32, and 3 is odd, so the 24 rows of a column fall in 24 different
+banks), which would shorten the pass by about 390 cycles and the reception by
+about 195. This has not been built.
 
 Memories
 --------

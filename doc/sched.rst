@@ -373,10 +373,12 @@ A hard sector with idle engines therefore does not get its third global
 iteration at full rate. Its deadline stops the third pass 612 cycles before
 its end, and the round would have needed about 105 more. The gap of about
 720 cycles comes from the global pass, which takes 5,268 cycles against the
-budget's 4,600. The bank takes its input in 4,298 cycles at the cores' pace
-and returns its last LLR 579 cycles after that, which is 277 cycles more than
-the budget allows for the whole pass. The forward transposer then drains the
-last group in 391 cycles, which the budget does not count. Receptions end
+budget's 4,600. The bank waits 383 cycles at the start of the pass for the
+interleave buffer's reverse transposer to fill group 0, takes its last input
+beat at 4,298 and returns its last LLR 579 cycles after that. The forward
+transposer then drains the last group in 391 cycles, which the budget does
+not count. The interleave buffer specification (section Latencies and rates)
+gives the breakdown. Receptions end
 5,475 to 5,613 cycles after their start, 50 to 188 over the budget, and a
 failed round matches it. The glue between the engines is 2 or 3 cycles per
 hand-over.
