@@ -1,9 +1,9 @@
 // Max-log-MAP detector core.
 // The bank fills one of two segment buffers (blocks -1 to 8 of a 256-bit
-// segment) while the core works on the other. The forward, backward warm-up
-// and backward recursions run side by side in periods of 32 cycles, on blocks
-// n-1, n and n-2 in period n, and period 9 of a segment overlaps period 0 of
-// the next. The backward LLRs are packed into 16-lane words of one of two
+// segment) while the core works on the other, and a segment may start before
+// its buffer is full. The forward, backward warm-up and backward recursions
+// run side by side in periods of 32 cycles, on blocks n-1, n and n-2 in period
+// n, and period 9 of a segment overlaps period 0 of the next. The backward LLRs are packed into 16-lane words of one of two
 // output buffers, which the bank reads in stream order.
 module kr_det_core
   import kr_pkg::*;
@@ -48,6 +48,8 @@ module kr_det_core
   localparam int unsigned LAST_SEGMENT_BITS = RECORD_BITS - (RECORD_SEGMENTS - 1) * SEGMENT_BITS;
   localparam logic [PERIOD_W-1:0] LAST_PERIOD = 4'd8;
   localparam logic [PERIOD_W-1:0] TAIL_BLOCK = 4'd7;
+  localparam int unsigned BLOCK_COUNT_W = 4;
+  localparam logic [BLOCK_COUNT_W-1:0] ALL_BLOCKS = 4'd10;
   localparam int unsigned BUFFER_BANKS = 3;
   localparam int unsigned BUFFER_DEPTH = 16;
   localparam int unsigned BUFFER_ADDR_W = 4;
@@ -78,8 +80,7 @@ module kr_det_core
   typedef enum logic [1:0] {
     SLOT_FREE,
     SLOT_FILLING,
-    SLOT_READY,
-    SLOT_BUSY
+    SLOT_CLOSED
   } slot_state_e;
 
   typedef struct packed {
@@ -122,31 +123,50 @@ module kr_det_core
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
+  // Blocks that a period reads, counted from block -1: the forward recursion
+  // reads block n-1 and the warm-up block n in period n
+  function automatic logic [BLOCK_COUNT_W-1:0] blocks_needed(input logic [PERIOD_W-1:0] period);
+    return (period == '0) ? BLOCK_COUNT_W'(1) : BLOCK_COUNT_W'(period) + BLOCK_COUNT_W'(2);
+  endfunction
+
   // Slot bookkeeping
-  slot_state_e   [         1:0]      slot_state_q;
-  segment_info_t [         1:0]      slot_info_q;
-  logic          [         1:0]      out_busy_q;
-  logic          [         1:0][3:0] blocks_done_q;
+  slot_state_e   [         1:0]                    slot_state_q;
+  logic          [         1:0]                    slot_busy_q;
+  logic          [         1:0][BLOCK_COUNT_W-1:0] slot_blocks_q;
+  segment_info_t [         1:0]                    slot_info_q;
+  logic          [         1:0]                    out_busy_q;
+  logic          [         1:0][              3:0] blocks_done_q;
 
   // Period sequencer
-  logic                              seg_active_q;
-  logic          [PERIOD_W-1:0]      seg_period_q;
-  logic                              seg_slot_q;
-  logic                              tail_active_q;
-  logic                              tail_slot_q;
-  logic                              next_slot_q;
-  logic          [  STEP_W-1:0]      step_q;
-  logic                              running;
-  logic                              period_end;
-  logic                              seg_continue;
-  logic                              start_ok;
-  logic                              seg_begin;
-  logic                              tail_end;
+  logic                                            seg_active_q;
+  logic                                            seg_hold_q;
+  logic          [PERIOD_W-1:0]                    seg_period_q;
+  logic                                            seg_slot_q;
+  logic                                            tail_active_q;
+  logic                                            tail_slot_q;
+  logic                                            next_slot_q;
+  logic          [  STEP_W-1:0]                    step_q;
+  logic                                            seg_run;
+  logic                                            running;
+  logic                                            period_end;
+  logic                                            seg_continue;
+  logic          [PERIOD_W-1:0]                    next_period;
+  logic                                            next_period_ok;
+  logic                                            start_ok;
+  logic                                            seg_begin;
+  logic                                            tail_end;
 
-  assign running = seg_active_q || tail_active_q;
+  // A segment starts once its block -1 is in and runs ahead of its input.
+  // A period whose blocks are not all in yet is held at its boundary, which
+  // leaves the recursions and their pipelines idle but intact.
+  assign seg_run = seg_active_q && !seg_hold_q;
+  assign running = seg_run || tail_active_q;
   assign period_end = !running || (step_q == '1);
-  assign seg_continue = seg_active_q && (seg_period_q != LAST_PERIOD);
-  assign start_ok = (slot_state_q[next_slot_q] == SLOT_READY) && !out_busy_q[next_slot_q];
+  assign seg_continue = seg_active_q && (seg_hold_q || (seg_period_q != LAST_PERIOD));
+  assign next_period = seg_hold_q ? seg_period_q : seg_period_q + 1'b1;
+  assign next_period_ok = slot_blocks_q[seg_slot_q] >= blocks_needed(next_period);
+  assign start_ok = (slot_blocks_q[next_slot_q] != '0) && !slot_busy_q[next_slot_q] &&
+      !out_busy_q[next_slot_q];
   assign seg_begin = period_end && !seg_continue && start_ok;
   assign tail_end = period_end && tail_active_q;
 
@@ -161,18 +181,21 @@ module kr_det_core
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seg_active_q  <= 1'b0;
+      seg_hold_q    <= 1'b0;
       seg_period_q  <= '0;
       seg_slot_q    <= 1'b0;
       tail_active_q <= 1'b0;
       tail_slot_q   <= 1'b0;
       next_slot_q   <= 1'b0;
     end else if (period_end) begin
-      tail_active_q <= seg_active_q && (seg_period_q == LAST_PERIOD);
+      tail_active_q <= seg_run && (seg_period_q == LAST_PERIOD);
       tail_slot_q   <= seg_slot_q;
       if (seg_continue) begin
-        seg_period_q <= seg_period_q + 1'b1;
+        seg_period_q <= next_period;
+        seg_hold_q   <= !next_period_ok;
       end else if (start_ok) begin
         seg_active_q <= 1'b1;
+        seg_hold_q   <= 1'b0;
         seg_period_q <= '0;
         seg_slot_q   <= next_slot_q;
         next_slot_q  <= !next_slot_q;
@@ -182,11 +205,16 @@ module kr_det_core
     end
   end
 
-  // Input slot states and segment information
+  // Input slot states, block counts and segment information. The bank writes
+  // a slot's blocks in order from block -1, and a first segment has no block
+  // -1, so it counts as in with the first write. A closed slot counts every
+  // block, including those past the end of a record.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_state_q <= {SLOT_FREE, SLOT_FREE};
-      slot_info_q  <= '0;
+      slot_state_q  <= {SLOT_FREE, SLOT_FREE};
+      slot_busy_q   <= '0;
+      slot_blocks_q <= '0;
+      slot_info_q   <= '0;
     end else begin
       for (int k = 0; k < 2; k++) begin
         if (bank_core_write_en && (bank_core_write_slot == k[0])) begin
@@ -198,11 +226,22 @@ module kr_det_core
                 scale: bank_core_write_scale
             };
           end
-          slot_state_q[k] <= bank_core_write_close ? SLOT_READY : SLOT_FILLING;
-        end else if (seg_begin && (next_slot_q == k[0])) begin
-          slot_state_q[k] <= SLOT_BUSY;
+          slot_state_q[k] <= bank_core_write_close ? SLOT_CLOSED : SLOT_FILLING;
+          if (bank_core_write_close) begin
+            slot_blocks_q[k] <= ALL_BLOCKS;
+          end else if (bank_core_write_half) begin
+            slot_blocks_q[k] <= BLOCK_COUNT_W'(bank_core_write_block) + 1'b1;
+          end else if ((slot_state_q[k] == SLOT_FREE) && bank_core_write_first) begin
+            slot_blocks_q[k] <= BLOCK_COUNT_W'(1);
+          end
         end else if (tail_end && (tail_slot_q == k[0])) begin
-          slot_state_q[k] <= SLOT_FREE;
+          slot_state_q[k]  <= SLOT_FREE;
+          slot_blocks_q[k] <= '0;
+        end
+        if (seg_begin && (next_slot_q == k[0])) begin
+          slot_busy_q[k] <= 1'b1;
+        end else if (tail_end && (tail_slot_q == k[0])) begin
+          slot_busy_q[k] <= 1'b0;
         end
       end
     end
@@ -210,7 +249,7 @@ module kr_det_core
 
   always_comb begin
     for (int k = 0; k < 2; k++) begin
-      core_bank_writable[k] = (slot_state_q[k] == SLOT_FREE) || (slot_state_q[k] == SLOT_FILLING);
+      core_bank_writable[k] = (slot_state_q[k] != SLOT_CLOSED);
     end
   end
 
@@ -241,7 +280,7 @@ module kr_det_core
     logic [PERIOD_W-1:0] backward_block;
 
     forward_step = make_step(
-      seg_active_q,
+      seg_run,
       seg_slot_q,
       position_t'({seg_period_q, step_q}) - position_t'(32),
       slot_info_q[seg_slot_q].first,
@@ -251,7 +290,7 @@ module kr_det_core
     forward_step.init = (step_q == '0);
 
     warmup_step = make_step(
-      seg_active_q && (seg_period_q != '0),
+      seg_run && (seg_period_q != '0),
       seg_slot_q,
       position_t'({
         seg_period_q, ~step_q
@@ -266,7 +305,7 @@ module kr_det_core
     backward_slot = backward_tail ? tail_slot_q : seg_slot_q;
     backward_block = backward_tail ? TAIL_BLOCK : seg_period_q - PERIOD_W'(2);
     backward_step = make_step(
-      backward_tail || (seg_active_q && (seg_period_q >= PERIOD_W'(2))),
+      backward_tail || (seg_run && (seg_period_q >= PERIOD_W'(2))),
       backward_slot,
       position_t'({
         backward_block, ~step_q

@@ -13,6 +13,11 @@ module kr_det_core_checker
     input logic                                 bank_core_release,
     input logic [1:0][                     3:0] core_bank_blocks_done,
     input logic                                 seg_active_q,
+    input logic [2:0]                           read_valid,
+    input logic [2:0]                           read_masked,
+    input logic [2:0]                           read_slot,
+    input logic [2:0][                     9:0] read_position,
+    input logic [1:0][                     3:0] slot_blocks,
     input logic                                 tail_active_q,
     input logic                                 seg_slot_q,
     input logic                                 tail_slot_q,
@@ -44,6 +49,18 @@ module kr_det_core_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     seg_active_q && tail_active_q |-> seg_slot_q != tail_slot_q)
   else $error("segment and tail in the same buffer");
+
+  // A segment runs ahead of its input, so every sample read must find its
+  // block already written
+  for (genvar r = 0; r < 3; r++) begin : g_read
+    logic [3:0] read_block;
+    assign read_block = 4'(read_position[r][9:5] + 5'd1);
+
+    a_read_written_block :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      read_valid[r] && !read_masked[r] |-> read_block < slot_blocks[read_slot[r]])
+    else $error("segment buffer read before its block is written");
+  end
 
   // The target register of a recursion holds its slot's target at every load
   for (genvar r = 0; r < 3; r++) begin : g_table
