@@ -2,6 +2,10 @@ rtl/pkg/kr_pkg.sv
 rtl/pkg/kr_code_pkg.sv
 -f rtl/common/common.f
 -f rtl/det/det.f
+rtl/det/kr_det_checker.sv
+rtl/det/kr_det_core_checker.sv
+rtl/det/kr_det_acs_checker.sv
+rtl/det/kr_det_bind.sv
 dv/unit/det_exact/tb_det_exact.sv
 dv/unit/det_exact/tb_det_exact_llr5.sv
 dv/unit/det_exact/tb_det_exact_llr7.sv

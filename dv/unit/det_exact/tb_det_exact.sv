@@ -35,6 +35,15 @@ module tb_det_exact #(
   localparam int unsigned LAG_LIMIT = 352;
   localparam int unsigned CORES_AT_MEDIA_RATE = 9;
 
+  // Pass length bound of the detector specification: the last full segment
+  // of the record sits on core position PASS_POSITION behind PASS_ROUNDS
+  // earlier segments of its core
+  localparam int unsigned PASS_POSITION = (SEGMENTS - 2) % DET_CORES;
+  localparam int unsigned PASS_ROUNDS = (SEGMENTS - 2) / DET_CORES;
+  localparam int unsigned PASS_FIXED = 348;
+  localparam int unsigned PASS_LIMIT = SEGMENT_BEATS * PASS_POSITION + CORE_CYCLES * PASS_ROUNDS +
+      PASS_FIXED;
+
   // Run limits
   localparam int unsigned STALL_CYCLES = 20000;
   localparam int unsigned QUIET_CYCLES = 2000;
@@ -103,6 +112,8 @@ module tb_det_exact #(
   longint unsigned cycle;
   int valid_pct;
   int ready_pct;
+  int gap_pct;
+  int gap_cycles;
   bit ready_always;
   bit monitor_on;
   int sector_case[MAX_SECTORS];
@@ -303,6 +314,7 @@ module tb_det_exact #(
     for (int unsigned beat = 0; beat < RECORD_BEATS; beat++) begin
       if (mode == SEND_RANDOM) begin
         while (drive_random() % 100 >= valid_pct) idle_cycle();
+        if (drive_random() % 100 < gap_pct) repeat (gap_cycles) idle_cycle();
       end else if (mode == SEND_MEDIA && beat != 0) begin
         idle_cycle();
       end
@@ -449,6 +461,7 @@ module tb_det_exact #(
   real core_cycles;
   real bank_rate;
   int unsigned lag_full;
+  int unsigned pass_cycles;
   int unsigned lag_media;
   int unsigned failures;
 
@@ -460,6 +473,8 @@ module tb_det_exact #(
     ready_always = 1'b0;
     valid_pct = 70;
     ready_pct = 60;
+    gap_pct = 0;
+    gap_cycles = 0;
     sectors = 3;
     sectors_sent = 0;
     out_beats = 0;
@@ -484,6 +499,9 @@ module tb_det_exact #(
     ready_state = drive_state ^ 32'h9e37_79b9;
     void'($value$plusargs("valid_pct=%d", valid_pct));
     void'($value$plusargs("ready_pct=%d", ready_pct));
+    // Long input gaps, which hold the cores between periods
+    void'($value$plusargs("gap_pct=%d", gap_pct));
+    void'($value$plusargs("gap_cycles=%d", gap_cycles));
     if (sectors < 1 || sectors + 2 > MAX_SECTORS) $fatal(1, "+sectors out of range");
     for (int case_id = 0; case_id < CASES; case_id++) load_case(case_id);
 
@@ -526,6 +544,7 @@ module tb_det_exact #(
         segment_span;
     bank_rate = real'(RECORD_BITS) / real'(out_cycle[full_sector] - first_in_cycle[full_sector]);
     lag_full = int'(out_cycle[full_sector] - in_cycle[full_sector]);
+    pass_cycles = int'(out_cycle[full_sector] - first_in_cycle[full_sector]);
     lag_media = int'(out_cycle[media_sector] - in_cycle[media_sector]);
 
     $display("det_exact LLR_W=%0d DET_CORES=%0d: %0d sectors, %0d samples compared", LLR_W,
@@ -543,6 +562,9 @@ module tb_det_exact #(
     $display("  throughput: %.2f cycles per 256 LLRs per core over %0d segments (specified %0d)",
              core_cycles, segment_span, CORE_CYCLES);
     $display("  bank rate: %.2f samples per cycle over the full-rate sector", bank_rate);
+    $display(
+        "  pass length: %0d cycles from the first input beat to the last output beat (limit %0d)",
+        pass_cycles, PASS_LIMIT);
     $display("  lag of the last LLR after the last input beat: %0d cycles at 8 samples per cycle",
              lag_media);
     $display("  (limit %0d), %0d cycles with the input always valid", LAG_LIMIT, lag_full);
@@ -562,6 +584,10 @@ module tb_det_exact #(
     if (core_cycles > CORE_CYCLES_LIMIT) begin
       failures++;
       $error("core throughput %.2f cycles per segment, above %.2f", core_cycles, CORE_CYCLES_LIMIT);
+    end
+    if (pass_cycles > PASS_LIMIT) begin
+      failures++;
+      $error("pass length %0d cycles, above %0d", pass_cycles, PASS_LIMIT);
     end
     if (DET_CORES >= CORES_AT_MEDIA_RATE && lag_media > LAG_LIMIT) begin
       failures++;
