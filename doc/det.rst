@@ -247,10 +247,21 @@ next is ready, so a busy core delivers 256 LLRs every 288 cycles. The
 forward metrics of two blocks are kept in a small RAM, one block being
 written while the other is read backwards.
 
-A core starts a segment at a period boundary once all 320 samples of the
-segment (or all that exist) are in its input buffer and its output buffer has
-room. Each core has two input buffers and two output buffers of one segment,
-so it can take in the next segment while it works on the current one.
+A core starts a segment at a period boundary once block -1 of the segment is
+in its input buffer and its output buffer has room. The first segment of a
+record has no block -1 and can start with its first beat. The rest of the
+segment may still be arriving, so every later period waits at its boundary
+until the blocks it reads are in: blocks -1 to ``n`` for period ``n``. While
+a period waits, no recursion takes a step and every recursion keeps its
+metrics. The blocks of the last segment that lie past the end of the record
+count as in once the record's last beat is. Each core has two input buffers
+and two output buffers of one segment, so it can take in the next segment
+while it works on the current one.
+
+The input port brings a block in two cycles and a period uses one in 32, so a
+period waits only where the input stream has gaps. For example, a first
+segment that starts with beat 0 finds block 0 in at its first boundary, since
+beats 0 and 1 arrived while period 0 ran.
 
 Bank
 ----
@@ -279,12 +290,55 @@ cannot keep up with a stream at the media rate of 8 samples per cycle, and
 ``in_ready`` throttles the stream.
 
 The last LLR of a sector waits for the second-to-last segment. That segment
-can start only when the first two beats of the last segment have arrived
-(its block 8), and a core may also have to finish the period it is in. The
-segment's last block then leaves the backward recursion 320 cycles after the
-start (period 9), and its LLRs need another 13 cycles to reach the output
-buffer. When the input runs ahead of the cores, the buffered segments add to
-this lag.
+starts once its block -1 has arrived and its core is free, which at the media
+rate is about 36 cycles before the last segment's first beat arrives. Its last block
+leaves the backward recursion 320 cycles after the start (period 9), and its
+LLRs need another 13 cycles to reach the output buffer. When the input runs
+ahead of the cores, the buffered segments add to this lag.
+
+Pass length
+~~~~~~~~~~~
+
+A pass of the global bank is one record through an empty bank. The record has
+148 segments at every core count, and segment 146 is its last full segment.
+Let ``p = 146 mod DET_CORES`` be the position of that segment's core, counted
+from the core of segment 0, and ``k = 146 div DET_CORES`` the number of earlier
+segments on the same core. With the input always valid and the output always
+ready, the last output beat comes at most
+
+.. code-block:: text
+
+   T = 16p + 288k + 348
+
+cycles after the first input beat is taken. The core at position ``p`` can
+start its first segment once beat ``16p + 1`` is in and then runs its ``k``
+segments back to back. The 348 cycles are the 320 cycles of segment 146, 13
+cycles to its output buffer, the ten beats of the short last segment and the
+registers at the input and output.
+
+=============  ===  ===  ===============
+``DET_CORES``  p    k    Bound (cycles)
+=============  ===  ===  ===============
+6              2    24   7,292
+10             6    14   4,476
+12             2    12   3,836
+=============  ===  ===  ===============
+
+No other hand-out of whole segments does better, because the input arrives
+in stream order. At 10 cores the record is 14 rounds and 8 segments, so eight
+cores take 15 segments each, and the core of segment 146 has six segments of
+input ahead of it. The bound is 15 rounds of 288 cycles, the 96 cycles of
+that input, and the 60 cycles by which a last segment outlasts its round
+(period 9, the LLR pipeline and the short segment's beats).
+
+An input gap before a core has started adds to ``T`` cycle for cycle, if the
+core is one that takes ``k + 1`` segments. Once the cores run back to back, a
+gap costs time only when a core reaches a block that has not arrived. A core
+takes the next segment into its second buffer as soon as the segment before
+the current one has left period 9, which is 256 cycles before it needs that
+segment's block -1. At the top level the pass also contains the interleave
+buffer's time to deliver the record and to store the last LLRs (interleave
+buffer specification, section Global pass).
 
 Buffers
 -------
@@ -302,7 +356,9 @@ Output buffer              1      32 x 16(W + 1)             Two segments of LLR
 =========================  =====  =========================  ===================================
 
 The three recursions always work on three consecutive blocks, so each reads
-its own segment buffer bank in every cycle. The forward recursion writes the
+its own segment buffer bank in every cycle. The bank may write later blocks of a
+segment while the core reads its earlier ones, and a period reads only whole
+blocks that are already in, so a read never meets a write of the same word. The forward recursion writes the
 metrics of a block while the backward recursion reads the previous block, in
 the other half of the forward-metric RAM. The backward recursion reads the
 last entry of a block one cycle after the forward recursion writes it, so a
@@ -327,7 +383,9 @@ Measured results
 The unit tests ``det`` (noiseless data, every hard decision and LLR sign
 checked) and ``det_exact`` (every LLR and hard decision compared with a
 bit-exact model of this document, on noisy records with erasures and a-priori
-input) measured the figures below. Both run in ``make test``.
+input) measured the figures below. Both run in ``make test``, and
+``det_exact_gaps`` repeats the comparison with input gaps of 120 cycles, which
+make the cores wait at period boundaries.
 
 ==========================================  =========  ==========================================
 Measurement                                 Target     Result
@@ -336,9 +394,11 @@ Cycles per 256 LLRs per core                288        288.00 at 6, 10 and 12 co
 LLR and hard-decision mismatches            0          0 of 188,960 samples per configuration
 Hard decisions equal to the float model     \-         99.78% (windowed fixed point against an
                                                        unwindowed floating-point max-log-MAP)
-Last LLR after last input, media rate       about 320  332 cycles at 10 and 12 cores
-Last LLR after last input, media rate       \-         547 cycles at 6 cores, which cannot keep up
+Last LLR after last input, media rate       about 320  296 cycles at 10 and 12 cores
+Last LLR after last input, media rate       \-         545 cycles at 6 cores, which cannot keep up
+Pass length, input always valid             ``T``      4,476 cycles at 10 cores, 3,836 at 12 and
+                                                       7,292 at 6, each equal to its bound
 ==========================================  =========  ==========================================
 
-The lag of 332 cycles is 12 cycles above the architecture's budget of about
-320.
+The architecture budgets about 4,600 cycles for a global pass at 10 cores, and
+the bank's share of it is the 4,476 cycles above.
