@@ -31,7 +31,7 @@ R6     After a host reset, queued commands from        High      Drop unstarted 
 R7     The input port took beats while the channel     High      Close the ports from registers before the channel   ``top/host_reset_channel``
        was in reset, and the rest of a cut packet                enters reset, drop a cut packet to ``tlast``
        was parsed as a command
-R8     The inline lag is about 320 cycles, not 60      Medium    Budget uses the real lag                            ``unit/det_exact`` (332 cycles)
+R8     The inline lag is about 320 cycles, not 60      Medium    Budget uses the real lag                            ``unit/det_exact`` (296 cycles)
 R9     Export took 196 cycles because the channel      Medium    The decoder keeps a copy of the channel LLRs        ``unit/ldpc_exact_*`` (export
        LLRs lived only in the slot it writes                                                                         beats timed)
 R10    An asperity in the acquisition windows loaded   Medium    An asperity ends the estimate, and a read with no   ``unit/tr_zone_freq``,

@@ -124,7 +124,7 @@ coverage run outside CI.
 | Decoder issue cycles per iteration, two circulants per cycle | about 390 | 384 | `make test` (`unit/ldpc_exact_*`) |
 | Decoder against its bit-exact model | exact | 0 mismatches in 7 builds | `make test` (`unit/ldpc_exact_*`) |
 | Detector core throughput | 256 LLRs per 288 cycles | 288.00 | `make test` (`unit/det_exact`) |
-| Last inline LLR after the last sample, 10 cores, media rate | about 320 cycles | 332 cycles | `make test` (`unit/det_exact`) |
+| Last inline LLR after the last sample, 10 cores, media rate | about 320 cycles | 296 cycles | `make test` (`unit/det_exact`) |
 | Detector against its bit-exact model | exact | 0 mismatches in 5 builds | `make test` (`unit/det_exact*`) |
 | Loop decisions against the model's windowed Viterbi | exact | 0 mismatches | `make test` (`unit/tr_viterbi`) |
 | Operating points, floating-point model at the bit centres, 200 sectors | 30%, 10%, 1% | 17.6 dB (24.5%), 17.7 dB (7.5%), 18.7 dB (1.0%) | `make operating-points` |
