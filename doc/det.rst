@@ -291,9 +291,9 @@ cannot keep up with a stream at the media rate of 8 samples per cycle, and
 
 The last LLR of a sector waits for the second-to-last segment. That segment
 starts once its block -1 has arrived and its core is free, which at the media
-rate is about 36 cycles before the last segment's first beat arrives. Its last block
-leaves the backward recursion 320 cycles after the start (period 9), and its
-LLRs need another 13 cycles to reach the output buffer. When the input runs
+rate is about 36 cycles before the first beat of the last segment. Its last
+block leaves the backward recursion 320 cycles after the start (period 9), and
+its LLRs need another 13 cycles to reach the output buffer. When the input runs
 ahead of the cores, the buffered segments add to this lag.
 
 Pass length
@@ -311,8 +311,8 @@ ready, the last output beat comes at most
    T = 16p + 288k + 348
 
 cycles after the first input beat is taken. The core at position ``p`` can
-start its first segment once beat ``16p + 1`` is in and then runs its ``k``
-segments back to back. The 348 cycles are the 320 cycles of segment 146, 13
+start its first segment once beat ``16p + 1`` is in, and it then runs the
+``k`` earlier segments and segment 146 back to back. The 348 cycles are the 320 cycles of segment 146, 13
 cycles to its output buffer, the ten beats of the short last segment and the
 registers at the input and output.
 
