@@ -3,8 +3,9 @@
 // segment) while the core works on the other, and a segment may start before
 // its buffer is full. The forward, backward warm-up and backward recursions
 // run side by side in periods of 32 cycles, on blocks n-1, n and n-2 in period
-// n, and period 9 of a segment overlaps period 0 of the next. The backward LLRs are packed into 16-lane words of one of two
-// output buffers, which the bank reads in stream order.
+// n, and period 9 of a segment overlaps period 0 of the next. The backward
+// LLRs are packed into 16-lane words of one of two output buffers, which the
+// bank reads in stream order.
 module kr_det_core
   import kr_pkg::*;
 #(
