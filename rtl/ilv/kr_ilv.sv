@@ -357,6 +357,7 @@ module kr_ilv
       .clk        (clk),
       .rst_n      (rst_n),
       .cycle_phase(cycle_phase_q),
+      .fast       (1'b1),
       .in_valid   (sync_ilv_valid && framed_open),
       .in_ready   (rx_fwd_ready),
       .in_group   (framed_group_q),

@@ -1,8 +1,9 @@
 // Forward transposer: media-order LLR beats in, whole LLR words out.
 // A beat is accepted when the halves of its lanes take its group, passes a
 // two-stage pipe where the caller's erasure flags zero lanes, and is written on
-// the media side. A full half is drained column by column, one word per two
-// cycles on the even phase of cycle_phase, and becomes free for group g + 2.
+// the media side. A full half is drained column by column and becomes free for
+// group g + 2. The drain reads one word per cycle when fast is high, and
+// otherwise one per two cycles, in the cycles where cycle_phase is high.
 module kr_ilv_fwd
   import kr_pkg::*;
   import kr_code_pkg::*;
@@ -14,6 +15,7 @@ module kr_ilv_fwd
     input logic clk,
     input logic rst_n,
     input logic cycle_phase,
+    input logic fast,
 
     // media-order beats
     input  logic                                     in_valid,
@@ -34,7 +36,6 @@ module kr_ilv_fwd
 );
 
   localparam int unsigned GROUP = GROUP_ENTRIES;
-  localparam int unsigned LOW_ROWS = 16;
   localparam logic [CIRC_W-1:0] LAST_COLUMN = CIRC_W'(MEDIA_CIRCS - 1);
   localparam logic [GROUP_W-1:0] LAST_GROUP = GROUP_W'(GROUPS - 1);
 
@@ -109,38 +110,34 @@ module kr_ilv_fwd
 
   // Drain
   logic drain_active_q;
-  logic drain_phase_q;
   logic [CIRC_W-1:0] drain_column_q;
   logic [GROUP_W-1:0] drain_group_q;
   logic drain_half;
   logic drain_start;
+  logic drain_issue;
   logic drain_end;
 
   assign drain_half = drain_group_q[0];
   assign drain_start = !drain_active_q && half_full_q[drain_half] &&
-      (half_group_q[drain_half] == drain_group_q) && !cycle_phase;
-  assign drain_end = drain_active_q && drain_phase_q && (drain_column_q == LAST_COLUMN);
+      (half_group_q[drain_half] == drain_group_q);
+  assign drain_issue = drain_active_q && (fast || cycle_phase);
+  assign drain_end = drain_issue && (drain_column_q == LAST_COLUMN);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drain_active_q <= 1'b0;
-      drain_phase_q  <= 1'b0;
       drain_column_q <= '0;
       drain_group_q  <= '0;
     end else begin
       if (drain_start) begin
         drain_active_q <= 1'b1;
-        drain_phase_q  <= 1'b1;
         drain_column_q <= '0;
-      end else if (drain_active_q) begin
-        drain_phase_q <= !drain_phase_q;
-        if (drain_phase_q) begin
-          if (drain_end) begin
-            drain_active_q <= 1'b0;
-            drain_group_q  <= drain_group_q + 1'b1;
-          end else begin
-            drain_column_q <= drain_column_q + 1'b1;
-          end
+      end else if (drain_issue) begin
+        if (drain_end) begin
+          drain_active_q <= 1'b0;
+          drain_group_q  <= drain_group_q + 1'b1;
+        end else begin
+          drain_column_q <= drain_column_q + 1'b1;
         end
       end
     end
@@ -162,15 +159,8 @@ module kr_ilv_fwd
   end
 
   // Storage
-  logic word_en;
-  logic word_phase;
-  logic [CIRC_W-1:0] word_column;
   logic [LLR_WORD_LANES-1:0][LLR_W-1:0] word_rdata;
   logic [MEDIA_LANES-1:0][LLR_W-1:0] media_rdata_unused;
-
-  assign word_en = drain_start || drain_active_q;
-  assign word_phase = drain_active_q && drain_phase_q;
-  assign word_column = drain_start ? '0 : drain_column_q;
 
   kr_ilv_transpose #(
       .LLR_W      (LLR_W),
@@ -185,73 +175,58 @@ module kr_ilv_fwd
       .media_mask (mask_s2_q),
       .media_wdata(llr_s2_q),
       .media_rdata(media_rdata_unused),
-      .word_en    (word_en),
+      .word_en    (drain_issue),
       .word_we    (1'b0),
       .word_half  (drain_half),
-      .word_phase (word_phase),
-      .word_column(word_column),
+      .word_column(drain_column_q),
       .word_wdata ('0),
       .word_rdata (word_rdata)
   );
 
-  // Word assembly: rows 0 to 15 one cycle, rows 16 to 23 the next. The
-  // column and group of each read travel beside it through the transposer.
-  logic [TRANSPOSE_LATENCY-1:0] read_low_q;
-  logic [TRANSPOSE_LATENCY-1:0] read_high_q;
+  // Words leave with their column and group, which travel beside the read
+  logic [TRANSPOSE_LATENCY-1:0] read_q;
   logic [TRANSPOSE_LATENCY-1:0][CIRC_W-1:0] read_column_q;
   logic [TRANSPOSE_LATENCY-1:0][GROUP_W-1:0] read_group_q;
-  logic read_low;
-  logic read_high;
+  logic read_done;
   logic [CIRC_W-1:0] read_column;
   logic [GROUP_W-1:0] read_group;
-  logic [LOW_ROWS-1:0][LLR_W-1:0] rows_low_q;
 
-  assign read_low = read_low_q[TRANSPOSE_LATENCY-1];
-  assign read_high = read_high_q[TRANSPOSE_LATENCY-1];
+  assign read_done   = read_q[TRANSPOSE_LATENCY-1];
   assign read_column = read_column_q[TRANSPOSE_LATENCY-1];
-  assign read_group = read_group_q[TRANSPOSE_LATENCY-1];
+  assign read_group  = read_group_q[TRANSPOSE_LATENCY-1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_low_q  <= '0;
-      read_high_q <= '0;
-      word_valid  <= 1'b0;
+      read_q     <= '0;
+      word_valid <= 1'b0;
     end else begin
-      read_low_q  <= {read_low_q[TRANSPOSE_LATENCY-2:0], word_en && !word_phase};
-      read_high_q <= {read_high_q[TRANSPOSE_LATENCY-2:0], word_en && word_phase};
-      word_valid  <= read_high;
+      read_q     <= {read_q[TRANSPOSE_LATENCY-2:0], drain_issue};
+      word_valid <= read_done;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (word_en) begin
-      read_column_q[0] <= word_column;
+    if (drain_issue) begin
+      read_column_q[0] <= drain_column_q;
       read_group_q[0]  <= drain_group_q;
     end
     for (int stage = 1; stage < int'(TRANSPOSE_LATENCY); stage++) begin
-      if (read_low_q[stage-1] || read_high_q[stage-1]) begin
+      if (read_q[stage-1]) begin
         read_column_q[stage] <= read_column_q[stage-1];
         read_group_q[stage]  <= read_group_q[stage-1];
       end
     end
-    if (read_low) begin
-      for (int r = 0; r < int'(LOW_ROWS); r++) begin
-        rows_low_q[r] <= word_rdata[r];
-      end
-    end
-    if (read_high) begin
+    if (read_done) begin
       logic [CIRC_W-1:0] circ;
       circ = (read_column < CIRC_W'(SHORT_CIRC)) ? read_column : read_column + 1'b1;
       word_circ  <= circ;
       word_block <= read_group + ILV_SKEW[circ];
       word_last  <= (read_column == LAST_COLUMN) && (read_group == LAST_GROUP);
-      for (int r = 0; r < LLR_WORD_LANES; r++) begin
-        word_llr[r] <= (r < int'(LOW_ROWS)) ? rows_low_q[r] : word_rdata[r];
-      end
+      word_llr   <= word_rdata;
     end
   end
 
   assign idle = !valid_s1_q && !valid_s2_q && !drain_active_q && !half_full_q[0] &&
-      !half_full_q[1] && (read_low_q == '0) && (read_high_q == '0) && !word_valid;
+      !half_full_q[1] && (read_q == '0) && !word_valid;
 
 endmodule

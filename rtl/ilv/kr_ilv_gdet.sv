@@ -116,13 +116,19 @@ module kr_ilv_gdet
       .mark_bit   (in_mark_bit)
   );
 
+  // Fill and drain rates
+  logic rev_fill_done;
+  logic fwd_started_q;
+
   kr_ilv_rev #(
       .LLR_W(LLR_W)
   ) u_rev (
       .clk        (clk),
       .rst_n      (rst_n),
       .cycle_phase(cycle_phase),
+      .fast       (!fwd_started_q),
       .restart    (start),
+      .fill_done  (rev_fill_done),
       .word_req   (word_read_req),
       .word_circ  (word_read_circ),
       .word_block (word_read_block),
@@ -264,6 +270,20 @@ module kr_ilv_gdet
   logic fwd_word_last;
   logic fwd_idle_unused;
 
+  // The reverse fill and the forward drain share the slot's LLR banks. The
+  // fill runs every cycle until the bank's first output beat, and the drain
+  // every cycle once the fill has read all groups, and otherwise they keep to
+  // the even and odd cycles.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fwd_started_q <= 1'b0;
+    end else if (start) begin
+      fwd_started_q <= 1'b0;
+    end else if (out_take) begin
+      fwd_started_q <= 1'b1;
+    end
+  end
+
   assign gdet_ilv_ready = drain_active_q && ((out_data_mask == '0) || fwd_ready);
   assign out_take = gdet_ilv_valid && gdet_ilv_ready;
 
@@ -290,6 +310,7 @@ module kr_ilv_gdet
       .clk        (clk),
       .rst_n      (rst_n),
       .cycle_phase(cycle_phase),
+      .fast       (rev_fill_done),
       .in_valid   (gdet_ilv_valid && drain_active_q && (out_data_mask != '0)),
       .in_ready   (fwd_ready),
       .in_group   (out_group),

@@ -25,7 +25,7 @@ package kr_ilv_pkg;
   localparam int unsigned GROUP_W = $clog2(GROUPS);
   localparam int unsigned LOCAL_W = $clog2(GROUP_ENTRIES) + 1;
   localparam int unsigned HALVES = 2;
-  localparam int unsigned TRANSPOSE_BANKS = 16;
+  localparam int unsigned TRANSPOSE_BANKS = 32;
 
   // Transposer read data follows its access by this many cycles
   localparam int unsigned TRANSPOSE_LATENCY = 3;

@@ -1,8 +1,9 @@
 // Reverse transposer: LLR words in, media-order LLRs out.
-// The fill reads the words of groups 0 to 7 in order, one word per two cycles
-// on the even phase of cycle_phase, into the free half. The media side reads a
-// beat only when the halves of its lanes hold its groups, and a half is freed
-// for group g + 2 by the read of its entry 4679.
+// The fill reads the words of groups 0 to 7 in order into the free half, one
+// word per cycle while fast is high and otherwise one per two cycles, in the
+// cycles where cycle_phase is low. The media side reads a beat only when the
+// halves of its lanes hold its groups, and a half is freed for group g + 2 by
+// the read of its entry 4679.
 module kr_ilv_rev
   import kr_pkg::*;
   import kr_code_pkg::*;
@@ -10,10 +11,12 @@ module kr_ilv_rev
 #(
     parameter int unsigned LLR_W = 6
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic cycle_phase,
-    input logic restart,
+    input  logic clk,
+    input  logic rst_n,
+    input  logic cycle_phase,
+    input  logic fast,
+    input  logic restart,
+    output logic fill_done,
 
     // word reads, data back two cycles after the request
     output logic                                 word_req,
@@ -34,7 +37,7 @@ module kr_ilv_rev
   localparam int unsigned MEDIA_LANES = DETECTOR_LANES;
   localparam logic [CIRC_W-1:0] LAST_COLUMN = CIRC_W'(MEDIA_CIRCS - 1);
   localparam logic [GROUP_W-1:0] LAST_GROUP = GROUP_W'(GROUPS - 1);
-  localparam int unsigned WRITE_STAGES = 3;
+  localparam int unsigned WRITE_STAGES = 2;
 
   logic [HALVES-1:0][GROUP_W-1:0] half_group_q;
   logic [HALVES-1:0] half_full_q;
@@ -49,7 +52,7 @@ module kr_ilv_rev
   logic fill_last;
 
   assign fill_half  = fill_group_q[0];
-  assign fill_issue = fill_active_q && !cycle_phase && !restart;
+  assign fill_issue = fill_active_q && (fast || !cycle_phase) && !restart;
   assign fill_last  = fill_issue && (fill_column_q == LAST_COLUMN);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -88,12 +91,13 @@ module kr_ilv_rev
     word_block = fill_group_q + ILV_SKEW[circ];
   end
 
-  // Word writes two and three cycles after the request
+  assign fill_done = fill_done_q;
+
+  // Word writes two cycles after the request
   logic [WRITE_STAGES-1:0] write_pending_q;
   logic [WRITE_STAGES-1:0][CIRC_W-1:0] write_column_q;
   logic [WRITE_STAGES-1:0][GROUP_W-1:0] write_group_q;
   logic [WRITE_STAGES-1:0] write_last_q;
-  logic [LLR_WORD_LANES-1:0][LLR_W-1:0] word_hold_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -107,23 +111,9 @@ module kr_ilv_rev
     write_column_q <= {write_column_q[WRITE_STAGES-2:0], fill_column_q};
     write_group_q  <= {write_group_q[WRITE_STAGES-2:0], fill_group_q};
     write_last_q   <= {write_last_q[WRITE_STAGES-2:0], fill_last};
-    if (write_pending_q[1]) begin
-      word_hold_q <= word_data;
-    end
   end
 
-  logic word_en;
-  logic word_phase;
-  logic [CIRC_W-1:0] word_column;
-  logic word_half;
-  logic [LLR_WORD_LANES-1:0][LLR_W-1:0] word_wdata;
   logic [LLR_WORD_LANES-1:0][LLR_W-1:0] word_rdata_unused;
-
-  assign word_en = write_pending_q[1] || write_pending_q[2];
-  assign word_phase = write_pending_q[2];
-  assign word_column = write_pending_q[2] ? write_column_q[2] : write_column_q[1];
-  assign word_half = write_pending_q[2] ? write_group_q[2][0] : write_group_q[1][0];
-  assign word_wdata = write_pending_q[2] ? word_hold_q : word_data;
 
   // Media side
   logic straddle;
@@ -159,8 +149,8 @@ module kr_ilv_rev
       half_group_q <= {GROUP_W'(1), GROUP_W'(0)};
       half_full_q  <= '0;
     end else begin
-      if (write_pending_q[2] && write_last_q[2]) begin
-        half_full_q[write_group_q[2][0]] <= 1'b1;
+      if (write_pending_q[1] && write_last_q[1]) begin
+        half_full_q[write_group_q[1][0]] <= 1'b1;
       end
       if (media_valid && media_ready && release_now) begin
         half_full_q[half_now]  <= 1'b0;
@@ -182,12 +172,11 @@ module kr_ilv_rev
       .media_mask (media_mask),
       .media_wdata('0),
       .media_rdata(media_llr),
-      .word_en    (word_en),
+      .word_en    (write_pending_q[1]),
       .word_we    (1'b1),
-      .word_half  (word_half),
-      .word_phase (word_phase),
-      .word_column(word_column),
-      .word_wdata (word_wdata),
+      .word_half  (write_group_q[1][0]),
+      .word_column(write_column_q[1]),
+      .word_wdata (word_data),
       .word_rdata (word_rdata_unused)
   );
 

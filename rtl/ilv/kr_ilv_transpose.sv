@@ -1,11 +1,10 @@
 // Double-buffered transposer between media order and LLR words.
-// Entry l of a 24-row group sits at address l/16 of bank l%16 in half g%2. The
+// Entry l of a 24-row group sits at address l/32 of bank l%32 in half g%2. The
 // media side moves up to MEDIA_LANES consecutive entries per cycle, one per
-// bank, and the word side moves the 24 rows of one column in two cycles (rows
-// 0 to 15, then 16 to 23), again one per bank because 195 is 3 modulo 16.
-// Bank ports and read data are registered, so a read returns its data
-// TRANSPOSE_LATENCY cycles after the access and a write lands one cycle after
-// it.
+// bank, and the word side moves the 24 rows of one column in one cycle, again
+// one per bank because 195 is 3 modulo 32 and 3 is odd. Bank ports and read
+// data are registered, so a read returns its data TRANSPOSE_LATENCY cycles
+// after the access and a write lands one cycle after it.
 module kr_ilv_transpose
   import kr_pkg::*;
   import kr_ilv_pkg::*;
@@ -25,11 +24,10 @@ module kr_ilv_transpose
     input  logic        [MEDIA_LANES-1:0][LLR_W-1:0] media_wdata,
     output logic        [MEDIA_LANES-1:0][LLR_W-1:0] media_rdata,
 
-    // word side, one column in two phases
+    // word side, one column
     input  logic                                 word_en,
     input  logic                                 word_we,
     input  logic                                 word_half,
-    input  logic                                 word_phase,
     input  logic [        CIRC_W-1:0]            word_column,
     input  logic [LLR_WORD_LANES-1:0][LLR_W-1:0] word_wdata,
     output logic [LLR_WORD_LANES-1:0][LLR_W-1:0] word_rdata
@@ -70,7 +68,7 @@ module kr_ilv_transpose
   assign media_mask_wide  = BANKS'(media_mask);
   assign media_wdata_wide = (BANKS * LLR_W)'(media_wdata);
 
-  // Media side: bank k of a half takes lane (k - base) mod 16
+  // Media side: bank k of a half takes lane (k - base) mod 32
   always_comb begin
     for (int h = 0; h < HALVES; h++) begin
       logic signed [LOCAL_W-1:0] base;
@@ -88,18 +86,17 @@ module kr_ilv_transpose
     end
   end
 
-  // Word side: bank k holds row 11*(k - p) mod 16 of the phase
+  // Word side: bank k holds row 11*(k - p) mod 32, and the 8 banks whose row
+  // would be 24 or more are idle
   always_comb begin
     for (int k = 0; k < BANKS; k++) begin
-      logic [ BANK_W-1:0] row_low;
-      logic [  ROW_W-1:0] row;
+      logic [ BANK_W-1:0] row;
       logic [ENTRY_W-1:0] entry;
-      row_low = BANK_W'(BANK_W'(ROW_STEP) * (BANK_W'(k) - word_column[BANK_W-1:0]));
-      row = {word_phase, row_low};
+      row = BANK_W'(BANK_W'(ROW_STEP) * (BANK_W'(k) - word_column[BANK_W-1:0]));
       entry = ENTRY_W'(row) * ENTRY_W'(MEDIA_CIRCS) + ENTRY_W'(word_column);
       word_addr[k] = ADDR_W'(entry >> BANK_W);
-      word_bank_en[k] = word_en && (!word_phase || !row_low[BANK_W-1]);
-      word_bank_wdata[k] = word_wdata[(row<ROW_W'(LLR_WORD_LANES))?row : ROW_W'(0)];
+      word_bank_en[k] = word_en && (row < BANK_W'(LLR_WORD_LANES));
+      word_bank_wdata[k] = word_wdata[(row<BANK_W'(LLR_WORD_LANES))?ROW_W'(row) : ROW_W'(0)];
     end
   end
 
@@ -160,7 +157,6 @@ module kr_ilv_transpose
   logic [SELECT_STAGES-1:0][LOCAL_W-1:0] media_local_q;
   logic [SELECT_STAGES-1:0] word_read_q;
   logic [SELECT_STAGES-1:0] word_half_q;
-  logic [SELECT_STAGES-1:0] word_phase_q;
   logic [SELECT_STAGES-1:0][BANK_W-1:0] word_column_q;
   logic [MEDIA_LANES-1:0][LLR_W-1:0] media_select;
   logic [LLR_WORD_LANES-1:0][LLR_W-1:0] word_select;
@@ -182,7 +178,6 @@ module kr_ilv_transpose
     end
     if (word_en && !word_we) begin
       word_half_q[0]   <= word_half;
-      word_phase_q[0]  <= word_phase;
       word_column_q[0] <= word_column[BANK_W-1:0];
     end
     for (int stage = 1; stage < SELECT_STAGES; stage++) begin
@@ -192,7 +187,6 @@ module kr_ilv_transpose
       end
       if (word_read_q[stage-1]) begin
         word_half_q[stage]   <= word_half_q[stage-1];
-        word_phase_q[stage]  <= word_phase_q[stage-1];
         word_column_q[stage] <= word_column_q[stage-1];
       end
     end
@@ -215,11 +209,8 @@ module kr_ilv_transpose
   always_comb begin
     for (int r = 0; r < LLR_WORD_LANES; r++) begin
       logic [BANK_W-1:0] bank;
-      bank = BANK_W'(BANK_W'(COLUMN_STEP * (r % BANKS)) + word_column_q[SELECT_STAGES-1]);
-      word_select[r] = '0;
-      if ((r < BANKS) != word_phase_q[SELECT_STAGES-1]) begin
-        word_select[r] = bank_rdata[word_half_q[SELECT_STAGES-1]][bank];
-      end
+      bank = BANK_W'(BANK_W'(COLUMN_STEP * r) + word_column_q[SELECT_STAGES-1]);
+      word_select[r] = bank_rdata[word_half_q[SELECT_STAGES-1]][bank];
     end
   end
 
