@@ -200,19 +200,18 @@ index, in the cycle after it is accepted.
 Transposers
 -----------
 
-A transposer holds two groups (two halves of 16 banks of 293 words of
+A transposer holds two groups (two halves of 32 banks of 147 words of
 ``LLR_W`` bits). Entry ``l`` of a group (``l = d - 4680 g = 195 (r mod 24) +
-p``) is at address ``l div 16`` in bank ``l mod 16`` of half ``g mod 2``. It has
+p``) is at address ``l div 32`` in bank ``l mod 32`` of half ``g mod 2``. It has
 two sides:
 
 * The media side moves up to 16 consecutive entries per cycle. Consecutive
   entries are in different banks, so each bank sees one access. A beat that
   crosses into the next group touches the other half for its tail, in banks
   that the first part does not use.
-* The word side moves one column (24 entries, one word) every two cycles: rows
-  0 to 15 in the first cycle, rows 16 to 23 in the second. Entry ``(ρ, p)`` is
-  in bank ``(3ρ + p) mod 16`` because 195 is 3 modulo 16. Since 3 is odd, rows
-  0 to 15 fall in 16 different banks, and so do rows 16 to 23.
+* The word side moves one column (24 entries, one word) in one cycle. Entry
+  ``(ρ, p)`` is in bank ``(3ρ + p) mod 32`` because 195 is 3 modulo 32. Since 3
+  is odd, the 24 rows fall in 24 different banks.
 
 The two sides never use the same half, except that the media side may reach
 into both halves for a beat that crosses a group boundary, and then the word
@@ -224,20 +223,20 @@ its data three cycles after it is made, and two accesses to one bank reach it
 in the order in which they were made. The half hand-overs above therefore
 need no extra wait.
 
-A group takes 390 cycles on the word side. The inline forward transposer
-takes 8 LLRs per cycle, so a group arrives in at least 585 cycles and the
-word side keeps up with room to spare. With 8 banks by ``d mod 8`` the column
-read would take 3 cycles and exactly 585 cycles a group, the input's own
-rate, and any pipeline bubble would stall the framer. We keep the same total
-storage in 16 narrower banks instead. The global bank delivers 16 LLRs per
-cycle at most, but about 8.2 on average with 10 cores (a pass of about 4,600
-cycles), so a group of its output arrives in about 570 cycles on average and
-the 390-cycle drain keeps up as well. Short bursts fill the second half.
+A group takes 195 cycles on the word side at one word per cycle. The first
+group of a pass and the last group of a pass or a reception wait for the
+word side, so we keep the same total storage in 32 narrow banks rather than
+16 wider ones, which would take two cycles per word and add about 195 cycles
+to each of those waits.
 
-Every word-side transfer to or from a slot's LLR banks is one word per two
-cycles. In a global pass the reverse transposer reads the slot in even cycles
-and the forward transposer writes it in odd cycles, so they never meet in a
-bank.
+In a global pass the reverse transposer reads the slot and the forward
+transposer writes it, through the same LLR banks. The reverse fill reads a
+word every cycle until the bank's first output beat, and then only in even
+cycles. The forward drain writes in odd cycles until the reverse fill has read
+all eight groups, and then every cycle. The two never meet in a bank, which
+matters because the slot port gives a read priority over a write in the same
+bank. The inline forward transposer is the only writer of the receiving
+slot's LLR banks and drains a word every cycle.
 
 Inline path
 ~~~~~~~~~~~
@@ -260,8 +259,9 @@ their own. The framed side moves to the next reception after its last beat
 ``ilv_sched_rx_done``. Group 0 of a sector therefore enters half 0 while group
 7 of the previous sector still drains from half 1 into the previous slot.
 Waiting for the previous reception to end would cost every sector the
-390-cycle drain, and at full rate the receptions would fall 342 cycles
-further behind at each sector until a read gate found no free slot.
+drain of its last group, and at full rate the receptions would fall further
+behind at each sector until a read gate found no free slot (342 cycles per
+sector with the earlier two-cycle drain).
 
 Global pass
 ~~~~~~~~~~~
@@ -316,9 +316,9 @@ Front-end word written to the inline reader able        1
 to read it
 Framed beat accepted to its transposer write           4
 Transposer read to its data                            3
-Last framed beat accepted to ``ilv_sched_rx_done``     up to about 400 (group 7 drain)
-Receive start to ``ilv_sched_rx_done``, full rate      5,475 to 5,613 (10 cores)
-Global pass, ``sched_ilv_gdet_start`` to               5,268 (10 cores)
+Last framed beat accepted to ``ilv_sched_rx_done``     up to about 200 (group 7 drain)
+Receive start to ``ilv_sched_rx_done``, full rate      5,281 to 5,418 (10 cores)
+Global pass, ``sched_ilv_gdet_start`` to               4,878 (10 cores)
 ``ilv_sched_gdet_done``
 ``ldpc_ilv_load_req`` rise to the first load beat      2
 Load, ``DEC_CPC = 2`` / ``DEC_CPC = 1``                98 / 196 consecutive beats
@@ -328,18 +328,13 @@ Export beat accepted to its slot write                 1
 The two figures at 10 cores were read from the scheduler's trace
 (``+sched_trace``) in a simulation of the 64-read case of ``make uc4`` at
 18.7 dB. Receptions framed late in the search window end later, and every
-pass took 5,267 or 5,268 cycles. At the start of a pass the bank gets the
-beats before the data at once and then waits while the reverse transposer
-reads group 0 (195 words at one per two cycles), so the buffer leaves it
-without input for 383 of the first 600 cycles, and for 144 more while the
-next groups are read. The bank takes its last input beat 4,298 cycles after
-the start and returns its last LLR 579 cycles later, and the forward
-transposer drains the last group in the remaining 391. The fill of group 0
-and the drain of group 7 both take two cycles per word because a half has 16
-banks. With 32 banks per half a word would take one cycle (195 is still 3
-modulo 32, and 3 is odd, so the 24 rows of a column fall in 24 different
-banks), which would shorten the pass by about 390 cycles and the reception by
-about 195. This has not been built.
+pass took 4,878 cycles. At the start of a pass the bank gets the beats before
+the data at once and then waits while the reverse transposer reads group 0
+(195 words), so the buffer leaves it without input for 187 cycles. The bank
+takes its last input beat 4,107 cycles after the start and returns its last
+LLR at 4,681, and the forward transposer drains the last group in the
+remaining 197. With two cycles per
+word the pass took 5,268 cycles and a reception 194 more.
 
 Memories
 --------
@@ -350,7 +345,7 @@ Memory                                 Size                                     
 Samples, per slot                      4 banks x 1,181 x 72 bits                 ``kr_ram_1rw``
 Erasure map, per slot                  2 banks x 2,362 x 8 bits                  ``kr_ram_1r1w``
 LLR words, per slot                    16 banks x 98 x 24·LLR_W bits              ``kr_ram_1rw``
-Transposers, three                     2 x 16 banks x 293 x LLR_W bits            ``kr_ram_1rw``
+Transposers, three                     2 x 32 banks x 147 x LLR_W bits            ``kr_ram_1rw``
 =====================================  ========================================  ===============
 
 The erasure map adds 37,792 bits per slot to the architecture's sample figure.

@@ -108,7 +108,7 @@ the grant is made), the later job takes the bank. We therefore count a job
 that waits for a round other than its last as reserving.
 
 A job at its last pulse cannot use the bank in time at full rate, because a
-round and a pass after it (about 1,765 and 5,268 cycles) never fit in one
+round and a pass after it (about 1,765 and 4,878 cycles) never fit in one
 sector period of 4,736 cycles. If it reserved the bank, a later job that
 could still be saved would wait for nothing. Before this exception, a sector
 of the 64-read case of ``make uc4`` lost its second iteration that way: the
@@ -351,37 +351,33 @@ Budget
 ------
 
 The figures below were read from the checker's trace (``+sched_trace``) at
-10 cores and two circulants per cycle, for the hard sector of
-``top/sys_hard_sector`` (a sector that fails every round, with idle engines)
-and for the 64 reads of the ``make uc4`` case at 18.7 dB. Cycles count from
-the job's receive start, which follows its sector pulse by 4 cycles. The
-architecture's budget is given beside them.
+10 cores and two circulants per cycle, for the late sector of
+``top/sys_late_converge`` (a sector that fails its first two rounds, with idle
+engines) and for the 64 reads of the ``make uc4`` case at 18.7 dB. Cycles
+count from the job's receive start, which follows its sector pulse by 4
+cycles. The architecture's budget is given beside them.
 
 =====================================================  ==========  ============
 Step (one hard sector, engines free, full rate)        Measured    Budget
 =====================================================  ==========  ============
-Reception ends                                         5,477       5,425
-Round 1 fails (1,765 cycles)                           7,244       7,188
-Pass 2 ends (5,268 cycles)                             12,514      11,788
-Round 2 fails                                          14,282      13,551
+Reception ends                                         5,282       5,425
+Round 1 fails (1,765 cycles)                           7,049       7,188
+Pass 2 ends (4,878 cycles)                             11,929      11,788
+Round 2 fails                                          13,697      13,551
+Pass 3 ends                                            18,577      18,151
+Load of round 3 ends, slot free                        18,682      18,249
 Deadline pulse (fourth after its own)                  18,940      18,940
-Pass 3 ends                                            19,552      18,151
-Load of round 3 ends, slot free                        19,657      18,249
 =====================================================  ==========  ============
 
-A hard sector with idle engines therefore does not get its third global
-iteration at full rate. Its deadline stops the third pass 612 cycles before
-its end, and the round would have needed about 105 more. The gap of about
-720 cycles comes from the global pass, which takes 5,268 cycles against the
-budget's 4,600. The bank waits 383 cycles at the start of the pass for the
-interleave buffer's reverse transposer to fill group 0, takes its last input
-beat at 4,298 and returns its last LLR 579 cycles after that. The forward
-transposer then drains the last group in 391 cycles, which the budget does
-not count. The interleave buffer specification (section Latencies and rates)
-gives the breakdown. Receptions end
-5,475 to 5,613 cycles after their start, 50 to 188 over the budget, and a
-failed round matches it. The glue between the engines is 2 or 3 cycles per
-hand-over.
+A hard sector with idle engines gets its three global iterations at full
+rate with 258 cycles to spare, and its deadline catches it in round 3, which
+it keeps. A pass takes 4,878 cycles against the budget's 4,600: the bank
+takes its input in 4,107 cycles, returns its last LLR 574 cycles later, and
+the interleave buffer drains the last group in 197. Receptions end 5,281 to
+5,418 cycles after their start, and a failed round matches the budget. The
+glue between the engines is 2 or 3 cycles per hand-over. With two cycles per
+transposer word, as first built, a pass took 5,268 cycles and the third pass
+ended 612 cycles after the deadline pulse.
 
 With the budget's figures, the reservation costs the later sector the bank's
 idle time while the earlier sector waits for its round and runs it, at most one failed round

@@ -169,13 +169,13 @@ target. Failing tests are listed with their reasons in
   four iterations), so it was not adopted without a study over the LLR width
   range. The block's global iteration path has no test against a model, and
   the 200-sector run was not done.
-- A sector that needs its third global iteration does not get it at full
-  rate, because a global pass takes 5,268 cycles against the budget's 4,600
-  (the bank 4,877, the last transposer drain 391), so the third pass ends
-  about 610 cycles after the deadline pulse. A sector that the model decodes
-  in its third global iteration ends DEADLINE after two
-  (`top/sys_late_converge`). `top/sys_hard_sector` passes only because no
-  sector pulse follows its last read.
+- A sector that the model decodes in its third global iteration gets its
+  three at full rate, but the block's third round does not converge where
+  the model's does (`top/sys_late_converge`, DECODE_FAIL after 12 local
+  iterations against OK after 12), which points at the decoder's check
+  normalization of the use case 1 item. A global pass takes 4,878 cycles
+  against the budget's 4,600, which leaves 258 cycles before the deadline
+  pulse for a hard sector with idle engines.
 - The timing loop loses lock on cold reads (no zone frequency known) at every
   operating point on the model (`make tr-lock`), and costs about 15% of
   sectors at the 10% point against sampling at the bit centres
