@@ -111,8 +111,8 @@ From then on the next 4,724 words with ``fe_eq_valid`` high are the record's
 samples. Words that arrive while no reception is open are dropped. The slot
 must be free, and at most two receptions may be open at once (one whose
 samples are still arriving and one whose LLRs are still arriving), which full
-rate never exceeds because a sector's LLRs end about 300 cycles after the next
-read gate.
+rate never exceeds because a reception ends 545 to 682 cycles after the next
+read gate at 10 cores (section Latencies and rates).
 
 Receptions end in the order they started. ``ilv_sched_rx_done`` pulses once
 for every start:
