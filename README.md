@@ -194,7 +194,9 @@ target. Failing tests are listed with their reasons in
   fit and the Mueller-Muller products also fail (worst -765.6 ps in
   `make synth`). The interleave buffer's reverse transposer misses by
   61.5 ps, and the LLR histogram's 32-bit counters missed by 14.6 to
-  100.2 ps in earlier runs of the same flow.
+  100.2 ps in earlier runs of the same flow. The transposers have since
+  moved to 32 banks per half, with wider selects, and have not been
+  synthesized in that form.
 - The preamble strength threshold `acq_detect` is a port tied to 100 at the
   top, not a zone profile field.
 - At full rate the last words of the previous read leave on the timing unit's
