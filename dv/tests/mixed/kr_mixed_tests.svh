@@ -15,6 +15,7 @@ localparam logic [7:0] MOP_CUT_OR_WHOLE = 8'h48;
 localparam int MIXED_RESET_CHANNEL = 0;
 localparam int MIXED_RESET_HOST = 1;
 localparam int MIXED_RESET_PULSE = 2;
+localparam int MIXED_RESET_HOST_CUT = 3;
 localparam int MIXED_ACCESS_TRIES = 400;
 localparam int MIXED_FREQ_BITS = 18;
 
@@ -67,6 +68,28 @@ task automatic mixed_reset_pulse();
   ch_reset_rise_cycle.push_back(ch_cycle);
 endtask
 
+// Host reset that also takes the rest of the packet in flight off the
+// command master, which restarts with the controller
+task automatic mixed_reset_host_cut(input int host_cycles);
+  fork
+    begin
+      int dropped;
+      bit last;
+      @(negedge rst_host_n);
+      dropped = 0;
+      last = 1'b0;
+      while (cmd_queue.size() != 0 && !last) begin
+        last = cmd_queue[0].last;
+        void'(cmd_queue.pop_front());
+        dropped++;
+      end
+      $display("kr_tb: host reset, %0d beats of the packet in flight dropped by the master",
+               dropped);
+    end
+  join_none
+  reset_host(host_cycles);
+endtask
+
 // pi_code returns to 0 within the reset window after the last release and
 // then stays at 0 for the given number of edges, because the channel logic is
 // still in reset when the interpolator takes its short cycle
@@ -105,6 +128,7 @@ task automatic mixed_reset_access(input int index, input int kind, input int hos
     MIXED_RESET_CHANNEL: reset_channel(host_cycles);
     MIXED_RESET_HOST: reset_host(host_cycles);
     MIXED_RESET_PULSE: mixed_reset_pulse();
+    MIXED_RESET_HOST_CUT: mixed_reset_host_cut(host_cycles);
     default: $fatal(1, "mixed op %0d: unknown reset kind %0d", index, kind);
   endcase
   mixed_release_cycle = ch_cycle;

@@ -29,12 +29,34 @@ CAPTURE_FLAG = 1 << 4
 RESET_CHANNEL = 0
 RESET_HOST = 1
 RESET_PULSE = 2
+# Host reset that also drops the rest of the packet that the command master
+# was sending, as a controller reset with the block would
+RESET_HOST_CUT = 3
 
 ID = 0x000
 ID_VALUE = 0x4B520100
+IRQ_STATUS = 0x008
+IRQ_ENABLE = 0x00C
+CNT_CMD = 0x010
+CNT_CPL = 0x014
+CH_CTRL = 0x100
+CH_STATUS = 0x104
+CNT_GATE_IGNORED = 0x114
+CNT_FLUSHED = 0x118
+CNT_EPOCH_DROP = 0x11C
+CNT_SECTORS = 0x120
 ADAPT_STATUS = 0x804
 REPLAY_EMPTY = 1 << 4
-CNT_EPOCH_DROP = 0x11C
+
+QUEUE_RESTART = 1 << 0
+CH_HALTED = 1 << 0
+CH_REPLAYING = 1 << 14
+ERR_GATE_CONFLICT = 1 << 2
+ERR_HALTED = 1 << 7
+IRQ_CPL = 1 << 0
+IRQ_CH_ERROR = 1 << 1
+IRQ_ALL = 0x1F
+ST_FLUSHED = 9
 ACCESS_TRIES = 400
 
 # The channel logic stays in reset for the PI latency plus two cycles after
@@ -65,6 +87,11 @@ class MixedCase(read_case.ReadCase):
         self.taps = None
         self.written = []
         self.capture = None
+        self.pulses = 0
+
+    def pulse(self):
+        self.pulses += 1
+        super().pulse()
 
     # Programming
     def program(self, key=None):
@@ -131,8 +158,9 @@ class MixedCase(read_case.ReadCase):
     def load(self, sector):
         self.plant_load(sector["capture"], read_case.SNR_DB, int(self.rng.integers(1, 1 << 31)))
 
-    def read_gate_start(self, cycles=read_case.READ_GATE):
-        self.pulse()
+    def read_gate_start(self, cycles=read_case.READ_GATE, pulse=True):
+        if pulse:
+            self.pulse()
         self.op("read_gate_start", 0, cycles)
 
     def reset_access(self, kind, host_cycles, addr):
@@ -373,6 +401,152 @@ def case_mixed_lead_max(case):
     case.cpl_none()
 
 
+# Resets after reception and during a replay
+def reset_in_decode(case, sector, kind, host_cycles):
+    """A READ with capture, cut by a reset while it decodes, a REDECODE offered from the first cycle after."""
+    case.load(sector)
+    read = case.push_read(0, sector["lba"], capture=True)
+    case.push_write(0)
+    case.cmd_idle()
+    case.wait_ch(100)
+    case.read_gate_start()
+    case.op("read_gate_wait")
+    case.wait_ch(int(case.rng.integers(0, 200)))
+    case.op("cmd_pause", 0, 1)
+    redecode = case.push_redecode(0, sector["lba"])
+    if kind == RESET_CHANNEL:
+        case.channel_cleared()
+        case.reset_access(RESET_CHANNEL, host_cycles, write_case.DRIVE_KEY_LO)
+        case.access_expect(0, 0xFFFFFFFF, 1, ACCESS_TRIES - 1)
+        case.apb_poll(write_case.HOST_STATUS, 0, 1)
+    else:
+        case.reset_access(RESET_HOST, host_cycles, write_case.DRIVE_KEY_LO)
+        case.access_expect(case.key & 0xFFFFFFFF, 0xFFFFFFFF, 0, 0)
+        case.capture = sector
+    return read, redecode
+
+
+def case_mixed_reset_decode(case):
+    case.program()
+    sector = case.write_sector()
+    drops = 0
+
+    # Host reset in the middle of a WRITE packet: the channel's parser starts
+    # again, so a READ offered from the first cycle after the release is a
+    # command and not write data
+    cut = case.push_write(0)
+    taken = int(case.rng.integers(20, model.USER_BEATS - 20))
+    print(f"host reset after {taken} beats of a WRITE packet")
+    case.op("wait_beats", 0, cut["first_beat"] + taken)
+    case.op("cmd_pause", 0, 1)
+    case.load(sector)
+    read = case.push_read(0, sector["lba"])
+    case.reset_access(RESET_HOST_CUT, int(case.rng.integers(4, 40)), write_case.DRIVE_KEY_LO)
+    case.access_expect(case.key & 0xFFFFFFFF, 0xFFFFFFFF, 0, 0)
+    case.cmd_idle()
+    case.wait_ch(100)
+    case.read_sector()
+    case.expect_result(read, read_case.ST_OK, bytes.fromhex(sector["user"]))
+    case.apb_expect(CNT_EPOCH_DROP, drops)
+
+    # Host reset while a READ decodes: its completion is dropped and counted,
+    # the queued WRITE vanishes and the capture stays held
+    _, redecode = reset_in_decode(case, sector, RESET_HOST, int(case.rng.integers(4, 40)))
+    drops += 1
+    case.apb_poll(CNT_EPOCH_DROP, drops)
+    case.pulse()
+    status, user, mark, erased = case.redecode_outcome(redecode)
+    case.expect_result(redecode, status, user, mark, erased)
+
+    # Host reset during a replay: the REDECODE runs on, and its completion is
+    # dropped and counted
+    replayed = case.push_redecode(0, sector["lba"])
+    case.cmd_idle()
+    case.wait_ch(100)
+    case.pulse()
+    case.wait_ch(int(case.rng.integers(300, 3500)))
+    case.apb_expect(CH_STATUS, CH_REPLAYING, CH_REPLAYING)
+    case.op("cmd_pause", 0, 1)
+    after = case.push_redecode(0, sector["lba"])
+    case.reset_access(RESET_HOST, int(case.rng.integers(4, 40)), ID)
+    case.access_expect(ID_VALUE, 0xFFFFFFFF, 0, 0)
+    drops += 1
+    case.apb_poll(CNT_EPOCH_DROP, drops)
+    print(f"REDECODE {replayed['id']:04x} dropped by a host reset during its replay")
+    case.pulse()
+    status, user, mark, erased = case.redecode_outcome(after)
+    case.expect_result(after, status, user, mark, erased)
+
+    # Channel reset while a READ decodes: nothing completes and the capture is
+    # gone, so the REDECODE offered after it replays zeros
+    key = case.key
+    _, redecode = reset_in_decode(case, sector, RESET_CHANNEL, int(case.rng.integers(4, 40)))
+    case.pulse()
+    status, user, mark, erased = case.redecode_outcome(redecode)
+    case.expect_result(redecode, status, user, mark, erased)
+    case.apb_expect(ADAPT_STATUS, REPLAY_EMPTY, REPLAY_EMPTY)
+    case.apb_expect(CNT_EPOCH_DROP, 0)
+
+    # The same sector reads back with the key and profile written again
+    case.program(key=key)
+    case.load(sector)
+    read = case.push_read(0, sector["lba"])
+    case.cmd_idle()
+    case.wait_ch(100)
+    case.read_sector()
+    case.expect_result(read, read_case.ST_OK, bytes.fromhex(sector["user"]))
+    case.apb_expect(write_case.ERR_STATUS, 0, write_case.ERR_ALL)
+    case.cpl_none()
+
+
+# A read gate during a replay (interface, gates and errors)
+def case_mixed_replay_gate(case):
+    case.program()
+    case.apb_write(IRQ_ENABLE, IRQ_ALL)
+    sector = case.write_sector()
+    read_zone(case, sector, 0, capture=True)
+
+    # The gate is ignored with GATE_CONFLICT and halts the queue. The REDECODE
+    # has started and completes, the READ queued behind it is flushed.
+    redecode = case.push_redecode(0, sector["lba"])
+    queued = case.push_read(0, sector["lba"])
+    case.cmd_idle()
+    case.wait_ch(100)
+    case.pulse()
+    case.wait_ch(int(case.rng.integers(300, 3500)))
+    case.apb_expect(CH_STATUS, CH_REPLAYING, CH_REPLAYING)
+    case.read_gate_start(int(case.rng.integers(50, 400)), pulse=False)
+    case.op("read_gate_wait")
+    case.apb_expect(write_case.ERR_STATUS, ERR_GATE_CONFLICT | ERR_HALTED, write_case.ERR_ALL)
+    case.apb_expect(CH_STATUS, CH_HALTED | CH_REPLAYING, CH_HALTED | CH_REPLAYING)
+    case.apb_expect(IRQ_STATUS, IRQ_CH_ERROR, IRQ_CH_ERROR)
+    status, user, mark, erased = case.redecode_outcome(redecode)
+    case.expect_result(redecode, status, user, mark, erased)
+    case.expect_result(queued, ST_FLUSHED, None, read_case.MARK_NONE, 0)
+    case.apb_expect(CNT_GATE_IGNORED, 1)
+    case.apb_expect(CNT_FLUSHED, 1)
+
+    # Clearing the error and interrupt bits and restarting the queue
+    case.apb_write(write_case.ERR_STATUS, write_case.ERR_ALL)
+    case.apb_expect(write_case.ERR_STATUS, 0, write_case.ERR_ALL)
+    case.apb_write(IRQ_STATUS, IRQ_ALL)
+    case.apb_expect(IRQ_STATUS, 0, IRQ_ALL)
+    case.apb_expect(CH_STATUS, CH_HALTED, CH_HALTED)
+    case.apb_write(CH_CTRL, QUEUE_RESTART)
+    case.apb_expect(CH_STATUS, 0, CH_HALTED)
+    case.wait_ch(100)
+    read_zone(case, sector, 0)
+    case.apb_expect(IRQ_STATUS, IRQ_CPL, IRQ_ALL)
+
+    # Counters: every pulse, every packet and every completion
+    case.apb_expect(CNT_SECTORS, case.pulses)
+    case.apb_expect(CNT_CMD, len(case.used_ids))
+    case.apb_expect(CNT_CPL, len(case.cpls))
+    case.apb_expect(CNT_GATE_IGNORED, 1)
+    case.apb_expect(write_case.ERR_STATUS, 0, write_case.ERR_ALL)
+    case.cpl_none()
+
+
 # Random traffic
 def random_read(case, capture):
     sector = case.written[int(case.rng.integers(0, len(case.written)))]
@@ -475,6 +649,8 @@ CASES = {
     "mixed_zone_change": case_mixed_zone_change,
     "mixed_freq_write": case_mixed_freq_write,
     "mixed_lead_max": case_mixed_lead_max,
+    "mixed_reset_decode": case_mixed_reset_decode,
+    "mixed_replay_gate": case_mixed_replay_gate,
 }
 
 
