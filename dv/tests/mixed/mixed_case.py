@@ -51,10 +51,12 @@ REPLAY_EMPTY = 1 << 4
 QUEUE_RESTART = 1 << 0
 CH_HALTED = 1 << 0
 CH_REPLAYING = 1 << 14
+ERR_GATE_EMPTY = 1 << 0
 ERR_GATE_CONFLICT = 1 << 2
 ERR_HALTED = 1 << 7
 IRQ_CPL = 1 << 0
 IRQ_CH_ERROR = 1 << 1
+IRQ_CH_DOWN = 1 << 2
 IRQ_ALL = 0x1F
 ST_FLUSHED = 9
 ACCESS_TRIES = 400
@@ -76,6 +78,10 @@ FREQ_UNITS = 4096
 
 # The read gate may rise up to this many bits before the first preamble bit
 READ_LEAD_MAX_BITS = 64
+
+# A write gate that outlasts a short channel reset and the refused accesses
+# after it
+WRITE_GATE_THROUGH_RESET = 2000
 
 # A replay of zeros frames nothing; its erasure count is not specified
 ERASED_ANY = (0, model.SECTOR_BITS)
@@ -499,8 +505,8 @@ def case_mixed_reset_decode(case):
     case.cpl_none()
 
 
-# A read gate during a replay (interface, gates and errors)
-def case_mixed_replay_gate(case):
+# Gates that cannot start a command (interface, gates and errors)
+def case_mixed_gate_errors(case):
     case.program()
     case.apb_write(IRQ_ENABLE, IRQ_ALL)
     sector = case.write_sector()
@@ -543,6 +549,34 @@ def case_mixed_replay_gate(case):
     case.apb_expect(CNT_CMD, len(case.used_ids))
     case.apb_expect(CNT_CPL, len(case.cpls))
     case.apb_expect(CNT_GATE_IGNORED, 1)
+    case.apb_expect(write_case.ERR_STATUS, 0, write_case.ERR_ALL)
+    case.cpl_none()
+
+    # A write gate still high when the channel leaves reset is taken as
+    # rising then, finds the cleared queue empty and halts it again. The READ
+    # offered from the first cycle after the release is flushed.
+    key = case.key
+    case.gate_start(None, WRITE_GATE_THROUGH_RESET, kind="zero")
+    case.wait_ch(200)
+    case.apb_expect(write_case.ERR_STATUS, ERR_GATE_EMPTY | ERR_HALTED, write_case.ERR_ALL)
+    case.op("cmd_pause", 0, 1)
+    case.channel_cleared()
+    flushed = case.push_read(0, sector["lba"])
+    case.reset_access(RESET_CHANNEL, int(case.rng.integers(4, 40)), write_case.DRIVE_KEY_LO)
+    case.access_expect(0, 0xFFFFFFFF, 1, ACCESS_TRIES - 1)
+    case.apb_expect(write_case.ERR_STATUS, ERR_GATE_EMPTY | ERR_HALTED, write_case.ERR_ALL)
+    case.op("gate_wait")
+    case.expect_result(flushed, ST_FLUSHED, None, read_case.MARK_NONE, 0)
+    case.apb_expect(CNT_GATE_IGNORED, 1)
+    case.apb_expect(CNT_FLUSHED, 1)
+    case.apb_expect(IRQ_STATUS, IRQ_CH_DOWN | IRQ_CH_ERROR, IRQ_CH_DOWN | IRQ_CH_ERROR)
+
+    case.apb_write(write_case.ERR_STATUS, write_case.ERR_ALL)
+    case.apb_write(CH_CTRL, QUEUE_RESTART)
+    case.apb_expect(CH_STATUS, 0, CH_HALTED)
+    case.program(key=key)
+    read_zone(case, sector, 0)
+    case.apb_expect(CNT_SECTORS, 1)
     case.apb_expect(write_case.ERR_STATUS, 0, write_case.ERR_ALL)
     case.cpl_none()
 
@@ -650,7 +684,7 @@ CASES = {
     "mixed_freq_write": case_mixed_freq_write,
     "mixed_lead_max": case_mixed_lead_max,
     "mixed_reset_decode": case_mixed_reset_decode,
-    "mixed_replay_gate": case_mixed_replay_gate,
+    "mixed_gate_errors": case_mixed_gate_errors,
 }
 
 
