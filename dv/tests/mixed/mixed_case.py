@@ -94,6 +94,7 @@ class MixedCase(read_case.ReadCase):
         self.written = []
         self.capture = None
         self.pulses = 0
+        self.drops = 0
 
     def pulse(self):
         self.pulses += 1
@@ -111,6 +112,7 @@ class MixedCase(read_case.ReadCase):
     def channel_cleared(self):
         """Model of a channel reset: registers at reset values, no capture held."""
         self.key = 0
+        self.drops = 0
         self.precomp = [[0] * 16 for _ in range(write_case.ZONES)]
         self.capture = None
 
@@ -647,7 +649,6 @@ def random_reset_host(case):
 
 
 def case_mixed_random(case, steps=6):
-    case.drops = 0
     case.op("cpl_ready", 0, 40)
     case.op("cmd_gap", 0, 40)
     case.program()
