@@ -49,6 +49,9 @@ COVERAGE_FAIL_LINE := ^(\[[0-9]+\] )?%Error
 COVERAGE_KIND ?= unit top
 # Top-level tests run for coverage: every one by default, or the names given
 COVERAGE_TOP ?=
+# Set to merge the results already in COVERAGE_DIR without running any test,
+# for example after the unit and top-level kinds ran as separate calls
+COVERAGE_MERGE_ONLY ?=
 COVERAGE_DIR = $(BUILD)/coverage
 COVERAGE_UNITS := common hif seq wrf fe tr det sync ilv ldpc sched adapt top
 # Points are merged by source position. The instance path and the parameter
@@ -102,7 +105,7 @@ $(ELAB_JOBS): elab-%:
 coverage:
 	@rm -rf $(COVERAGE_DIR)/merged && mkdir -p $(COVERAGE_DIR)/merged/units
 	@status=0; \
-	for kind in $(COVERAGE_KIND); do \
+	for kind in $(if $(COVERAGE_MERGE_ONLY),,$(COVERAGE_KIND)); do \
 	  only=""; build='$(COVERAGE_BUILD)'; \
 	  if [ $$kind = top ]; then build='$(COVERAGE_BUILD_TOP)'; fi; \
 	  if [ $$kind = top ] && [ -n "$(COVERAGE_TOP)" ]; then only="--only $(addprefix top/,$(COVERAGE_TOP))"; fi; \
@@ -163,7 +166,7 @@ synth:
 clean:
 	rm -rf $(BUILD)
 
-# Long random mixed traffic outside CI, 30 steps on each of two seeds
+# Long random mixed traffic outside CI, 30 steps on each of three seeds
 .PHONY: mixed-long
 mixed-long:
 	$(PYTHON) scripts/run_tests.py --kind top --top-list dv/tests/mixed/long_tests.txt \
