@@ -52,6 +52,8 @@ COVERAGE_TOP ?=
 # Set to merge the results already in COVERAGE_DIR without running any test,
 # for example after the unit and top-level kinds ran as separate calls
 COVERAGE_MERGE_ONLY ?=
+# Design lines left out of the figures, each with its reason
+COVERAGE_EXCLUDE := rtl/lint/coverage_exclude.txt
 COVERAGE_DIR = $(BUILD)/coverage
 COVERAGE_UNITS := common hif seq wrf fe tr det sync ilv ldpc sched adapt top
 # Points are merged by source position. The instance path and the parameter
@@ -133,6 +135,25 @@ coverage:
 	  sed "$(COVERAGE_KEY)" "$$data" > $$merged/points.$$count.dat; \
 	done < $$merged/known.txt; \
 	verilator_coverage --write $$merged/all.dat $$merged/points.*.dat && rm -f $$merged/points.*.dat; \
+	awk -F'|' 'function trim(s) { gsub(/^[ \t]+|[ \t]+$$/, "", s); return s } \
+	  /^[ \t]*#/ || NF < 5 { next } \
+	  { file = trim($$1); first = trim($$2) + 0; text = trim($$4); line = ""; count = 0; \
+	    while ((getline row < file) > 0) if (++count == first) { line = trim(row); break } \
+	    close(file); \
+	    if (text == "" || index(line, text) != 1) { print "coverage: " file " line " first " does not start with \"" text "\""; bad = 1 } } \
+	  END { exit bad }' $(COVERAGE_EXCLUDE) || { echo "coverage: $(COVERAGE_EXCLUDE) is out of date"; exit 1; }; \
+	awk 'function trim(s) { gsub(/^[ \t]+|[ \t]+$$/, "", s); return s } \
+	  FILENAME == ARGV[1] { if ($$0 ~ /^[ \t]*#/ || split($$0, field, "|") < 5) next; \
+	              rows++; file[rows] = trim(field[1]); first[rows] = trim(field[2]) + 0; last[rows] = trim(field[3]) + 0; next } \
+	  /^C / { name = $$0; sub(/.*\001f\002/, "", name); sub(/\001.*/, "", name); \
+	          start = $$0; if (start ~ /\001S\002/) sub(/.*\001S\002/, "", start); else sub(/.*\001l\002/, "", start); \
+	          sub(/[^0-9].*/, "", start); start += 0; \
+	          for (i = 1; i <= rows; i++) if (name == file[i] && start >= first[i] && start <= last[i]) { dropped[i]++; next } } \
+	  { print } \
+	  END { for (i = 1; i <= rows; i++) if (!dropped[i]) { print "coverage: no point in " file[i] " lines " first[i] " to " last[i] > "/dev/stderr"; bad = 1 } \
+	        exit bad }' $(COVERAGE_EXCLUDE) $$merged/all.dat > $$merged/kept.dat \
+	  || { echo "coverage: an exclusion of $(COVERAGE_EXCLUDE) matches nothing"; exit 1; }; \
+	mv $$merged/kept.dat $$merged/all.dat; \
 	for unit in $(COVERAGE_UNITS); do \
 	  if [ $$unit = top ]; then echo rtl/top/kr_rdc.sv; else cat rtl/$$unit/$$unit.f; fi > $$merged/units/$$unit.f; \
 	  awk -F'\001' 'NR == FNR { keep["f\002" $$0] = 1; next } /^#/ || keep[$$2]' \
