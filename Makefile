@@ -47,8 +47,9 @@ COVERAGE_INIT := +verilator+rand+reset+2
 # line of the simulator fails the test
 COVERAGE_FAIL_LINE := ^(\[[0-9]+\] )?%Error
 COVERAGE_KIND ?= unit top
-# Top-level tests run for coverage: every one by default, or the names given
+# Tests run for coverage: every one by default, or the names given
 COVERAGE_TOP ?=
+COVERAGE_UNIT ?=
 # Set to merge the results already in COVERAGE_DIR without running any test,
 # for example after the unit and top-level kinds ran as separate calls
 COVERAGE_MERGE_ONLY ?=
@@ -111,6 +112,7 @@ coverage:
 	  only=""; build='$(COVERAGE_BUILD)'; \
 	  if [ $$kind = top ]; then build='$(COVERAGE_BUILD_TOP)'; fi; \
 	  if [ $$kind = top ] && [ -n "$(COVERAGE_TOP)" ]; then only="--only $(addprefix top/,$(COVERAGE_TOP))"; fi; \
+	  if [ $$kind = unit ] && [ -n "$(COVERAGE_UNIT)" ]; then only="--only $(addprefix unit/,$(COVERAGE_UNIT))"; fi; \
 	  SIM_BUILD="$$build" SIM_RUN='$(COVERAGE_RUN)' SIM_PARAM='-G{name}={value}' SIM_INIT='$(COVERAGE_INIT)' SIM_FAIL_LINE='$(COVERAGE_FAIL_LINE)' \
 	    $(PYTHON) scripts/run_tests.py --kind $$kind --build $(COVERAGE_DIR)/$$kind --jobs $(JOBS) $$only || status=1; \
 	done; \
