@@ -189,7 +189,7 @@ synth:
 clean:
 	rm -rf $(BUILD)
 
-# Long random mixed traffic outside CI, 30 steps on each of three seeds
+# Long random mixed traffic outside CI, 30 steps on each of four seeds
 .PHONY: mixed-long
 mixed-long:
 	$(PYTHON) scripts/run_tests.py --kind top --top-list dv/tests/mixed/long_tests.txt \
