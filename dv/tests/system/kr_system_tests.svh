@@ -8,6 +8,7 @@ localparam logic [7:0] SOP_PLANT_SET = 8'h40;
 localparam logic [7:0] SOP_LOG_START = 8'h41;
 localparam logic [7:0] SOP_LOG_WAIT = 8'h42;
 localparam logic [7:0] SOP_PHASE_LOG = 8'h43;
+localparam logic [7:0] SOP_REG_LOG = 8'h44;
 
 // Plant knobs of SOP_PLANT_SET, each an integer in the unit named
 localparam int KNOB_JITTER = 1;  // 0.001% of T
@@ -30,6 +31,7 @@ localparam int PHASE_WINDOWS = PHASE_TRACK_LAST / PHASE_WINDOW_BITS + 1;
 localparam int PHASE_ASPERITY_SETTLE = 128;
 
 int system_phase_fd;
+int system_timeline_fd;
 bit system_log_busy;
 int system_log_taken;
 
@@ -53,20 +55,58 @@ task automatic system_plant_set(input int knob, input int value);
   $display("kr_tb: plant knob %0d set to %0d", knob, value);
 endtask
 
+// Timeline of the run for the check step: read gates, completions and
+// register values, each with its clk_ch cycle
+task automatic system_timeline(input string line);
+  if (system_timeline_fd == 0) begin
+    system_timeline_fd = $fopen({case_dir, "/timeline.txt"}, "w");
+    if (system_timeline_fd == 0) $fatal(1, "cannot open %s/timeline.txt", case_dir);
+    $fwrite(system_timeline_fd, "ready_pct %0d\n", cpl_ready_pct);
+  end
+  $fwrite(system_timeline_fd, "%s\n", line);
+  $fflush(system_timeline_fd);
+endtask
+
 // Completions taken as they come, beside the gates, and written to
 // read_log.txt for the check step
+task automatic system_log_cpl(input int timeout_cycles);
+  cpl_pkt_t packet;
+  cpl_get(packet, timeout_cycles);
+  $display("kr_tb: read completion %032h, %0d beats, at clk_ch cycle %0d", packet.beats[0],
+           packet.beats.size(), packet.at_ch_cycle);
+  if (read_log_fd == 0) begin
+    read_log_fd = $fopen({case_dir, "/read_log.txt"}, "w");
+    if (read_log_fd == 0) $fatal(1, "cannot open %s/read_log.txt", case_dir);
+  end
+  $fwrite(read_log_fd, "cpl %032h %0d %0d\n", packet.beats[0], packet.beats.size(),
+          packet.tuser_last);
+  for (int beat = 1; beat < packet.beats.size(); beat++)
+    $fwrite(read_log_fd, "%032h\n", packet.beats[beat]);
+  $fflush(read_log_fd);
+  system_timeline($sformatf("cpl %0d %032h %0d", packet.at_ch_cycle, packet.beats[0],
+                            packet.beats.size()));
+endtask
+
 task automatic system_log_start(input int packets, input int timeout_cycles);
   system_log_busy  = 1'b1;
   system_log_taken = 0;
   fork
     begin
       for (int packet = 0; packet < packets; packet++) begin
-        read_log_cpl(timeout_cycles);
+        system_log_cpl(timeout_cycles);
         system_log_taken++;
       end
       system_log_busy = 1'b0;
     end
   join_none
+endtask
+
+// Register value for the check step, which judges it against the rules
+task automatic system_reg_log(input logic [11:0] addr);
+  logic [31:0] data;
+  logic slverr;
+  apb_read(addr, data, slverr);
+  system_timeline($sformatf("reg %03h %08h %0d", addr, data, slverr));
 endtask
 
 // True sampling phase of the last playback, from the plant's record. A line
@@ -168,6 +208,12 @@ task automatic system_run_op(input int index, input write_op_t op, output bit do
       $display("kr_tb: %0d completions logged", system_log_taken);
     end
     SOP_PHASE_LOG: system_phase_log();
+    // Address a
+    SOP_REG_LOG: system_reg_log(op.a[11:0]);
+    ROP_READ_GATE: begin
+      system_timeline($sformatf("gate %0d", ch_cycle));
+      read_run_op(index, op, done);
+    end
     default: read_run_op(index, op, done);
   endcase
 endtask
@@ -194,6 +240,7 @@ task automatic run_system_test(input string name);
   $fclose(write_events_fd);
   if (read_log_fd != 0) $fclose(read_log_fd);
   if (system_phase_fd != 0) $fclose(system_phase_fd);
+  if (system_timeline_fd != 0) $fclose(system_timeline_fd);
   if (write_errors != 0 || read_errors != 0) begin
     $error("%s: %0d checks failed", name, write_errors + read_errors);
     $finish;

@@ -24,15 +24,15 @@ import model_compare  # noqa: E402
 import read_case  # noqa: E402
 import write_case  # noqa: E402
 
-write_case.OPS.update({"plant_set": 0x40, "log_start": 0x41, "log_wait": 0x42, "phase_log": 0x43})
+write_case.OPS.update({"plant_set": 0x40, "log_start": 0x41, "log_wait": 0x42, "phase_log": 0x43, "reg_log": 0x44})
 
 KNOBS = {"jitter": 1, "freq": 2, "phase": 3, "asperity_start": 4, "asperity_length": 5, "asperity_amp": 6}
 
 # Operating points in dB SNR where the read model with ideal timing fails
-# about 30%, 10% and 1% of sectors. The Makefile passes the measured ones.
+# about 30%, 10% and 1% of sectors (make operating-points, 200 sectors each)
 SNR_30 = 17.6
 SNR_10 = 17.7
-SNR_1 = 18.5
+SNR_1 = 18.7
 SNR_EASY = 30.0
 
 # READs queued ahead of the gates in the full-rate runs
@@ -42,8 +42,25 @@ FULL_RATE_AHEAD = 8
 QUEUE_ENTRIES = 16
 
 # Registers
+IRQ_STATUS = 0x008
+CH_STATUS = 0x104
 CNT_GATE_IGNORED = 0x114
+CNT_FLUSHED = 0x118
 DECODE = 0x68
+LOGGED_REGISTERS = (write_case.ERR_STATUS, CNT_GATE_IGNORED, CNT_FLUSHED, IRQ_STATUS, CH_STATUS)
+
+# Error bits, the CH_ERROR interrupt and the status codes that mean a gate or
+# a command was refused
+ERR_OVERFLOW = 1 << 3
+ERR_GATE_BITS = 0x87
+IRQ_CH_ERROR = 1 << 1
+FLUSHED = 9
+BAD_COMMAND = 8
+
+# Host clock and channel clock in MHz, for the host's share of ready cycles
+# that takes one read's 257 beats per sector period on average
+HOST_MHZ = 240
+CHANNEL_MHZ = 480
 
 # A sector pulse and a full read gate take 3 + READ_GATE edges of each period
 FULL_RATE_GAP = model.FULL_RATE_CYCLES - 3 - read_case.READ_GATE
@@ -60,6 +77,12 @@ LATE_INDEX = 2
 
 # Deadline of the zone used for the overrun, in sector pulses
 SHORT_DEADLINE = 2
+
+# Reads at full rate at 30 dB with the deadline at two sector pulses. A read
+# that converges in its first round frees its slot before cycle 7,188 after
+# its gate, where even a failed first round ends in the scheduler budget, so
+# it is well inside the 9,468 cycles to its second pulse and must decode.
+MARGIN_READS = 16
 
 # Asperities: flat, at the full read-back amplitude, 1,000 bits long
 ASPERITY_AMP = 1.0
@@ -146,6 +169,8 @@ class SystemCase(model_compare.CompareCase):
 
     def finish(self):
         self.op("log_wait")
+        for addr in LOGGED_REGISTERS:
+            self.op("reg_log", addr)
         self.apb_expect(write_case.ERR_STATUS, 0, write_case.ERR_ALL)
         self.apb_expect(CNT_GATE_IGNORED, 0)
         self.cpl_none()
@@ -236,6 +261,19 @@ def case_hard_sector(case, args):
     case.finish()
 
 
+def case_hard_sector_stream(case, args):
+    """The hard sector second of six, so that its deadline pulse, the fourth after its own, comes."""
+    reads = 6
+    case.start(reads)
+    for index in range(reads):
+        if index == 1:
+            case.queue_read(SNR_EASY, flips=HARD_FLIPS, rule="hard")
+        else:
+            case.queue_read(SNR_EASY, rule="decode")
+    case.full_rate(ahead=reads)
+    case.finish()
+
+
 def find_late_sector(case, snr_db, playback, tries=LATE_TRIES):
     """A sector that the read model, on the plant's samples at ideal timing, decodes only in round 3.
 
@@ -282,6 +320,16 @@ def case_deadline(case, args):
         else:
             case.queue_read(SNR_EASY, rule="decode")
     case.full_rate(ahead=reads)
+    case.finish()
+
+
+def case_full_rate_margin(case, args):
+    """Easy reads at full rate whose zone has a deadline of two pulses."""
+    case.start(MARGIN_READS)
+    case.set_decode(0, deadline=SHORT_DEADLINE)
+    for _ in range(MARGIN_READS):
+        case.queue_read(SNR_EASY, rule="decode")
+    case.full_rate(ahead=FULL_RATE_AHEAD)
     case.finish()
 
 
@@ -372,8 +420,10 @@ def case_zero_seed_read(case, args):
 CASES = {
     "sys_full_rate": case_full_rate,
     "sys_full_rate_long": case_full_rate_long,
+    "sys_full_rate_margin": case_full_rate_margin,
     "sys_queue_full": case_queue_full,
     "sys_hard_sector": case_hard_sector,
+    "sys_hard_sector_stream": case_hard_sector_stream,
     "sys_late_converge": case_late_converge,
     "sys_deadline": case_deadline,
     "sys_asperity_data": case_asperity_data,
@@ -388,6 +438,10 @@ CASES = {
 
 
 # Checks
+FULL_RATE_CASES = ("sys_full_rate", "sys_full_rate_long", "sys_full_rate_margin", "sys_queue_full",
+                   "sys_hard_sector", "sys_hard_sector_stream", "sys_late_converge", "sys_deadline")
+
+
 def check_rules(rows, spec):
     """The rule of each read: decode, hard, deadline, no_data, track or compare."""
     problems = []
@@ -406,6 +460,9 @@ def check_rules(rows, spec):
             problems.append(f"{label}: {row['erased']} erased samples, expected {sector['erased'][0]} "
                             f"to {sector['erased'][1]}")
         if rule == "hard":
+            if status == read_model.DECODE_FAIL and row["local_iters"] != 4 * row["global_iters"]:
+                problems.append(f"{label}: {row['local_iters']} local iterations reported over "
+                                f"{row['global_iters']} failed rounds of four")
             if row["model_global_iters"] != 3:
                 problems.append(f"{label}: the model used {row['model_global_iters']} global iterations, "
                                 "so the case does not test a sector that needs all three")
@@ -427,6 +484,9 @@ def check_rules(rows, spec):
                 problems.append(f"{label}: the model decodes in its first round, so no deadline is tested")
             if status != model_compare.DEADLINE:
                 problems.append(f"{label}: status {names.get(status, status)}, expected DEADLINE")
+            elif row["global_iters"] >= 3:
+                problems.append(f"{label}: DEADLINE after {row['global_iters']} global iterations, "
+                                "so the deadline did not cut the decode short")
         if rule == "no_data" and status not in (read_model.SYNC_LOST, read_model.DECODE_FAIL):
             problems.append(f"{label}: status {names.get(status, status)}, expected SYNC_LOST or DECODE_FAIL")
         if rule == "track":
@@ -439,15 +499,170 @@ def check_rules(rows, spec):
     return problems
 
 
+def read_timeline(case_dir):
+    """Gates, completions and register values of timeline.txt, or None without the file."""
+    path = Path(case_dir) / "timeline.txt"
+    if not path.exists():
+        return None
+    timeline = {"ready_pct": None, "gates": [], "cpls": [], "regs": {}}
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        words = line.split()
+        if not words:
+            continue
+        if words[0] == "ready_pct" and len(words) == 2:
+            timeline["ready_pct"] = int(words[1])
+        elif words[0] == "gate" and len(words) == 2:
+            timeline["gates"].append(int(words[1]))
+        elif words[0] == "cpl" and len(words) == 4:
+            timeline["cpls"].append({"cycle": int(words[1]), "beat": int(words[2], 16), "beats": int(words[3])})
+        elif words[0] == "reg" and len(words) == 4:
+            timeline["regs"][int(words[1], 16)] = (int(words[2], 16), int(words[3]))
+        else:
+            raise ValueError(f"{path}:{number}: cannot parse {line!r}")
+    return timeline
+
+
+def check_registers(timeline):
+    """Error bits, ignored gates and the error interrupt at the end of the run."""
+    if timeline is None:
+        return {"no OVERFLOW": "no timeline.txt, the end-of-run registers were not read",
+                "no gate ignored": "no timeline.txt, the end-of-run registers were not read"}
+    regs = timeline["regs"]
+    missing = [f"0x{addr:03x}" for addr in LOGGED_REGISTERS if addr not in regs or regs[addr][1]]
+    if missing:
+        text = f"registers {', '.join(missing)} not read or answered with an error"
+        return {"no OVERFLOW": text, "no gate ignored": text}
+    err, ignored, irq = regs[write_case.ERR_STATUS][0], regs[CNT_GATE_IGNORED][0], regs[IRQ_STATUS][0]
+    verdicts = {"no OVERFLOW": "" if not err & ERR_OVERFLOW else f"ERR_STATUS 0x{err:02x} has OVERFLOW"}
+    gate_faults = []
+    if ignored:
+        gate_faults.append(f"CNT_GATE_IGNORED {ignored}")
+    if err & ERR_GATE_BITS:
+        gate_faults.append(f"ERR_STATUS 0x{err:02x}")
+    if irq & IRQ_CH_ERROR:
+        gate_faults.append(f"IRQ_STATUS 0x{irq:02x} has CH_ERROR")
+    verdicts["no gate ignored"] = ", ".join(gate_faults)
+    return verdicts
+
+
+def full_rate_verdicts(rows, spec, timeline, compare_problems):
+    """The rules of a run at full rate, one verdict each: empty when the rule held."""
+    reads = len(spec["sectors"])
+    verdicts = {}
+    if timeline is None:
+        verdicts["full rate"] = "no timeline.txt, gate times unknown"
+        verdicts["host keeps up"] = "no timeline.txt, completion ready share unknown"
+    else:
+        gates = timeline["gates"]
+        spacing = sorted(set(np.diff(gates).tolist())) if len(gates) > 1 else []
+        if len(gates) != reads:
+            verdicts["full rate"] = f"{len(gates)} read gates for {reads} reads"
+        elif spacing and spacing != [model.FULL_RATE_CYCLES]:
+            verdicts["full rate"] = f"gate spacing {spacing} cycles, not {model.FULL_RATE_CYCLES}"
+        else:
+            verdicts["full rate"] = ""
+        pct = timeline["ready_pct"]
+        needed = 100.0 * (1 + model.USER_BEATS) * CHANNEL_MHZ / (model.FULL_RATE_CYCLES * HOST_MHZ)
+        if pct is None:
+            verdicts["host keeps up"] = "completion ready share not recorded"
+        else:
+            verdicts["host keeps up"] = "" if pct >= needed else \
+                f"tready {pct}% of host cycles, {needed:.1f}% needed"
+    verdicts.update(check_registers(timeline))
+
+    order = []
+    if len(rows) != reads:
+        order.append(f"{len(rows)} completions compared for {reads} reads")
+    refused = [row["index"] for row in rows if row["status"] in (FLUSHED, BAD_COMMAND)]
+    if refused:
+        order.append(f"reads {refused} FLUSHED or refused")
+    order += [problem for problem in compare_problems if "another command" in problem]
+    verdicts["completions in order"] = "; ".join(order)
+    misses = [row["index"] for row in rows
+              if row["status"] == model_compare.DEADLINE and row["model_status"] == read_model.OK]
+    verdicts["DEADLINE only where the model fails"] = f"reads {misses} decode in the model" if misses else ""
+    data = [problem for problem in compare_problems if "data" in problem or "beats" in problem]
+    verdicts["data only when correct"] = "; ".join(data)
+    if len(rows) < reads:
+        for rule in ("DEADLINE only where the model fails", "data only when correct"):
+            verdicts[rule] = verdicts[rule] or f"only {len(rows)} of {reads} reads could be judged"
+    return verdicts
+
+
+def print_full_rate_table(rows, timeline):
+    """Per read: times, status, iterations, the model's outcome and the class of a miss."""
+    names = read_model.STATUS_NAMES
+    cpls = timeline["cpls"] if timeline else []
+    gates = timeline["gates"] if timeline else []
+    print(f"\n{'read':>4} {'gate':>8} {'cpl':>8} {'latency':>7}  {'block':<12} {'g/l':<5} {'mark':>4} "
+          f"{'erased':>6}  {'model':<12} {'g/l':<5} miss")
+    for row in rows:
+        index = row["index"]
+        gate = gates[index] if index < len(gates) else None
+        cpl = cpls[index]["cycle"] if index < len(cpls) else None
+        latency = cpl - gate if gate is not None and cpl is not None else None
+        status = row["status"]
+        miss = ""
+        if status != read_model.OK:
+            also = "model fails too" if row["model_status"] != read_model.OK else "model decodes"
+            miss = f"{row['block_class'] or names.get(status, status)}, {also}"
+        print(f"{index:>4} {gate if gate is not None else '-':>8} {cpl if cpl is not None else '-':>8} "
+              f"{latency if latency is not None else '-':>7}  "
+              f"{names.get(status, 'FLUSHED' if status == FLUSHED else str(status)):<12} "
+              f"{row['global_iters']}/{row['local_iters']:<3} {row['mark']:>4} {row['erased']:>6}  "
+              f"{names.get(row['model_status'], str(row['model_status'])):<12} "
+              f"{row['model_global_iters']}/{'-':<3} {miss}")
+
+
+def check_zero_seed(case_dir):
+    """The block's write of the zero-seed LBA against the write model, and the seed it used."""
+    problems = []
+    case = json.loads((Path(case_dir) / "case.json").read_text())
+    command = case["commands"][0]
+    seed = write_case.spec_seed(command["lba"], command["key"])
+    if seed != model.SEED_ZERO_SUBSTITUTE:
+        problems.append(f"LBA {command['lba']:012x} has seed {seed:08x}, so it does not test the zero seed")
+    if write_case.check(case["name"], case_dir):
+        problems.append("the block's write differs from the write model (see the capture check above)")
+        return problems
+    nrz, _ = write_case.read_capture(str(Path(case_dir) / "wcap_0.hex"))
+    lines = nrz[model.WRITE_LATENCY : model.WRITE_LATENCY + model.SECTOR_CYCLES]
+    sector = ((lines[:, None] >> np.arange(8)) & 1).reshape(-1).astype(np.uint8)
+    codeword = write_case.spec_codeword(sector, model.load_tables().ilv_skew)
+    unscrambled = np.packbits(codeword[:171].reshape(-1), bitorder="little").tobytes()[: model.USER_BYTES]
+    user = bytes.fromhex(command["user"])
+    differ = sum(a != b for a, b in zip(unscrambled, user))
+    print(f"zero seed: LBA {command['lba']:012x} would have seed 0 and is written with {seed:08x}; "
+          f"taken as a zero seed, {differ} of {model.USER_BYTES} user bytes would differ")
+    if differ == 0:
+        problems.append("the written payload is not scrambled, so the seed replacement is not visible")
+    return problems
+
+
 def check(case_dir, jobs):
     spec = json.loads((Path(case_dir) / "compare.json").read_text())
     for name in ("compare.txt", "compare_rows.json"):
         if (Path(case_dir) / name).exists():
             (Path(case_dir) / name).unlink()
-    rows, problems = model_compare.compare(case_dir, jobs=jobs)
+    rows, compare_problems = model_compare.compare(case_dir, jobs=jobs)
+    problems = list(compare_problems)
     if len(rows) != len(spec["sectors"]):
         problems.append(f"{len(rows)} of {len(spec['sectors'])} reads compared")
     problems += check_rules(rows, spec)
+    timeline = read_timeline(case_dir)
+    if spec["name"] in FULL_RATE_CASES:
+        print_full_rate_table(rows, timeline)
+        verdicts = full_rate_verdicts(rows, spec, timeline, compare_problems)
+    else:
+        verdicts = check_registers(timeline)
+    if spec["name"] == "sys_zero_seed_read":
+        zero_seed = check_zero_seed(case_dir)
+        verdicts["seed replacement seen in the write"] = "; ".join(zero_seed)
+    print()
+    for rule, fault in verdicts.items():
+        print(f"{'held' if not fault else 'NOT HELD':<8}  {rule}{': ' + fault if fault else ''}")
+        if fault:
+            problems.append(f"{rule}: {fault}")
     for problem in problems:
         print(f"FAIL: {problem}")
     print(f"{spec['name']}: {len(rows)} reads compared, {len(problems)} problems")
@@ -470,10 +685,13 @@ def run(args):
     generate(args)
     spec = json.loads((case_dir / "compare.json").read_text())
     extra = [f"+cpl_ready_pct={args.cpl_ready_pct}"]
-    if not model_compare.simulate(case_dir, build_dir, args.sim_seed, len(spec["sectors"]), args.params,
-                                  test=args.name, extra=extra):
-        return 1
-    return 1 if check(case_dir, args.jobs) else 0
+    simulated = model_compare.simulate(case_dir, build_dir, args.sim_seed, len(spec["sectors"]), args.params,
+                                       test=args.name, extra=extra)
+    # The summary is printed even after a failed simulation, from what it logged
+    problems = check(case_dir, args.jobs)
+    if not simulated:
+        print(f"FAIL: the simulation failed, see {case_dir / 'sim.log'}")
+    return 1 if problems or not simulated else 0
 
 
 def main():
