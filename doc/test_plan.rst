@@ -328,7 +328,8 @@ Every read must keep these rules:
 * Completions come in command order, with the command's ID and LBA.
 * Per SNR point the block fails at most two reads more than the model.
 * DEADLINE appears only on a sector that the model also fails.
-* At the end ERR_STATUS is clear (so no OVERFLOW) and CNT_GATE_IGNORED is 0.
+* At the end ERR_STATUS is clear (so no OVERFLOW), CNT_GATE_IGNORED is 0 and
+  the CH_ERROR interrupt bit is clear.
 * The timing loop holds lock, except on a read that is expected to fail.
 
 Lock is judged on the plant's record over record bits 192 to 37,711. A read
@@ -340,10 +341,10 @@ summary each failing read is put in one class, for block and model alike:
 lock lost first, then DECODE_FAIL, DEADLINE, or other (SYNC_LOST, CRC_FAIL,
 TAG_MISMATCH). The model reads the same samples, so a lost lock fails both.
 
-The SNR points are preliminary: 17.6, 17.7 and 18.5 dB for the 30%, 10% and
-1% points. They will be replaced by the figures of the timing-recovery
-specification once its model run is complete, and every generate step and
-long run takes the 1% point as a parameter (``--snr``). The clean stretch
+The SNR points are those of ``make operating-points``: 17.6, 17.7 and 18.7 dB
+for the 30%, 10% and 1% points, so the use case 5 asperity runs at 19.7 dB.
+Every generate step and long run takes the 1% point as a parameter
+(``--snr``). The clean stretch
 before SM2 in the preamble asperity tests (256 bits, and half of it) is
 likewise our own choice until that specification states the bound
 (``--clean``).
@@ -354,6 +355,12 @@ Test                              What it checks                                
 ``sys_full_rate``                 Eight reads at the 1% point with a sector pulse every       Use case 4 (short)
                                   4,736 cycles and ``tready`` random at 40%, each against
                                   the model
+``sys_full_rate_margin``          Sixteen reads at 30 dB at full rate in a zone whose         Use case 4; interleave
+                                  deadline is two sector pulses. Each converges in its        buffer, Scheduler contract
+                                  first round and frees its slot long before its second
+                                  pulse, so every read must decode. A receive path that
+                                  falls behind the media by a little every sector fails
+                                  here within a CI run.
 ``sys_queue_full``                Sixteen READs fill the descriptor queue before the first    Interface: Commands, Gates
                                   gate, then all are read at full rate at 30 dB and must      and the sector pulse; use
                                   decode                                                      case 4
@@ -391,7 +398,9 @@ Test                              What it checks                                
                                   5% of T over record bits 192 to 37,711                      the worst phase; timing
                                                                                               review T2
 ``sys_zero_seed_read``            The LBA whose seed would be zero, written by the block and  Corner case of the zero seed
-                                  read back at 30 dB: data correct
+                                  read back at 30 dB: data correct. The write is compared
+                                  bit-exact with the write model, and the check shows that
+                                  the payload taken with a zero seed would differ.
 ================================  ==========================================================  ==============================
 
 Two long runs stay outside ``make test``. ``make uc1`` reads ``UC1_SECTORS``
@@ -400,6 +409,13 @@ read per point at a wrong LBA that block and model must both reject, and
 prints the failure counts and classes for block and model. ``make uc4`` reads
 ``UC4_SECTORS`` sectors (64 by default) at full rate at ``UC4_SNR``, with eight
 READs queued ahead of the gates, under the rules above. Both run the model reads ``MODEL_JOBS`` at a time.
+The full-rate tests and ``make uc4`` print a table with one line per read
+(gate and completion cycle, their distance, status, iterations, mark, erased
+samples, the model's status and iterations on the same ADC words, and the
+class of a miss with whether the model fails too), then one line per rule
+with ``held`` or ``NOT HELD``. The table and the rules are printed from what
+the simulation logged even when it ends with an error, and a rule whose data
+is missing is not held.
 
 The long runs were made before the timing loop's rework, on RTL that loses
 lock below about 27 dB, so they show the rules working rather than the
