@@ -368,6 +368,11 @@ Test                              What it checks                                
                                   bits inverted on the media, so no round decodes it. It
                                   must end DECODE_FAIL after three global iterations, as
                                   the model does, and the others decode.
+``sys_hard_sector_stream``        The same with the hard sector second of six, so that its    Design review R1; use case 4
+                                  deadline pulse (the fourth after its own) comes while the
+                                  next sectors stream. In ``sys_hard_sector`` only three
+                                  pulses follow the hard sector, so its deadline is never
+                                  tested there.
 ``sys_late_converge``             Eight reads at full rate with ``tready`` random at 15%.     Design review R4
                                   The third is played at the 30% point and drawn so that
                                   the model, on the plant's samples at ideal timing,
