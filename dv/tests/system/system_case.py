@@ -605,13 +605,14 @@ def print_full_rate_table(rows, timeline):
         miss = ""
         if status != read_model.OK:
             also = "model fails too" if row["model_status"] != read_model.OK else "model decodes"
-            miss = f"{row['block_class'] or names.get(status, status)}, {also}"
+            kind = "FLUSHED" if status == FLUSHED else row["block_class"] or names.get(status, str(status))
+            miss = f"{kind}, {also}"
         print(f"{index:>4} {gate if gate is not None else '-':>8} {cpl if cpl is not None else '-':>8} "
               f"{latency if latency is not None else '-':>7}  "
               f"{names.get(status, 'FLUSHED' if status == FLUSHED else str(status)):<12} "
               f"{row['global_iters']}/{row['local_iters']:<3} {row['mark']:>4} {row['erased']:>6}  "
               f"{names.get(row['model_status'], str(row['model_status'])):<12} "
-              f"{row['model_global_iters']}/{'-':<3} {miss}")
+              f"{row['model_global_iters']}/{sum(row['model_rounds']):<3} {miss}")
 
 
 def check_zero_seed(case_dir):
