@@ -319,7 +319,9 @@ asperities and lost marks. ``dv/tests/system/system_case.py`` writes each
 sector with the codec model, sets the plant's knobs for it, and generates the
 operation list. The testbench plays the list, takes completions as they come
 in a process beside the gates, and records the true sampling phase of every
-read from the plant. The check step then runs the floating-point read model
+read from the plant. The full-rate tests send four more sector pulses after
+the last read, as a drive's servo does, so that every read meets its deadline
+pulse. The check step then runs the floating-point read model
 on the ADC words that the block took and applies the rules below.
 
 Every read must keep these rules:
@@ -368,11 +370,6 @@ Test                              What it checks                                
                                   bits inverted on the media, so no round decodes it. It
                                   must end DECODE_FAIL after three global iterations, as
                                   the model does, and the others decode.
-``sys_hard_sector_stream``        The same with the hard sector second of six, so that its    Design review R1; use case 4
-                                  deadline pulse (the fourth after its own) comes while the
-                                  next sectors stream. In ``sys_hard_sector`` only three
-                                  pulses follow the hard sector, so its deadline is never
-                                  tested there.
 ``sys_late_converge``             Eight reads at full rate with ``tready`` random at 15%.     Design review R4
                                   The third is played at the 30% point and drawn so that
                                   the model, on the plant's samples at ideal timing,

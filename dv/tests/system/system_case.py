@@ -38,6 +38,10 @@ SNR_EASY = 30.0
 # READs queued ahead of the gates in the full-rate runs
 FULL_RATE_AHEAD = 8
 
+# A drive's sector pulses go on after the last read, so the full-rate runs
+# send four more, and every read meets its deadline pulse (at most the fourth)
+TRAILING_PULSES = 4
+
 # Descriptor queue entries
 QUEUE_ENTRIES = 16
 
@@ -62,7 +66,9 @@ BAD_COMMAND = 8
 HOST_MHZ = 240
 CHANNEL_MHZ = 480
 
-# A sector pulse and a full read gate take 3 + READ_GATE edges of each period
+# A sector pulse takes 2 edges, and with a full read gate 3 + READ_GATE edges
+# of each period
+PULSE_EDGES = 2
 FULL_RATE_GAP = model.FULL_RATE_CYCLES - 3 - read_case.READ_GATE
 CPL_TIMEOUT = 60000
 
@@ -203,6 +209,9 @@ class SystemCase(model_compare.CompareCase):
                 self.op("push", 0, 1)
                 self.held_descriptors -= 1
             self.wait_ch(FULL_RATE_GAP)
+        for _ in range(TRAILING_PULSES):
+            self.pulse()
+            self.wait_ch(model.FULL_RATE_CYCLES - PULSE_EDGES)
 
     def write(self, case_dir):
         super().write(case_dir)
@@ -254,19 +263,6 @@ def case_hard_sector(case, args):
     case.start(reads)
     for index in range(reads):
         if index == 2:
-            case.queue_read(SNR_EASY, flips=HARD_FLIPS, rule="hard")
-        else:
-            case.queue_read(SNR_EASY, rule="decode")
-    case.full_rate(ahead=reads)
-    case.finish()
-
-
-def case_hard_sector_stream(case, args):
-    """The hard sector second of six, so that its deadline pulse, the fourth after its own, comes."""
-    reads = 6
-    case.start(reads)
-    for index in range(reads):
-        if index == 1:
             case.queue_read(SNR_EASY, flips=HARD_FLIPS, rule="hard")
         else:
             case.queue_read(SNR_EASY, rule="decode")
@@ -423,7 +419,6 @@ CASES = {
     "sys_full_rate_margin": case_full_rate_margin,
     "sys_queue_full": case_queue_full,
     "sys_hard_sector": case_hard_sector,
-    "sys_hard_sector_stream": case_hard_sector_stream,
     "sys_late_converge": case_late_converge,
     "sys_deadline": case_deadline,
     "sys_asperity_data": case_asperity_data,
@@ -439,7 +434,7 @@ CASES = {
 
 # Checks
 FULL_RATE_CASES = ("sys_full_rate", "sys_full_rate_long", "sys_full_rate_margin", "sys_queue_full",
-                   "sys_hard_sector", "sys_hard_sector_stream", "sys_late_converge", "sys_deadline")
+                   "sys_hard_sector", "sys_late_converge", "sys_deadline")
 
 
 def check_rules(rows, spec):
