@@ -377,10 +377,15 @@ Test                              What it checks                                
                                   must decode it after as many global iterations as the
                                   model on the block's own samples, and no OVERFLOW may
                                   occur.
-``sys_deadline``                  Five reads at full rate. The second has 300 inverted data   Design review R11; corner
-                                  bits and sits in a zone whose deadline is two sector        case of a decode that
-                                  pulses: DEADLINE, the status beat alone, and the reads      overruns its deadline
-                                  after it, whose gates follow the deadline pulse, decode
+``sys_deadline``                  Six reads at full rate. The first three have 300 inverted   Design review R11; corner
+                                  data bits, and the third sits in a zone whose deadline is   case of a decode that
+                                  two sector pulses. The third meets its deadline at the      overruns its deadline
+                                  pulse before the fifth gate, as the first meets its own,
+                                  while the second still holds its slot and the fourth is
+                                  received, so the fifth read can only start in a slot freed
+                                  at that pulse. The third ends DEADLINE with the status
+                                  beat alone, the first two fail as in the model, the last
+                                  three decode, and no gate is ignored.
 ``sys_asperity_data``             A 1,000-bit asperity over record bits 5,000 to 5,999 at     Use case 5
                                   1 dB above the 1% point: decodes on SM1, with 1,120 to
                                   1,136 erased samples

@@ -306,12 +306,22 @@ def case_late_converge(case, args):
 
 
 def case_deadline(case, args):
-    reads = 5
+    """A two-pulse deadline behind two hard sectors, so that the next gate needs a slot freed at its pulse.
+
+    Reads 0 and 1 cannot decode and keep their slots to their fourth pulse.
+    Read 2 meets its two-pulse deadline at the pulse before read 4's gate,
+    where read 0 meets its own, while read 1 still decodes and read 3 is
+    being received. Read 4 can only start in a slot that an abort in that
+    pulse has freed.
+    """
+    reads = 6
     case.start(reads)
     case.set_profile(1, case.taps)
     case.set_decode(1, deadline=SHORT_DEADLINE)
     for index in range(reads):
-        if index == 1:
+        if index < 2:
+            case.queue_read(SNR_EASY, flips=HARD_FLIPS, rule="fail")
+        elif index == 2:
             case.queue_read(SNR_EASY, zone=1, flips=HARD_FLIPS, rule="deadline")
         else:
             case.queue_read(SNR_EASY, rule="decode")
@@ -438,7 +448,7 @@ FULL_RATE_CASES = ("sys_full_rate", "sys_full_rate_long", "sys_full_rate_margin"
 
 
 def check_rules(rows, spec):
-    """The rule of each read: decode, hard, deadline, no_data, track or compare."""
+    """The rule of each read: decode, hard, fail, deadline, no_data, track or compare."""
     problems = []
     names = read_model.STATUS_NAMES
     for row, sector in zip(rows, spec["sectors"]):
@@ -482,6 +492,10 @@ def check_rules(rows, spec):
             elif row["global_iters"] >= 3:
                 problems.append(f"{label}: DEADLINE after {row['global_iters']} global iterations, "
                                 "so the deadline did not cut the decode short")
+        if rule == "fail" and (status not in (read_model.DECODE_FAIL, model_compare.DEADLINE)
+                               or row["model_status"] != read_model.DECODE_FAIL):
+            problems.append(f"{label}: block {names.get(status, status)}, model "
+                            f"{names.get(row['model_status'])}, both must fail to decode")
         if rule == "no_data" and status not in (read_model.SYNC_LOST, read_model.DECODE_FAIL):
             problems.append(f"{label}: status {names.get(status, status)}, expected SYNC_LOST or DECODE_FAIL")
         if rule == "track":
