@@ -357,7 +357,7 @@ Test                              What it checks                                
 ``sys_full_rate``                 Eight reads at the 1% point with a sector pulse every       Use case 4 (short)
                                   4,736 cycles and ``tready`` random at 40%, each against
                                   the model
-``sys_full_rate_margin``          Sixteen reads at 30 dB at full rate in a zone whose         Use case 4; interleave
+``sys_full_rate_margin``          Twelve reads at 30 dB at full rate in a zone whose          Use case 4; interleave
                                   deadline is two sector pulses. Each converges in its        buffer, Scheduler contract
                                   first round and frees its slot long before its second
                                   pulse, so every read must decode. A receive path that

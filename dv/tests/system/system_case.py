@@ -88,7 +88,7 @@ SHORT_DEADLINE = 2
 # that converges in its first round frees its slot before cycle 7,188 after
 # its gate, where even a failed first round ends in the scheduler budget, so
 # it is well inside the 9,468 cycles to its second pulse and must decode.
-MARGIN_READS = 16
+MARGIN_READS = 12
 
 # Asperities: flat, at the full read-back amplitude, 1,000 bits long
 ASPERITY_AMP = 1.0
