@@ -669,6 +669,11 @@ def check(case_dir, jobs):
         zero_seed = check_zero_seed(case_dir)
         verdicts["seed replacement seen in the write"] = "; ".join(zero_seed)
     print()
+    if timeline is not None:
+        names = {write_case.ERR_STATUS: "ERR_STATUS", CNT_GATE_IGNORED: "CNT_GATE_IGNORED",
+                 CNT_FLUSHED: "CNT_FLUSHED", IRQ_STATUS: "IRQ_STATUS", CH_STATUS: "CH_STATUS"}
+        print("end of run: " + ", ".join(f"{names[addr]} 0x{value:x}"
+                                          for addr, (value, _) in sorted(timeline["regs"].items())))
     for rule, fault in verdicts.items():
         print(f"{'held' if not fault else 'NOT HELD':<8}  {rule}{': ' + fault if fault else ''}")
         if fault:
