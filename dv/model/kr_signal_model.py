@@ -44,7 +44,7 @@ FIT_MIN_WORDS = 8
 # Decision device pipelines, cycles from the equalized word to its Mueller-Muller error
 SLICER_CYCLES = 3
 VITERBI_STEPS_PER_CYCLE = 2
-VITERBI_EXTRA_CYCLES = 2
+VITERBI_EXTRA_CYCLES = 3
 DEFAULT_DEVICE = "viterbi:8,8"
 
 # Weights of the ki term of the errors formed one and two cycles ago
@@ -497,6 +497,8 @@ class WindowViterbi:
     """
 
     name = "viterbi"
+    # Cycles between a window's first word and its first add-compare-select
+    branch_cycles = 1
 
     def __init__(self, target, runs, before=16, after=16):
         self.target = np.asarray(target, dtype=np.float64)
@@ -559,7 +561,8 @@ def device_latency(device):
     """Cycles from an equalized word on the unit's input to its Mueller-Muller error."""
     if isinstance(device, WindowViterbi):
         steps = device.before + LANES + device.after
-        return device.lag_words + -(-steps // VITERBI_STEPS_PER_CYCLE) + VITERBI_EXTRA_CYCLES
+        return (device.lag_words + device.branch_cycles + -(-steps // VITERBI_STEPS_PER_CYCLE)
+                + VITERBI_EXTRA_CYCLES)
     return SLICER_CYCLES
 
 
