@@ -429,20 +429,19 @@ is missing is not held.
 
 The use case 1 run was made before the timing loop's rework, on RTL that
 loses lock below about 27 dB, so it shows the rules working rather than the
-code's margin. In the use case 4 run every read holds lock. Its receptions
-end about 340 cycles later with every sector, so decodes start ever later
-until the reads expire in reception and, at read 44, all four slots are
-still held at the gate.
+code's margin. The block takes a second global iteration on 29 of the 64
+reads of the use case 4 run, and the model on 9.
 
 =====================================  ================================  ===========================================  =============================================================
 Figure                                 Target                            Result                                       Measured by
 =====================================  ================================  ===========================================  =============================================================
 Use case 1, fails of 10 reads at       block at most 2 above the model   10 and 10 at every point, all lock lost;     ``make uc1 UC1_SNR="17.6 17.7 18.5" UC1_SECTORS=10``
 17.6, 17.7 and 18.5 dB                                                   the wrong-LBA reads rejected by both
-Use case 4, 64 reads at full rate at   no OVERFLOW, DEADLINE only where  29 OK, 15 DEADLINE that the model decodes,   ``make uc4``
-18.7 dB                                the model fails                   then OVERFLOW at read 44 and 20 FLUSHED;
-                                                                         the model fails 1 (SYNC_LOST, decoded by
-                                                                         the block); no wrong data
+Use case 4, 64 reads at full rate at   no OVERFLOW, DEADLINE only where  64 of 64 OK, no OVERFLOW, no ignored gate,   ``make uc4``
+18.7 dB                                the model fails                   no DEADLINE, completions in order; the
+                                                                         model fails none. The first read misses the
+                                                                         test's lock rule (10.6% T just after its
+                                                                         cold acquisition), so the run fails.
 =====================================  ================================  ===========================================  =============================================================
 
 Saturated LLRs at the shortened positions are not visible at the block's

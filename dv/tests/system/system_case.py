@@ -592,8 +592,10 @@ def full_rate_verdicts(rows, spec, timeline, compare_problems):
     verdicts["DEADLINE only where the model fails"] = f"reads {misses} decode in the model" if misses else ""
     data = [problem for problem in compare_problems if "data" in problem or "beats" in problem]
     verdicts["data only when correct"] = "; ".join(data)
+    unlocked = [row["index"] for row in rows if model_compare.lock_lost(row["phase"])]
+    verdicts["timing lock held (test plan)"] = f"reads {unlocked} lost lock" if unlocked else ""
     if len(rows) < reads:
-        for rule in ("DEADLINE only where the model fails", "data only when correct"):
+        for rule in ("DEADLINE only where the model fails", "data only when correct", "timing lock held (test plan)"):
             verdicts[rule] = verdicts[rule] or f"only {len(rows)} of {reads} reads could be judged"
     return verdicts
 
