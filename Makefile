@@ -234,3 +234,8 @@ tr-pullin:
 	@test -s $(BUILD)/operating_points.txt || { echo "tr-pullin: run make operating-points first"; exit 1; }
 	$(PYTHON) dv/model/timing_study.py pullin --points $(BUILD)/operating_points.txt --sectors 20 \
 	  --stretches 512 768 1152 --jobs $(FIGURE_JOBS)
+
+.PHONY: tr-window
+tr-window:
+	$(PYTHON) dv/model/timing_study.py window --sectors 64 --jobs $(FIGURE_JOBS) --warm
+	$(PYTHON) dv/model/timing_study.py window --sectors 64 --jobs $(FIGURE_JOBS)

@@ -493,6 +493,52 @@ Through a sector with 2% jitter and no noise, from starting phases 0, 0.25,
 0.5 and 0.75 T at both offsets, the RMS error over bits 192 to 37,711 is
 0.71% to 0.78% T (``test_tracking_through_a_sector``).
 
+First lock window
+~~~~~~~~~~~~~~~~~
+
+The lock rule's first 1,024-sample window after the preamble (record bits 192
+to 1,023) holds the end of the acquisition. The target ``tr-window``
+(``dv/model/timing_study.py window``) runs 64 reads at each offset limit with
+2% jitter, half of them from the worst starting phase (-0.495 T at +2,000 ppm,
+0.495 T at -2,000 ppm) and half from random phases:
+
+=======  ==========  ==============  ==========  ===========  ======  ======
+SNR dB   Offset      Zone frequency  Over 10% T  Worst phase  Median  Worst
+=======  ==========  ==============  ==========  ===========  ======  ======
+17.6     +2,000 ppm  cold            21          9            7.8% T  30.8% T
+17.6     -2,000 ppm  cold            26          13           9.2% T  31.9% T
+18.5     +2,000 ppm  cold            15          6            7.2% T  31.3% T
+18.5     -2,000 ppm  cold            24          11           8.5% T  23.6% T
+18.7     +2,000 ppm  cold            16          6            6.9% T  31.2% T
+18.7     -2,000 ppm  cold            20          10           7.9% T  21.3% T
+17.6     both        known           0           0            1.7% T  5.4% T
+18.5     both        known           0           0            1.7% T  5.1% T
+18.7     both        known           0           0            1.6% T  5.0% T
+=======  ==========  ==============  ==========  ===========  ======  ======
+
+The cold reads miss the window because of the drift that the preamble
+leaves, about 0.3 codes a word RMS after the fit at these SNRs, which is what
+a least-squares line through 21 angles with 9 to 10 codes of noise each gives.
+The loop coasts on that drift until the first Mueller-Muller errors act, 34
+words after their word was sampled (``D``), and by then it has moved the phase
+by about 10 codes. Those errors are noisy and lose their slope past 0.25 T,
+so the pull-in gains that correct the drift quickly also add noise. Other
+pull-in gains did not help. At 18.5 dB, Kp and Ki shifts of 6 and 10 over
+256 bits, 6 and 11 over 384, 7 and 12 over 512 and 7 and 13 over 768 gave
+31, 36, 40 and 48 reads of 128 over the limit (``--acq``), against 39 with the
+defaults. With the zone frequency known the same window stays below 5.5% T,
+so the miss is confined to the first read of a zone.
+
+In scratch runs of the same model (not a make target), setting the
+integrator to the true drift at the end of the fit and tracking with the
+tracking shifts gave 2 of 256 reads over the limit at 18.5 dB, and a front end
+10 cycles shorter (``D`` of 24) lowered the count from 68 to 36 of 256. The
+Mueller-Muller error there has a noise of about 14 codes RMS a word at the
+bit centre and 22 codes at 0.2 T.
+The first window of a cold read therefore needs a shorter path from the
+equalized word to the loop or a better drift estimate than 192 preamble bits
+give, and neither is in this design.
+
 Decision device
 ~~~~~~~~~~~~~~~
 

@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 """Timing-recovery figures on the floating-point model: use case 3, lock loss per decision device,
-and the clean stretch that a data pull-in needs."""
+and the clean stretch that a data pull-in needs, and the first lock window after acquisition."""
 
 import argparse
 import os
@@ -177,6 +177,55 @@ def pullin(args):
     return 0
 
 
+# First lock window after acquisition: record bits 192 to 1,023 on cold reads, from the worst
+# starting phase and from random ones, at each offset limit
+WINDOW_FIRST, WINDOW_LAST = signal_model.PREAMBLE_BITS, signal_model.LOCK_WINDOW - 1
+WINDOW_SNRS = (17.6, 18.5, 18.7)
+WINDOW_WORST = {2000: -0.495, -2000: 0.495}
+
+
+def window_chunk(job):
+    snr_db, ppm, runs, seed, warm, shifts = job
+    profile = default_profile()
+    if shifts:
+        profile = replace(profile, acq_kp_shift=shifts[0], acq_ki_shift=shifts[1], acq_bits=shifts[2])
+    rng = np.random.default_rng([seed, int(ppm) + 100000])
+    phases = np.concatenate([np.full(runs // 2, WINDOW_WORST[ppm]), rng.uniform(-0.5, 0.5, runs - runs // 2)])
+    cycles = (2 * signal_model.LOCK_WINDOW + 16) // signal_model.LANES + 2
+    records = np.array([signal_model.sector_record(seed=seed * 1009 + index, bits=cycles * signal_model.LANES)
+                        for index in range(runs)])
+    config = plant.PlantConfig(jitter_pct=JITTER_PCT, awgn_on=1, snr_db=snr_db)
+    sampler = signal_model.Sampler(records, config=config, start_phase=phases, freq_ppm=np.full(runs, float(ppm)),
+                                   cycles=cycles, seeds=rng.integers(1, 1 << 31, runs))
+    zone = zone_frequency(ppm, rng, runs) if warm else None
+    result = signal_model.run_loop(sampler, profile, zone_frequency=zone)
+    drift = ppm * 1e-6 * signal_model.LANES * signal_model.CODES_PER_BIT
+    fit_end = signal_model.MM_FIRST_WORD + 4
+    return job, result.rms(WINDOW_FIRST, WINDOW_LAST), result.integrator[:, fit_end] + drift
+
+
+def window(args):
+    snrs = args.snr if args.snr else WINDOW_SNRS
+    jobs = [(snr_db, ppm, args.sectors, args.seed, args.warm, tuple(args.acq) if args.acq else None)
+            for snr_db in snrs for ppm in OFFSETS_PPM]
+    mode = "zone frequency known" if args.warm else "cold"
+    print(f"first lock window, record bits {WINDOW_FIRST} to {WINDOW_LAST}, {mode}, 2% jitter, limit "
+          f"{100 * signal_model.LOCK_RMS:.0f}% T; half the runs from the worst phase")
+    print(f"{'SNR dB':>6} {'ppm':>6} {'runs':>5} {'over':>5} {'worst phase':>11} {'median':>7} {'worst':>6} "
+          f"{'drift error':>11}")
+    failed = 0
+    with ProcessPoolExecutor(args.jobs) as pool:
+        for job, rms, drift_error in pool.map(window_chunk, jobs):
+            over = rms > signal_model.LOCK_RMS
+            failed += int(np.count_nonzero(over))
+            print(f"{job[0]:6.1f} {job[1]:+6.0f} {len(rms):5d} {np.count_nonzero(over):5d} "
+                  f"{np.count_nonzero(over[:len(rms) // 2]):11d} {100 * np.median(rms):6.1f}% "
+                  f"{100 * rms.max():5.1f}% {np.sqrt(np.mean(drift_error ** 2)):11.3f}", flush=True)
+    print("over: runs above the limit; worst phase: of them, runs from the worst phase; drift error: RMS "
+          "integrator error after the fit, codes per word")
+    return 1 if failed else 0
+
+
 def decode_chunk(job):
     """Sectors from the codec model read through the closed loop and at the bit centres (a genie
     code schedule), with the same noise and jitter; returns the read model's two outcomes."""
@@ -254,7 +303,7 @@ def decode(args):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("study", choices=("uc3", "lock", "pullin", "decode"))
+    parser.add_argument("study", choices=("uc3", "lock", "pullin", "decode", "window"))
     parser.add_argument("--devices", nargs="+", default=[signal_model.DEFAULT_DEVICE])
     parser.add_argument("--points", default="build/operating_points.txt",
                         help="output of the operating-point run")
@@ -266,10 +315,13 @@ def main():
     parser.add_argument("--stretches", type=int, nargs="+", default=list(PULLIN_STRETCHES),
                         help="clean bits before SM2 in the pull-in study")
     parser.add_argument("--chunk", type=int, default=CHUNK, help="sectors per process in a run")
+    parser.add_argument("--acq", type=int, nargs=3, metavar=("KP", "KI", "BITS"),
+                        help="pull-in Kp and Ki shifts and length in bits instead of the defaults")
     parser.add_argument("--verbose", action="store_true")
     args = parser.parse_args()
     args.device = args.devices[0]
-    return {"uc3": uc3, "lock": lock, "pullin": pullin, "decode": decode}[args.study](args)
+    studies = {"uc3": uc3, "lock": lock, "pullin": pullin, "decode": decode, "window": window}
+    return studies[args.study](args)
 
 
 if __name__ == "__main__":

@@ -145,7 +145,8 @@ coverage run outside CI.
 
 `make synth`, `make coverage`, `make uc1`, `make uc4`, `make uc6`,
 `make mixed-long` and the model's figure runs (`make operating-points`,
-`make tr-uc3`, `make tr-lock`, `make tr-decode`, `make tr-pullin`) are outside
+`make tr-uc3`, `make tr-lock`, `make tr-decode`, `make tr-pullin`,
+`make tr-window`) are outside
 CI. The reduced and unit-level layout runs (`make pnr`) do not exist yet.
 
 ## Known issues
@@ -184,9 +185,13 @@ target. Failing tests are listed with their reasons in
   (finding R10), and `top/sys_asperity_preamble*`, `top/sys_asperity_sm1_long`
   and `unit/tr_kick` fail.
 - At 18.5 dB the top-level acquisition from the worst phase leaves 9% to 18%
-  of T over the preamble window (`top/sys_track_pos`, `top/sys_sm1_lost`); use
-  case 3 is met only without noise in RTL, and on the model misses 1 of 64
-  runs with 2% jitter.
+  of T over the first 1,024-bit window after the preamble on a cold read
+  (`top/sys_track_pos`, `top/sys_sm1_lost`). On the model 15 to 26 of 64 cold
+  reads at each offset limit exceed 10% of T there at 17.6 to 18.7 dB, and
+  none with the zone frequency known (`make tr-window`); the drift that a
+  192-bit preamble leaves is corrected too late on the 34-cycle tracking path,
+  and no pull-in gain setting tried helps. Use case 3 is met only without
+  noise in RTL, and on the model misses 1 of 64 runs with 2% jitter.
 - Synthesis misses the channel clock in timing recovery: the four-cycle path
   from the ADC word to the PI code cannot close with 11 CORDIC iterations, and
   the windowed Viterbi's branch metrics and add-compare-select, the preamble
