@@ -147,7 +147,9 @@ with the drift against it, settle before preamble bit 128.
 Fit
 ~~~
 
-Words ``s + 1`` to ``s + 21`` are fitted. A word is fitted only if it and the
+Words ``s + 1`` to ``s + 22`` are fitted. Word ``s + 22`` is the last one that
+holds only preamble bits at every gate lead when the start word is the first
+whole preamble word. A word is fitted only if it and the
 next word are not hot, and the first hot word ends the fit. The fit is an
 alpha-beta filter of the media phase with gains from a constant table indexed
 by the count ``n`` of fitted words (1 for word ``s + 1``):
@@ -174,7 +176,7 @@ frequency prior of 16 (codes per word) squared. They are close to the gains of
 a least-squares line through every angle so far, ``2(2n-1)/(n(n+1))`` and
 ``6/(n(n+1))``. With the zone frequency known the frequency is kept and the
 phase is the mean of the angles (``1/n`` and 0). A zone word written back by an
-earlier read is good to about 0.02 codes a word, while a 21-word fit at the
+earlier read is good to about 0.02 codes a word, while a 22-word fit at the
 30% point is only good to about 0.35, so the fit does not touch it. The table
 holds the gains in 1/1024:
 
@@ -202,6 +204,7 @@ n     alpha cold    beta cold    alpha known   beta known
 19    199           16           54            0
 20    190           15           51            0
 21    182           13           49            0
+22    174           12           47            0
 ====  ============  ===========  ============  ===========
 
 Products are rounded half up to 1/4096 codes. The model computes the table
@@ -505,29 +508,33 @@ to 1,023) holds the end of the acquisition. The target ``tr-window``
 =======  ==========  ==============  ==========  ===========  ======  ======
 SNR dB   Offset      Zone frequency  Over 10% T  Worst phase  Median  Worst
 =======  ==========  ==============  ==========  ===========  ======  ======
-17.6     +2,000 ppm  cold            21          9            7.8% T  30.8% T
-17.6     -2,000 ppm  cold            26          13           9.2% T  31.9% T
-18.5     +2,000 ppm  cold            15          6            7.2% T  31.3% T
-18.5     -2,000 ppm  cold            24          11           8.5% T  23.6% T
-18.7     +2,000 ppm  cold            16          6            6.9% T  31.2% T
-18.7     -2,000 ppm  cold            20          10           7.9% T  21.3% T
-17.6     both        known           0           0            1.7% T  5.4% T
-18.5     both        known           0           0            1.7% T  5.1% T
-18.7     both        known           0           0            1.6% T  5.0% T
+17.6     +2,000 ppm  cold            22          10           8.8% T  31.8% T
+17.6     -2,000 ppm  cold            22          9            9.0% T  35.0% T
+18.5     +2,000 ppm  cold            16          8            7.7% T  31.3% T
+18.5     -2,000 ppm  cold            14          6            7.3% T  34.3% T
+18.7     +2,000 ppm  cold            14          5            7.6% T  32.4% T
+18.7     -2,000 ppm  cold            15          7            7.0% T  34.3% T
+17.6     both        known           0           0            1.7% T  5.1% T
+18.5     both        known           0           0            1.6% T  5.0% T
+18.7     both        known           0           0            1.6% T  4.9% T
 =======  ==========  ==============  ==========  ===========  ======  ======
 
 The cold reads miss the window because of the drift that the preamble
 leaves, about 0.3 codes a word RMS after the fit at these SNRs, which is what
-a least-squares line through 21 angles with 9 to 10 codes of noise each gives.
+a least-squares line through 22 angles with 9 to 10 codes of noise each gives.
 The loop coasts on that drift until the first Mueller-Muller errors act, 34
 words after their word was sampled (``D``), and by then it has moved the phase
 by about 10 codes. Those errors are noisy and lose their slope past 0.25 T,
 so the pull-in gains that correct the drift quickly also add noise. Other
-pull-in gains did not help. At 18.5 dB, Kp and Ki shifts of 6 and 10 over
-256 bits, 6 and 11 over 384, 7 and 12 over 512 and 7 and 13 over 768 gave
-31, 36, 40 and 48 reads of 128 over the limit (``--acq``), against 39 with the
-defaults. With the zone frequency known the same window stays below 5.5% T,
-so the miss is confined to the first read of a zone.
+pull-in gains did not help. With the fit ending at word ``s + 21``, Kp and Ki
+shifts of 6 and 10 over 256 bits, 6 and 11 over 384, 7 and 12 over 512 and 7
+and 13 over 768 gave 31, 36, 40 and 48 reads of 128 over the limit at
+18.5 dB (``--acq``), against 39 with the defaults. The 22nd fitted word
+lowers the drift error by about 7%. Over 128 reads at each offset limit
+(``--sectors 128``) it brought the reads over the limit from 114, 88 and 71 of
+256 to 91, 63 and 62 at 17.6, 18.5 and 18.7 dB. With the zone frequency known the
+window stays below 5.5% T, so the miss is confined to the first read of a
+zone.
 
 In scratch runs of the same model (not a make target), setting the
 integrator to the true drift at the end of the fit and tracking with the

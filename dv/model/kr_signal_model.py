@@ -31,7 +31,7 @@ DEFAULT_TARGET = (16, 32, 0, -32, -16)
 # Acquisition: cycles from a raw word on the port to the first code that reflects it, words
 # fitted from the start word, and the first word whose Mueller-Muller error the loop takes
 ACQ_LATENCY = 4
-ACQ_FIT_WORDS = 21
+ACQ_FIT_WORDS = 22
 MM_FIRST_WORD = 24
 HOT_FACTOR = 2
 ANGLE_VARIANCE = 2.0

@@ -3,7 +3,7 @@
 // From the read gate we count words and look for the first cool word whose
 // preamble correlation is strong enough. Its angle steps the code toward the
 // nearest bit centre, then an alpha-beta filter with gains from a table fits
-// phase and drift over the next 21 words and sets the code and the integrator
+// phase and drift over the next 22 words and sets the code and the integrator
 // after every fitted word. The loop then coasts until the Mueller-Muller error
 // of the word 24 past the start word, and tracks from there. A read with no
 // start word, or with a fit ended early by an asperity, falls back and pulls
@@ -69,7 +69,7 @@ module kr_tr_acq
   localparam int unsigned QUARTER_W = 9;
   localparam int unsigned AHEAD = ANGLE_LATENCY + 1 + PI_LATENCY + 1;
   localparam logic [COUNT_W-1:0] START_LIMIT = 10;
-  localparam logic [FIT_W-1:0] FIT_WORDS = 21;
+  localparam logic [FIT_W-1:0] FIT_WORDS = 22;
   localparam logic [FIT_W-1:0] FIT_KEEP_WORDS = 8;
   localparam logic [COUNT_W-1:0] TRACK_AFTER = 24;
   localparam logic [10:0] CENTRE_ANGLE = 11'd256;
@@ -80,17 +80,17 @@ module kr_tr_acq
   // Fit gains in 1/1024 by the count of fitted words, entry n - 1 for word n
   // verilog_format: off
   localparam logic [FIT_WORDS-1:0][GAIN_W-1:0] ALPHA_COLD = {
-    11'd182, 11'd190, 11'd199, 11'd210, 11'd221, 11'd233, 11'd247,
+    11'd174, 11'd182, 11'd190, 11'd199, 11'd210, 11'd221, 11'd233, 11'd247,
     11'd263, 11'd281, 11'd302, 11'd326, 11'd353, 11'd386, 11'd426,
     11'd474, 11'd534, 11'd609, 11'd706, 11'd823, 11'd922, 11'd1024
   };
   localparam logic [FIT_WORDS-1:0][GAIN_W-1:0] BETA_COLD = {
-    11'd13, 11'd15, 11'd16, 11'd18, 11'd20, 11'd23, 11'd26,
+    11'd12, 11'd13, 11'd15, 11'd16, 11'd18, 11'd20, 11'd23, 11'd26,
     11'd29, 11'd34, 11'd39, 11'd46, 11'd56, 11'd68, 11'd85,
     11'd109, 11'd145, 11'd202, 11'd300, 11'd482, 11'd819, 11'd0
   };
   localparam logic [FIT_WORDS-1:0][GAIN_W-1:0] ALPHA_KNOWN = {
-    11'd49, 11'd51, 11'd54, 11'd57, 11'd60, 11'd64, 11'd68,
+    11'd47, 11'd49, 11'd51, 11'd54, 11'd57, 11'd60, 11'd64, 11'd68,
     11'd73, 11'd79, 11'd85, 11'd93, 11'd102, 11'd114, 11'd128,
     11'd146, 11'd171, 11'd205, 11'd256, 11'd341, 11'd512, 11'd1024
   };

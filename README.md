@@ -135,7 +135,7 @@ coverage run outside CI.
 | Use case 1, block failures against the floating-point model on the same samples, 20 reads at 17.6, 17.7 and 18.7 dB | at most 2 more per point | block 20, 20, 2; model 7, 2, 2; a wrong-LBA read rejected at each point | `make uc1 UC1_SNR="17.6 17.7 18.7" UC1_SECTORS=20` |
 | Use case 4, 64 reads at full rate at 18.7 dB with completion backpressure | no OVERFLOW, deadline misses only where the model fails | 19 reads OK, then 15 DEADLINE among 10 OK, then an OVERFLOW at read 45 halts the queue and flushes the last 20 | `make uc4 UC4_SNR=18.7` |
 | Use case 5, 1,000-bit asperity in data block 1 at 19.5 dB | decodes, erased | decodes with the erasure count | `make test` (`top/sys_asperity_data`) |
-| Use case 5, SM1 corrupted, SM2 frames | decodes | decodes on SM2 at 18.5 dB; the test is listed for its acquisition window | `make test` (`top/sys_sm1_lost`) |
+| Use case 5, SM1 corrupted, SM2 frames | decodes | decodes on SM2 at 18.5 dB | `make test` (`top/sys_sm1_lost`) |
 | Use case 6, a read failed under a mis-set target recovers on REDECODE of its capture | data as written | recovered, target fixed in the profile or through LMS_TARGET | `make test` (`top/adapt_target_*`) |
 | Use case 6, LMS from the default taps against the Wiener solution, PW50/T 2.8 plant at 30 dB | within 0.5 dB | 2.03 dB above with the default taps, 0.15 dB after the live read, 0.08 dB after two replays | `make test` (`top/adapt_lms_short`) |
 | Mutants killed | all, at most 2 waived | 30 of 30 | `make mutants` |
@@ -184,14 +184,16 @@ target. Failing tests are listed with their reasons in
   clean data block 0, `make tr-pullin`), so the specification states no bound
   (finding R10), and `top/sys_asperity_preamble*`, `top/sys_asperity_sm1_long`
   and `unit/tr_kick` fail.
-- At 18.5 dB the top-level acquisition from the worst phase leaves 9% to 18%
-  of T over the first 1,024-bit window after the preamble on a cold read
-  (`top/sys_track_pos`, `top/sys_sm1_lost`). On the model 15 to 26 of 64 cold
-  reads at each offset limit exceed 10% of T there at 17.6 to 18.7 dB, and
-  none with the zone frequency known (`make tr-window`); the drift that a
-  192-bit preamble leaves is corrected too late on the 34-cycle tracking path,
-  and no pull-in gain setting tried helps. Use case 3 is met only without
-  noise in RTL, and on the model misses 1 of 64 runs with 2% jitter.
+- At 18.5 dB the first 1,024-bit window after the preamble of a cold read
+  from the worst phase has 10% to 13% of T at the top level
+  (`top/sys_track_pos`, `top/sys_asperity_preamble_short`), and one cold read
+  has 19% of T in its second window (`top/sys_asperity_preamble`). On the
+  model 14 to 22 of 64 cold reads at each offset limit exceed 10% of T in the
+  first window at 17.6 to 18.7 dB, and none with the zone frequency known
+  (`make tr-window`). The drift that a 192-bit preamble leaves is corrected
+  too late on the 34-cycle tracking path, and no pull-in gain setting tried
+  helps. Use case 3 is met only without noise in RTL, and on the model misses
+  1 of 64 runs with 2% jitter.
 - Synthesis misses the channel clock in timing recovery: the four-cycle path
   from the ADC word to the PI code cannot close with 11 CORDIC iterations, and
   the windowed Viterbi's branch metrics and add-compare-select, the preamble
