@@ -357,7 +357,17 @@ error on random data.
 Decisions and errors leave on ``tr_adapt_*`` 14 cycles after their equalized
 word, and ``tr_adapt_valid`` is high for them while a read or replay is active
 and the word is not flagged. The error is ``y[k] - yhat[k]`` saturated to 8
-bits.
+bits. For the port, the four bits before a word are the last four decisions
+that ``tr_adapt_decision`` carried before it (the decisions of the last word
+out of the Viterbi detector, whether or not it was valid, and 0 after reset),
+not the bits of the word's own window. The adaptation unit then forms exactly
+the same error from the decisions it receives. The Mueller-Muller error keeps
+the bits of the word's own window.
+
+Words of the last read that are still in the pipeline when ``seq_rx_start``
+arrives leave with ``tr_adapt_valid`` low. The first word that can be valid
+after a start is the new read's word 0, which leaves ``FE_LATENCY + 14``
+cycles after the edge that samples the start (26 by default).
 
 Lock
 ----
@@ -435,7 +445,10 @@ Assertions
 
 ``kr_tr_checker`` asserts that ``pi_code`` never moves by more than 16 codes
 in a cycle, counting the wrap, that it holds while the loop is idle or in a
-replay, and that it is never unknown.
+replay, and that it is never unknown. It also asserts that no word of the last read leaves
+with ``tr_adapt_valid`` high after ``seq_rx_start``. The adaptation unit's
+checker asserts that its slicer error equals ``tr_adapt_error`` for every word
+it uses while its error target is the sector's target.
 
 Results
 -------
@@ -608,7 +621,11 @@ SNRs, and one read in five to one in three loses lock while the loop pulls in,
 most of them in the first 2,000 bits and 2 to 11 of 200 by a cycle slip. A
 larger or smaller pull-in gain did not help (Ki shift 8 made the loop unstable,
 longer steps raised the error over the first 1,200 bits). The cold rows are
-the first read of a zone after power-up or after KNOWN was cleared.
+the first read of a zone after power-up or after KNOWN was cleared. The table was
+measured with the fit over 21 words. With 22, 50 cold reads at 17.6 dB at
+each offset limit lost lock 21 times at -2,000 ppm and 18 at +2,000 ppm
+(``timing_study.py lock --snr 17.6 --sectors 50``), against 23 and 16 with
+21 words, so the longer fit does not help cold reads.
 
 The target ``tr-lock`` also writes how often the unit's lock monitor agrees
 with the rule. With the zone frequency known it never tripped on the 1,200

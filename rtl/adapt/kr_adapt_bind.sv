@@ -25,5 +25,12 @@ bind kr_adapt kr_adapt_checker u_checker (
     .tap_enable           (tap_enable),
     .sector_open          (sector_open),
     .adapt_rx_target_apply(adapt_rx_target_apply),
-    .adapt_rx_target      (adapt_rx_target)
+    .adapt_rx_target      (adapt_rx_target),
+    .profile_target       (seq_rx_profile.target),
+    .error_target         (u_lms.u_grad.error_target_q),
+    .stream_used          (u_lms.u_grad.used),
+    .factor_valid         (u_lms.u_grad.used_q[2]),
+    .sign_error           (u_lms.sign_error),
+    .factor               (u_lms.u_grad.factor_q),
+    .tr_adapt_error       (tr_adapt_error)
 );

@@ -1,5 +1,7 @@
 // Assertions for the adaptation and statistics unit
 module kr_adapt_checker #(
+    localparam int unsigned LANES       = kr_pkg::LANES,
+    localparam int unsigned EQ_W        = kr_pkg::EQ_W,
     localparam int unsigned TARGET_TAPS = kr_pkg::TARGET_TAPS,
     localparam int unsigned TARGET_W    = kr_pkg::TARGET_W,
     localparam int unsigned LLR_BINS    = 1 << (kr_pkg::LLR_W_MAX - 1),
@@ -37,7 +39,14 @@ module kr_adapt_checker #(
     input logic                                 tap_enable,
     input logic                                 sector_open,
     input logic                                 adapt_rx_target_apply,
-    input logic [TARGET_TAPS-1:0][TARGET_W-1:0] adapt_rx_target
+    input logic [TARGET_TAPS-1:0][TARGET_W-1:0] adapt_rx_target,
+    input logic [TARGET_TAPS-1:0][TARGET_W-1:0] profile_target,
+    input logic [TARGET_TAPS-1:0][TARGET_W-1:0] error_target,
+    input logic                                 stream_used,
+    input logic                                 factor_valid,
+    input logic                                 sign_error,
+    input logic [      LANES-1:0][    EQ_W-1:0] factor,
+    input logic [      LANES-1:0][    EQ_W-1:0] tr_adapt_error
 );
 
   // Assertions sample the reset that the design uses asynchronously
@@ -157,5 +166,26 @@ module kr_adapt_checker #(
       adapt_rx_target_apply
   ))
   else $error("applied target changed inside a sector");
+
+  // Slicer error. When our error target is the sector's target, which timing
+  // recovery also uses, our error must be the one it sent with the word.
+  logic [TARGET_TAPS-1:0][TARGET_W-1:0] sector_target_q;
+  logic                                 target_match;
+
+  always_ff @(posedge clk) begin
+    if (seq_rx_start) begin
+      sector_target_q <= adapt_rx_target_apply ? adapt_rx_target : profile_target;
+    end
+  end
+
+  assign target_match = stream_used && error_target == sector_target_q;
+
+  a_error_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) factor_valid && !sign_error && $past(
+      target_match, 2
+  ) |-> factor == $past(
+      tr_adapt_error, 3
+  ))
+  else $error("slicer error differs from timing recovery's");
 
 endmodule

@@ -63,6 +63,10 @@ module kr_tr
   localparam int unsigned TRK_DELAY = PI_LATENCY + FE_LATENCY + PD_LATENCY + 1;
   localparam int unsigned KICK_WAIT = TRK_DELAY + 1;
   localparam int unsigned KICK_WAIT_W = $clog2(KICK_WAIT + 1);
+  localparam int unsigned HISTORY = TARGET_TAPS - 1;
+  localparam int unsigned IDEAL_W = VITERBI_IDEAL_W;
+  localparam int unsigned ERROR_W = IDEAL_W + 1;
+  localparam int unsigned START_DEPTH = FE_LATENCY + VITERBI_LATENCY + 1;
 
   typedef struct packed {
     logic [3:0]  acq_kp_shift;
@@ -117,8 +121,19 @@ module kr_tr
   logic [TARGET_TAPS-2:0] viterbi_history;
   logic word_valid;
   logic word_flag;
+  // verilator lint_off UNUSEDSIGNAL
+  // The port takes its decisions from our own copy, which is reset
   logic [LANES-1:0] word_decision;
+  // verilator lint_on UNUSEDSIGNAL
   logic [LANES-1:0][EQ_W-1:0] word_error;
+  logic [START_DEPTH-1:0] start_line_q;
+  logic old_words_q;
+  logic new_word;
+  logic [TARGET_TAPS-1:0][TARGET_W-1:0] adapt_target_q;
+  logic [LANES-1:0] adapt_decision_q;
+  logic [HISTORY+LANES-1:0] adapt_bits;
+  logic [HISTORY-1:0][TARGET_TAPS-1:0] adapt_pattern;
+  logic [HISTORY-1:0][EQ_W-1:0] adapt_error_q;
   logic mm_valid;
   logic mm_flag;
   logic signed [PD_W-1:0] mm_error;
@@ -584,16 +599,79 @@ module kr_tr
     end
   end
 
+  // Words of the last read still in the pipeline at a start are dropped from
+  // the adaptation port. The start marks the raw word on adc_sample, so it
+  // reaches the Viterbi output together with the new read's first word.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_line_q <= '0;
+      old_words_q  <= 1'b0;
+    end else begin
+      start_line_q <= {start_line_q[START_DEPTH-2:0], seq_rx_start};
+      if (seq_rx_start) old_words_q <= 1'b1;
+      else if (start_line_q[START_DEPTH-1]) old_words_q <= 1'b0;
+    end
+  end
+
+  assign new_word = !seq_rx_start && (!old_words_q || start_line_q[START_DEPTH-1]);
+
   // Adaptation outputs, held off while an asperity is flagged
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tr_adapt_valid <= 1'b0;
     end else begin
-      tr_adapt_valid <= viterbi_valid && !flag_line_q[VITERBI_LATENCY-1] && receiving;
+      tr_adapt_valid <= viterbi_valid && !flag_line_q[VITERBI_LATENCY-1] && receiving && new_word;
     end
   end
 
-  assign tr_adapt_decision = word_decision;
-  assign tr_adapt_error    = word_error;
+  // Adaptation error of the first four lanes. The four bits before a word
+  // are taken from the last word on the port, not from the word's own
+  // window, so that the adaptation unit forms the same error from the
+  // decisions it receives. The last four lanes need no earlier bit.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      adapt_target_q <= '0;
+    end else if (ideal_load_q[VITERBI_LATENCY-1]) begin
+      adapt_target_q <= target_q;
+    end
+  end
+
+  assign adapt_bits = {viterbi_decision, adapt_decision_q[LANES-1:LANES-HISTORY]};
+
+  always_comb begin
+    for (int unsigned i = 0; i < HISTORY; i++) begin
+      for (int unsigned m = 0; m < TARGET_TAPS; m++) adapt_pattern[i][m] = adapt_bits[HISTORY+i-m];
+    end
+  end
+
+  function automatic logic [EQ_W-1:0] adapt_error_of(input logic [EQ_W-1:0] sample,
+                                                     input logic [TARGET_TAPS-1:0] bits_of);
+    logic signed [ERROR_W-1:0] ideal;
+    logic signed [ERROR_W-1:0] error;
+    ideal = '0;
+    for (int unsigned m = 0; m < TARGET_TAPS; m++) begin
+      if (bits_of[m]) ideal = ideal + ERROR_W'(signed'(adapt_target_q[m]));
+      else ideal = ideal - ERROR_W'(signed'(adapt_target_q[m]));
+    end
+    error = ERROR_W'(signed'(sample)) - ideal;
+    if (error > ERROR_W'((1 <<< (EQ_W - 1)) - 1)) return EQ_W'((1 <<< (EQ_W - 1)) - 1);
+    if (error < -ERROR_W'(1 <<< (EQ_W - 1))) return EQ_W'(-(1 <<< (EQ_W - 1)));
+    return error[EQ_W-1:0];
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      adapt_decision_q <= '0;
+      adapt_error_q    <= '0;
+    end else if (viterbi_valid) begin
+      adapt_decision_q <= viterbi_decision;
+      for (int unsigned i = 0; i < HISTORY; i++) begin
+        adapt_error_q[i] <= adapt_error_of(sample_line_q[VITERBI_LATENCY-1][i], adapt_pattern[i]);
+      end
+    end
+  end
+
+  assign tr_adapt_decision = adapt_decision_q;
+  assign tr_adapt_error    = {word_error[LANES-1:HISTORY], adapt_error_q};
 
 endmodule

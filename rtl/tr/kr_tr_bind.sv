@@ -1,6 +1,7 @@
 // Checker binding for timing recovery
 bind kr_tr kr_tr_checker #(
-    .KICK_WAIT(KICK_WAIT)
+    .KICK_WAIT  (KICK_WAIT),
+    .START_DEPTH(START_DEPTH)
 ) u_checker (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -11,5 +12,7 @@ bind kr_tr kr_tr_checker #(
     .tr_seq_freq_valid(tr_seq_freq_valid),
     .pull_in          (pull_in),
     .kick             (kick),
-    .error_used       (error_used)
+    .error_used       (error_used),
+    .seq_rx_start     (seq_rx_start),
+    .tr_adapt_valid   (tr_adapt_valid)
 );

@@ -2,7 +2,8 @@
 module kr_tr_checker
   import kr_pkg::*;
 #(
-    parameter int unsigned KICK_WAIT = 35
+    parameter int unsigned KICK_WAIT   = 35,
+    parameter int unsigned START_DEPTH = 26
 ) (
     input logic            clk,
     input logic            rst_n,
@@ -13,7 +14,9 @@ module kr_tr_checker
     input logic            tr_seq_freq_valid,
     input logic            pull_in,
     input logic            kick,
-    input logic            error_used
+    input logic            error_used,
+    input logic            seq_rx_start,
+    input logic            tr_adapt_valid
 );
 
   localparam logic [PI_W-1:0] SLEW_LIMIT = 16;
@@ -58,6 +61,11 @@ module kr_tr_checker
   else $error("half-bit kick outside a fallback pull-in");
   assert property (@(posedge clk) disable iff (!rst_n) kick |=> !error_used [* KICK_WAIT])
   else $error("an error used within %0d cycles of a kick", KICK_WAIT);
+
+  // No word of the last read leaves on the adaptation port after a start
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_rx_start |=> !tr_adapt_valid [* START_DEPTH - 1])
+  else $error("a word of the last read left on the adaptation port after a start");
 
   // One write-back pulse per read
   assert property (@(posedge clk) disable iff (!rst_n) tr_seq_freq_valid |=> !tr_seq_freq_valid)

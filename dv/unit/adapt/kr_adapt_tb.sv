@@ -490,7 +490,8 @@ module kr_adapt_tb #(
     profile.fir_tap <= taps;
     profile.target  <= target;
     tap_loads.push_back('{next_edge(), taps});
-    sector_target = target;
+    // Timing recovery takes the carried target when the unit applies one
+    sector_target = target_apply ? dut.adapt_rx_target : target;
     rx_start <= 1'b1;
     rx_cmd   <= '0;
     @(negedge clk);

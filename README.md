@@ -172,10 +172,9 @@ target. Failing tests are listed with their reasons in
   the 200-sector run was not done.
 - Use case 4 misses: at full rate at 18.7 dB reads start to end DEADLINE after
   about 20 sectors, and an OVERFLOW at read 45 halts the queue
-  (`make uc4 UC4_SNR=18.7`). The short CI version shows one DEADLINE on a
-  sector that the model decodes (`top/sys_full_rate`), and a sector that the
-  model decodes in its third global iteration misses its deadline after two
-  (`top/sys_late_converge`).
+  (`make uc4 UC4_SNR=18.7`). The short CI version (`top/sys_full_rate`)
+  passes, but a sector that the model decodes in its third global iteration
+  misses its deadline after two (`top/sys_late_converge`).
 - The timing loop loses lock on cold reads (no zone frequency known) at every
   operating point on the model (`make tr-lock`), and costs about 15% of
   sectors at the 10% point against sampling at the bit centres
@@ -203,9 +202,6 @@ target. Failing tests are listed with their reasons in
   100.2 ps in earlier runs of the same flow.
 - The preamble strength threshold `acq_detect` is a port tied to 100 at the
   top, not a zone profile field.
-- At full rate the last words of the previous read leave on the timing unit's
-  adaptation port after the next read starts, and the adaptation check that
-  its slicer error equals timing recovery's is not enabled.
 - Use case 6 at the 1% point fails: the LMS on the loop's decisions at 18.5 dB
   drives the taps toward zero (`make uc6`, measured before the reworked loop).
 - Saturated LLRs at the shortened positions are not visible at the ports and
