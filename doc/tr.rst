@@ -357,12 +357,13 @@ error on random data.
 Decisions and errors leave on ``tr_adapt_*`` 14 cycles after their equalized
 word, and ``tr_adapt_valid`` is high for them while a read or replay is active
 and the word is not flagged. The error is ``y[k] - yhat[k]`` saturated to 8
-bits. For the port, the four bits before a word are the last four decisions
-that ``tr_adapt_decision`` carried before it (the decisions of the last word
-out of the Viterbi detector, whether or not it was valid, and 0 after reset),
-not the bits of the word's own window. The adaptation unit then forms exactly
-the same error from the decisions it receives. The Mueller-Muller error keeps
-the bits of the word's own window.
+bits. ``tr_adapt_decision`` changes with every word out of the Viterbi
+detector, also while ``tr_adapt_valid`` is low, holds between words and is 0
+after reset. For the port, the four bits before a word are the last four
+decisions that ``tr_adapt_decision`` carried before it, not the bits of the
+word's own window, so the adaptation unit forms exactly the same error from
+the decisions it receives. The Mueller-Muller error keeps the bits of the
+word's own window.
 
 Words of the last read that are still in the pipeline when ``seq_rx_start``
 arrives leave with ``tr_adapt_valid`` low. The first word that can be valid
