@@ -256,8 +256,8 @@ pipeline:
 
 with ``kp = 4 * 2^-kp_shift`` and ``ki = 4 * 2^-ki_shift``, each error keeping
 the gains it was formed with. ``D`` is the delay from the detected word to the
-word that the present accumulator moves, ``FE_LATENCY + 15 + PI_LATENCY + 1``
-(34 by default). The terms are applied two cycles after ``e_now`` is formed,
+word that the present accumulator moves, ``FE_LATENCY + 17 + PI_LATENCY + 1``
+(36 by default). The terms are applied two cycles after ``e_now`` is formed,
 so the accumulator holds them three cycles after the error. The ``(D + 3) ki``
 part is the frequency correction carried over the delay, which makes the loop
 a phase and frequency tracker of the detected words, and the pending terms
@@ -411,8 +411,8 @@ word's own window.
 
 Words of the last read that are still in the pipeline when ``seq_rx_start``
 arrives leave with ``tr_adapt_valid`` low. The first word that can be valid
-after a start is the new read's word 0, which leaves ``FE_LATENCY + 14``
-cycles after the edge that samples the start (26 by default).
+after a start is the new read's word 0, which leaves ``FE_LATENCY + 15``
+cycles after the edge that samples the start (27 by default).
 
 Lock
 ----
@@ -566,43 +566,45 @@ to 1,023) holds the end of the acquisition. The target ``tr-window``
 =======  ==========  ==============  ==========  ===========  ======  ======
 SNR dB   Offset      Zone frequency  Over 10% T  Worst phase  Median  Worst
 =======  ==========  ==============  ==========  ===========  ======  ======
-17.6     +2,000 ppm  cold            22          10           8.8% T  31.8% T
-17.6     -2,000 ppm  cold            22          9            9.0% T  35.0% T
-18.5     +2,000 ppm  cold            16          8            7.7% T  31.3% T
-18.5     -2,000 ppm  cold            14          6            7.3% T  34.3% T
-18.7     +2,000 ppm  cold            14          5            7.6% T  32.4% T
-18.7     -2,000 ppm  cold            15          7            7.0% T  34.3% T
+17.6     +2,000 ppm  cold            25          12           9.1% T  31.5% T
+17.6     -2,000 ppm  cold            23          10           8.5% T  33.4% T
+18.5     +2,000 ppm  cold            20          10           8.3% T  31.4% T
+18.5     -2,000 ppm  cold            20          9            7.6% T  33.7% T
+18.7     +2,000 ppm  cold            20          9            8.0% T  32.4% T
+18.7     -2,000 ppm  cold            22          9            7.2% T  34.2% T
 17.6     both        known           0           0            1.7% T  5.1% T
 18.5     both        known           0           0            1.6% T  5.0% T
-18.7     both        known           0           0            1.6% T  4.9% T
+18.7     both        known           0           0            1.6% T  5.0% T
 =======  ==========  ==============  ==========  ===========  ======  ======
 
 The cold reads miss the window because of the drift that the preamble
 leaves, about 0.3 codes a word RMS after the fit at these SNRs, which is what
 a least-squares line through 22 angles with 9 to 10 codes of noise each gives.
-The loop coasts on that drift until the first Mueller-Muller errors act, 34
+The loop coasts on that drift until the first Mueller-Muller errors act, 36
 words after their word was sampled (``D``), and by then it has moved the phase
 by about 10 codes. Those errors are noisy and lose their slope past 0.25 T,
-so the pull-in gains that correct the drift quickly also add noise. Other
-pull-in gains did not help. With the fit ending at word ``s + 21``, Kp and Ki
-shifts of 6 and 10 over 256 bits, 6 and 11 over 384, 7 and 12 over 512 and 7
-and 13 over 768 gave 31, 36, 40 and 48 reads of 128 over the limit at
-18.5 dB (``--acq``), against 39 with the defaults. The 22nd fitted word
-lowers the drift error by about 7%. Over 128 reads at each offset limit
-(``--sectors 128``) it brought the reads over the limit from 114, 88 and 71 of
-256 to 91, 63 and 62 at 17.6, 18.5 and 18.7 dB. With the zone frequency known the
-window stays below 5.5% T, so the miss is confined to the first read of a
-zone.
+so the pull-in gains that correct the drift quickly also add noise. With the
+zone frequency known the window stays below 5.5% T, so the miss is confined
+to the first read of a zone.
 
-In scratch runs of the same model (not a make target), setting the
-integrator to the true drift at the end of the fit and tracking with the
+Other pull-in gains did not help. With the fit ending at word ``s + 21`` and
+``D`` of 34, Kp and Ki shifts of 6 and 10 over 256 bits, 6 and 11 over 384, 7
+and 12 over 512 and 7 and 13 over 768 gave 31, 36, 40 and 48 reads of 128
+over the limit at 18.5 dB (``--acq``), against 39 with the defaults. The 22nd
+fitted word lowers the drift error by about 7%. At ``D`` of 34, over 128
+reads at each offset limit (``--sectors 128``), it brought the reads over the
+limit from 114, 88 and 71 of 256 to 91, 63 and 62 at 17.6, 18.5 and 18.7 dB.
+The two cycles that the Mueller-Muller stage has since gained (``D`` of 36)
+raised the counts of the table above from 103 to 130 of 384.
+
+In scratch runs of the same model at ``D`` of 34 (not a make target), setting
+the integrator to the true drift at the end of the fit and tracking with the
 tracking shifts gave 2 of 256 reads over the limit at 18.5 dB, and a front end
 10 cycles shorter (``D`` of 24) lowered the count from 68 to 36 of 256. The
 Mueller-Muller error there has a noise of about 14 codes RMS a word at the
-bit centre and 22 codes at 0.2 T.
-The first window of a cold read therefore needs a shorter path from the
-equalized word to the loop or a better drift estimate than 192 preamble bits
-give, and neither is in this design.
+bit centre and 22 codes at 0.2 T. The first window of a cold read therefore
+needs a shorter path from the equalized word to the loop or a better drift
+estimate than 192 preamble bits give, and neither is in this design.
 
 Decision device
 ~~~~~~~~~~~~~~~

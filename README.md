@@ -130,12 +130,12 @@ coverage run outside CI.
 | Operating points, floating-point model at the bit centres, 200 sectors | 30%, 10%, 1% | 17.6 dB (24.5%), 17.7 dB (7.5%), 18.7 dB (1.0%) | `make operating-points` |
 | Use case 3, RMS timing error over preamble bits 128 to 191, 32 phases at ±0.2%, no noise | below 3% of T | worst 2.27% of T | `make test` (`unit/tr`) |
 | Use case 3, the same on the model with 2% jitter, 64 runs | below 3% of T | 63 of 64, worst 3.33% of T | `make tr-uc3` |
-| Use case 3, RMS timing error through a sector with 2% jitter | below 5% of T | 0.77% to 1.25% of T in the unit testbench; 2.82% (+0.2%) and 2.57% (-0.2%) of T from the worst phase at 18.5 dB at the top level | `make test` (`unit/tr`, `top/sys_track_*`) |
+| Use case 3, RMS timing error through a sector with 2% jitter | below 5% of T | 0.77% to 1.25% of T in the unit testbench; 2.74% (+0.2%) and 2.67% (-0.2%) of T from the worst phase at 18.5 dB at the top level | `make test` (`unit/tr`, `top/sys_track_*`) |
 | Loop lock losses, windowed Viterbi, 2% jitter, ±0.2%, 200 reads per case | none at 10% and 1%, at most 2 at 30% | 0 with the zone frequency known; 67 to 77 (30%, 10%) and 40 to 44 (1%) on cold reads | `make tr-lock` |
 | Use case 1, block failures against the floating-point model on the same samples, 20 reads at 17.6, 17.7 and 18.7 dB | at most 2 more per point | block 20, 20, 2; model 7, 2, 2; a wrong-LBA read rejected at each point | `make uc1 UC1_SNR="17.6 17.7 18.7" UC1_SECTORS=20` |
 | Use case 4, 64 reads at full rate at 18.7 dB with completion backpressure | no OVERFLOW, deadline misses only where the model fails | 64 of 64 OK, no OVERFLOW and no DEADLINE; the model fails 1 | `make uc4 UC4_SNR=18.7` |
 | Use case 5, 1,000-bit asperity in data block 1 at 19.5 dB | decodes, erased | decodes with the erasure count | `make test` (`top/sys_asperity_data`) |
-| Use case 5, SM1 corrupted, SM2 frames | decodes | decodes on SM2 at 18.5 dB | `make test` (`top/sys_sm1_lost`) |
+| Use case 5, SM1 corrupted, SM2 frames | decodes | decodes on SM2 at 18.5 dB; the test is listed for its acquisition window | `make test` (`top/sys_sm1_lost`) |
 | Use case 6, a read failed under a mis-set target recovers on REDECODE of its capture | data as written | recovered, target fixed in the profile or through LMS_TARGET | `make test` (`top/adapt_target_*`) |
 | Use case 6, LMS from the default taps against the Wiener solution, PW50/T 2.8 plant at 30 dB | within 0.5 dB | 2.03 dB above with the default taps, 0.15 dB after the live read, 0.08 dB after two replays | `make test` (`top/adapt_lms_short`) |
 | Mutants killed | all, at most 2 waived | 30 of 30 | `make mutants` |
@@ -185,14 +185,13 @@ target. Failing tests are listed with their reasons in
   clean data block 0, `make tr-pullin`), so the specification states no bound
   (finding R10), and `top/sys_asperity_preamble*`, `top/sys_asperity_sm1_long`
   and `unit/tr_kick` fail.
-- At 18.5 dB the first 1,024-bit window after the preamble of a cold read
-  from the worst phase has 10% to 13% of T at the top level
-  (`top/sys_track_pos`, `top/sys_asperity_preamble_short`), and one cold read
-  has 19% of T in its second window (`top/sys_asperity_preamble`). On the
-  model 14 to 22 of 64 cold reads at each offset limit exceed 10% of T in the
-  first window at 17.6 to 18.7 dB, and none with the zone frequency known
-  (`make tr-window`). The drift that a 192-bit preamble leaves is corrected
-  too late on the 34-cycle tracking path, and no pull-in gain setting tried
+- At 18.5 dB some cold reads from the worst phase lose lock in the windows
+  after the preamble at the top level: 10.4% of T in the first 1,024-bit
+  window (`top/sys_sm1_lost`), and a one-bit slip after bit 3,072
+  (`top/sys_asperity_preamble_short`). On the model 20 to 25 of 64 cold reads
+  at each offset limit exceed 10% of T in the first window at 17.6 to
+  18.7 dB, and none with the zone frequency known (`make tr-window`). The drift that a 192-bit preamble leaves is corrected
+  too late on the 36-cycle tracking path, and no pull-in gain setting tried
   helps. Use case 3 is met only without noise in RTL, and on the model misses
   1 of 64 runs with 2% jitter.
 - Synthesis misses the channel clock in timing recovery: the four-cycle path
