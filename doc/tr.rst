@@ -147,7 +147,9 @@ with the drift against it, settle before preamble bit 128.
 Fit
 ~~~
 
-Words ``s + 1`` to ``s + 21`` are fitted. A word is fitted only if it and the
+Words ``s + 1`` to ``s + 22`` are fitted. Word ``s + 22`` is the last one that
+holds only preamble bits at every gate lead when the start word is the first
+whole preamble word. A word is fitted only if it and the
 next word are not hot, and the first hot word ends the fit. The fit is an
 alpha-beta filter of the media phase with gains from a constant table indexed
 by the count ``n`` of fitted words (1 for word ``s + 1``):
@@ -174,7 +176,7 @@ frequency prior of 16 (codes per word) squared. They are close to the gains of
 a least-squares line through every angle so far, ``2(2n-1)/(n(n+1))`` and
 ``6/(n(n+1))``. With the zone frequency known the frequency is kept and the
 phase is the mean of the angles (``1/n`` and 0). A zone word written back by an
-earlier read is good to about 0.02 codes a word, while a 21-word fit at the
+earlier read is good to about 0.02 codes a word, while a 22-word fit at the
 30% point is only good to about 0.35, so the fit does not touch it. The table
 holds the gains in 1/1024:
 
@@ -202,6 +204,7 @@ n     alpha cold    beta cold    alpha known   beta known
 19    199           16           54            0
 20    190           15           51            0
 21    182           13           49            0
+22    174           12           47            0
 ====  ============  ===========  ============  ===========
 
 Products are rounded half up to 1/4096 codes. The model computes the table
@@ -253,8 +256,8 @@ pipeline:
 
 with ``kp = 4 * 2^-kp_shift`` and ``ki = 4 * 2^-ki_shift``, each error keeping
 the gains it was formed with. ``D`` is the delay from the detected word to the
-word that the present accumulator moves, ``FE_LATENCY + 15 + PI_LATENCY + 1``
-(34 by default). The terms are applied two cycles after ``e_now`` is formed,
+word that the present accumulator moves, ``FE_LATENCY + 17 + PI_LATENCY + 1``
+(36 by default). The terms are applied two cycles after ``e_now`` is formed,
 so the accumulator holds them three cycles after the error. The ``(D + 3) ki``
 part is the frequency correction carried over the delay, which makes the loop
 a phase and frequency tracker of the detected words, and the pending terms
@@ -398,7 +401,18 @@ second, and the third stage adds the two and saturates.
 Decisions and errors leave on ``tr_adapt_*`` 15 cycles after their equalized
 word, and ``tr_adapt_valid`` is high for them while a read or replay is active
 and the word is not flagged. The error is ``y[k] - yhat[k]`` saturated to 8
-bits.
+bits. ``tr_adapt_decision`` changes with every word out of the Viterbi
+detector, also while ``tr_adapt_valid`` is low, holds between words and is 0
+after reset. For the port, the four bits before a word are the last four
+decisions that ``tr_adapt_decision`` carried before it, not the bits of the
+word's own window, so the adaptation unit forms exactly the same error from
+the decisions it receives. The Mueller-Muller error keeps the bits of the
+word's own window.
+
+Words of the last read that are still in the pipeline when ``seq_rx_start``
+arrives leave with ``tr_adapt_valid`` low. The first word that can be valid
+after a start is the new read's word 0, which leaves ``FE_LATENCY + 15``
+cycles after the edge that samples the start (27 by default).
 
 Lock
 ----
@@ -476,7 +490,10 @@ Assertions
 
 ``kr_tr_checker`` asserts that ``pi_code`` never moves by more than 16 codes
 in a cycle, counting the wrap, that it holds while the loop is idle or in a
-replay, and that it is never unknown.
+replay, and that it is never unknown. It also asserts that no word of the last read leaves
+with ``tr_adapt_valid`` high after ``seq_rx_start``. The adaptation unit's
+checker asserts that its slicer error equals ``tr_adapt_error`` for every word
+it uses while its error target is the sector's target.
 
 Results
 -------
@@ -536,6 +553,58 @@ others miss it in up to 4 of 64 runs (worst 3.89% T at a lead of 10 bits).
 Through a sector with 2% jitter and no noise, from starting phases 0, 0.25,
 0.5 and 0.75 T at both offsets, the RMS error over bits 192 to 37,711 is
 0.71% to 0.78% T (``test_tracking_through_a_sector``).
+
+First lock window
+~~~~~~~~~~~~~~~~~
+
+The lock rule's first 1,024-sample window after the preamble (record bits 192
+to 1,023) holds the end of the acquisition. The target ``tr-window``
+(``dv/model/timing_study.py window``) runs 64 reads at each offset limit with
+2% jitter, half of them from the worst starting phase (-0.495 T at +2,000 ppm,
+0.495 T at -2,000 ppm) and half from random phases:
+
+=======  ==========  ==============  ==========  ===========  ======  ======
+SNR dB   Offset      Zone frequency  Over 10% T  Worst phase  Median  Worst
+=======  ==========  ==============  ==========  ===========  ======  ======
+17.6     +2,000 ppm  cold            25          12           9.1% T  31.5% T
+17.6     -2,000 ppm  cold            23          10           8.5% T  33.4% T
+18.5     +2,000 ppm  cold            20          10           8.3% T  31.4% T
+18.5     -2,000 ppm  cold            20          9            7.6% T  33.7% T
+18.7     +2,000 ppm  cold            20          9            8.0% T  32.4% T
+18.7     -2,000 ppm  cold            22          9            7.2% T  34.2% T
+17.6     both        known           0           0            1.7% T  5.1% T
+18.5     both        known           0           0            1.6% T  5.0% T
+18.7     both        known           0           0            1.6% T  5.0% T
+=======  ==========  ==============  ==========  ===========  ======  ======
+
+The cold reads miss the window because of the drift that the preamble
+leaves, about 0.3 codes a word RMS after the fit at these SNRs, which is what
+a least-squares line through 22 angles with 9 to 10 codes of noise each gives.
+The loop coasts on that drift until the first Mueller-Muller errors act, 36
+words after their word was sampled (``D``), and by then it has moved the phase
+by about 10 codes. Those errors are noisy and lose their slope past 0.25 T,
+so the pull-in gains that correct the drift quickly also add noise. With the
+zone frequency known the window stays below 5.5% T, so the miss is confined
+to the first read of a zone.
+
+Other pull-in gains did not help. With the fit ending at word ``s + 21`` and
+``D`` of 34, Kp and Ki shifts of 6 and 10 over 256 bits, 6 and 11 over 384, 7
+and 12 over 512 and 7 and 13 over 768 gave 31, 36, 40 and 48 reads of 128
+over the limit at 18.5 dB (``--acq``), against 39 with the defaults. The 22nd
+fitted word lowers the drift error by about 7%. At ``D`` of 34, over 128
+reads at each offset limit (``--sectors 128``), it brought the reads over the
+limit from 114, 88 and 71 of 256 to 91, 63 and 62 at 17.6, 18.5 and 18.7 dB.
+The two cycles that the Mueller-Muller stage has since gained (``D`` of 36)
+raised the counts of the table above from 103 to 130 of 384.
+
+In scratch runs of the same model at ``D`` of 34 (not a make target), setting
+the integrator to the true drift at the end of the fit and tracking with the
+tracking shifts gave 2 of 256 reads over the limit at 18.5 dB, and a front end
+10 cycles shorter (``D`` of 24) lowered the count from 68 to 36 of 256. The
+Mueller-Muller error there has a noise of about 14 codes RMS a word at the
+bit centre and 22 codes at 0.2 T. The first window of a cold read therefore
+needs a shorter path from the equalized word to the loop or a better drift
+estimate than 192 preamble bits give, and neither is in this design.
 
 Decision device
 ~~~~~~~~~~~~~~~
@@ -599,7 +668,11 @@ SNRs, and one read in five to one in three loses lock while the loop pulls in,
 most of them in the first 2,000 bits and 2 to 11 of 200 by a cycle slip. A
 larger or smaller pull-in gain did not help (Ki shift 8 made the loop unstable,
 longer steps raised the error over the first 1,200 bits). The cold rows are
-the first read of a zone after power-up or after KNOWN was cleared.
+the first read of a zone after power-up or after KNOWN was cleared. The table was
+measured with the fit over 21 words. With 22, 50 cold reads at 17.6 dB at
+each offset limit lost lock 21 times at -2,000 ppm and 18 at +2,000 ppm
+(``timing_study.py lock --snr 17.6 --sectors 50``), against 23 and 16 with
+21 words, so the longer fit does not help cold reads.
 
 The target ``tr-lock`` also writes how often the unit's lock monitor agrees
 with the rule. With the zone frequency known it never tripped on the 1,200
