@@ -83,6 +83,7 @@ class ReadResult:
     erasures: int = 0
     rounds: list = field(default_factory=list)
     inline_hard: np.ndarray = field(default=None, repr=False)
+    codeword: np.ndarray = field(default=None, repr=False)
 
     @property
     def name(self):
@@ -264,6 +265,7 @@ class ReadModel:
             result.local_iters += decoded.iterations
             result.rounds.append(decoded.iterations)
             if decoded.converged:
+                result.codeword = (decoded.posterior.reshape(-1) < 0).astype(np.uint8)
                 result.status, user = check_payload(decoded.hard, lba, key)
                 if result.status == OK:
                     result.data = user

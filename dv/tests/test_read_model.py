@@ -90,6 +90,9 @@ def test_wrong_lba_is_rejected(tables, reader, profile):
     result = reader.read(play(bits, codes), profile, other, KEY)
     assert result.status in (read_model.CRC_FAIL, read_model.TAG_MISMATCH)
     assert result.data is None
+    # The word itself decodes as written; only the seed of the other LBA makes the CRC fail
+    written = codec.WriteModel(tables).codeword(user, lba, KEY)
+    assert np.array_equal(result.codeword, np.asarray(written).reshape(-1))
 
 
 def test_tag_mismatch_with_matching_seed(tables, reader, profile):

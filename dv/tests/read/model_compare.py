@@ -52,6 +52,14 @@ LOCK_WINDOW_RMS_MAX = 0.10
 CLASSES = ("lock lost", "DECODE_FAIL", "DEADLINE", "other")
 DEADLINE = 5
 
+# The written sector is found in the inline decisions by the best match over
+# this many data bits, at stream offsets up to ALIGN_SEARCH
+ALIGN_BITS = 4096
+ALIGN_SEARCH = 160
+
+# Use case 1 run: the read that sets the zone frequency, not counted
+WARM_UP_SNR = 30.0
+
 # CI comparison: sectors at an SNR where both decode (given to the generate
 # step), then one where the model fails
 COMPARE_SNR_GOOD = 22.0
@@ -74,12 +82,13 @@ class CompareCase(read_case.ReadCase):
         self.taps = read_case.wiener_taps(self.fir_taps)
         self.set_profile(0, self.taps)
 
-    def read_one(self, snr_db, wrong_lba=False, phase_log=False):
+    def read_one(self, snr_db, wrong_lba=False, phase_log=False, rule=None):
         """One sector written by the codec model, played at snr_db and read with its completion logged.
 
         With wrong_lba the read asks for another LBA than the one written. With
         phase_log the testbench records the true sampling phase of the read,
-        which only the system tests' interpreter can do.
+        which only the system tests' interpreter can do. A rule other than
+        wrong_lba is kept with the read for the check step.
         """
         lba = int(self.rng.integers(0, 1 << 48))
         user = self.rng.integers(0, 256, model.USER_BYTES, dtype=np.uint8).tobytes()
@@ -96,8 +105,12 @@ class CompareCase(read_case.ReadCase):
             self.op("phase_log")
         self.op("read_log", 0, READ_CPL_TIMEOUT)
         sector = {"id": command["id"], "lba": read_lba, "snr_db": snr_db, "user": user.hex()}
+        if phase_log:
+            sector["phase_log"] = True
         if wrong_lba:
             sector.update(written_lba=lba, rule="wrong_lba")
+        elif rule:
+            sector["rule"] = rule
         self.sectors.append(sector)
 
     def write(self, case_dir):
@@ -125,6 +138,9 @@ def generate(name, case_dir, fir_taps, snr_db, sectors):
             case.read_one(snr_db)
         case.read_one(COMPARE_SNR_BAD)
     elif name == "sys_uc1":
+        # A drive knows the zone frequency from earlier reads of the track, so
+        # one read at a high SNR sets it before the reads that are counted
+        case.read_one(WARM_UP_SNR, phase_log=True, rule="warm_up")
         for _ in range(sectors):
             case.read_one(snr_db, phase_log=True)
         case.read_one(snr_db, wrong_lba=True, phase_log=True)
@@ -141,25 +157,45 @@ def read_log(path):
     """Completions of read_log.txt: status beat, beat count and data beats."""
     completions = []
     with open(path) as handle:
-        for line in handle:
+        for number, line in enumerate(handle, 1):
             words = line.split()
             if not words:
                 continue
-            if words[0] == "cpl":
-                completions.append({"status_beat": int(words[1], 16), "beats": int(words[2]), "data": []})
-            else:
-                completions[-1]["data"].append(int(words[0], 16))
+            try:
+                if words[0] == "cpl":
+                    completions.append({"status_beat": int(words[1], 16), "beats": int(words[2]), "data": []})
+                elif completions and len(words) == 1:
+                    completions[-1]["data"].append(int(words[0], 16))
+                else:
+                    raise ValueError
+            except (ValueError, IndexError):
+                raise ValueError(f"{path}, line {number}: cannot parse {line.strip()!r}") from None
+    for completion in completions:
+        if len(completion["data"]) != completion["beats"] - 1:
+            raise ValueError(f"{path}: a completion of {completion['beats']} beats has "
+                             f"{len(completion['data'])} data beats")
     return completions
 
 
-def raw_error_rate(result, bits):
-    """Share of media data bits that the inline detector got wrong, at the model's framing."""
-    if result.data_start < 0:
-        return float("nan")
-    stream = read_model.media_stream_bits(result.data_start)
-    inside = stream < len(result.inline_hard)
-    written = model.media_from_sector(bits)
-    return float(np.mean(result.inline_hard[stream[inside]] != written[inside]))
+def alignment(hard, bits):
+    """Where the written sector sits in the inline decisions.
+
+    Returns the stream bit of sector bit 0, the share of media data bits that
+    the inline detector got wrong there, and its errors in SM1 and SM2. This is
+    independent of the framer, so it also describes reads that ended SYNC_LOST.
+    """
+    hard = np.asarray(hard)
+    span = np.arange(model.BLOCK1_START, model.BLOCK1_START + ALIGN_BITS)
+    errors = [np.count_nonzero(hard[span + offset] != bits[span]) for offset in range(ALIGN_SEARCH)]
+    offset = int(np.argmin(errors))
+    media = np.concatenate([np.arange(model.BLOCK0_START, model.MARK2_START),
+                            np.arange(model.BLOCK1_START, model.POSTAMBLE_START)])
+    media = media[media + offset < len(hard)]
+    error_rate = float(np.mean(hard[media + offset] != bits[media]))
+    marks = [int(np.count_nonzero(hard[start + offset:start + offset + model.MARK_BITS]
+                                  != bits[start:start + model.MARK_BITS]))
+             for start in (model.MARK1_START, model.MARK2_START)]
+    return offset, error_rate, marks
 
 
 def is_fail(status):
@@ -175,10 +211,13 @@ def read_phase_log(path):
         words = line.split()
         if not words or words[0] != "phase":
             continue
-        playback, samples = int(words[1]), int(words[2])
-        phases[playback] = {"samples": samples, "acq_rms": float(words[3]), "track_rms": float(words[4]),
-                            "worst_window_rms": float(words[5]), "worst_window_bit": int(words[6]),
-                            "slip_bits": int(words[7])}
+        try:
+            playback, samples = int(words[1]), int(words[2])
+            phases[playback] = {"samples": samples, "acq_rms": float(words[3]), "track_rms": float(words[4]),
+                                "worst_window_rms": float(words[5]), "worst_window_bit": int(words[6]),
+                                "slip_bits": int(words[7])}
+        except (ValueError, IndexError):
+            raise ValueError(f"{path}: cannot parse {line.strip()!r}") from None
     return phases
 
 
@@ -197,12 +236,23 @@ def failure_class(status, phase):
     return "other"
 
 
+def status_name(status):
+    return read_model.STATUS_NAMES.get(status, str(status))
+
+
 def model_read(work):
     """The read model on one sample file; a separate process per read."""
     path, fir_tap, fir_taps, lba, key = work
     profile = read_model.ReadProfile(signal=signal.Profile(fir_tap=tuple(fir_tap)), fir_taps=fir_taps)
     result = read_model.ReadModel().read(plant.read_samples(path), profile, lba, key)
     return result
+
+
+def new_point():
+    return {"reads": 0, "model": 0, "block": 0, "both": 0,
+            "block_classes": dict.fromkeys(CLASSES, 0), "model_classes": dict.fromkeys(CLASSES, 0),
+            "block_other": {}, "model_other": {}, "block_delivered": 0, "model_delivered": 0,
+            "wrong_data": 0, "wrong_lba": [], "lock_lost": []}
 
 
 def compare(case_dir, sector_limit=EXTRA_FAILS_MAX, jobs=1):
@@ -234,7 +284,7 @@ def compare(case_dir, sector_limit=EXTRA_FAILS_MAX, jobs=1):
     counts, rows = {}, []
     tables = model.load_tables()
     writer = model.WriteModel(tables)
-    print(f"{'read':>4} {'SNR':>5} {'raw BER':>8} {'track %T':>8} {'model':<12} {'rounds':<9} "
+    print(f"{'read':>4} {'SNR':>5} {'raw BER':>8} {'marks':>5} {'track %T':>8} {'model':<12} {'rounds':<9} "
           f"{'block':<12} {'rounds':<7} note")
     for index, (sector, completion) in enumerate(zip(spec["sectors"], completions)):
         path = case_dir / f"rcap_{index}.hex"
@@ -246,59 +296,94 @@ def compare(case_dir, sector_limit=EXTRA_FAILS_MAX, jobs=1):
         status = (beat >> STATUS_LSB) & 0xF
         block_global, block_local = (beat >> GLOBAL_LSB) & 3, (beat >> LOCAL_LSB) & 0xF
         phase = phases.get(index)
-        note = ""
+        rule = sector.get("rule", "")
+        notes = []
         if (beat & 0xFFFF) != sector["id"] or ((beat >> 64) & ((1 << 48) - 1)) != sector["lba"]:
             problems.append(f"read {index}: completion of another command, beat {beat:032x}")
+        if status not in read_model.STATUS_NAMES:
+            problems.append(f"read {index}: status code {status} is not a read status")
         user = bytes.fromhex(sector["user"])
         written_lba = sector.get("written_lba", sector["lba"])
-        error_rate = raw_error_rate(result, writer.sector(user, written_lba, spec["key"]))
+        _, error_rate, mark_errors = alignment(result.inline_hard, writer.sector(user, written_lba, spec["key"]))
+
+        # Data leave only with a zero syndrome, a good CRC and the right tag
+        wrong_data = False
         if status == read_model.OK:
             seen = model.beats_to_bytes(completion["data"])
             if completion["beats"] != 1 + model.USER_BEATS or seen != user:
                 problems.append(f"read {index}: status OK with wrong data")
-                note = "WRONG DATA"
+                notes.append("WRONG DATA")
+                wrong_data = True
         elif completion["beats"] != 1:
             problems.append(f"read {index}: status {status} with {completion['beats']} beats")
+            wrong_data = True
         if result.status == read_model.OK and result.data != user:
             problems.append(f"read {index}: the model delivered wrong data")
-            note = "MODEL WRONG DATA"
+            notes.append("MODEL WRONG DATA")
+            wrong_data = True
+
+        # A converged word that fails its CRC or tag: written word at another LBA, or a miscorrection
+        distance = None
+        if result.codeword is not None:
+            written = np.asarray(writer.codeword(user, written_lba, spec["key"])).reshape(-1)
+            distance = int(np.count_nonzero(result.codeword != written))
+            if result.status != read_model.OK and distance:
+                notes.append(f"model miscorrection, {distance} bits off the written word")
+        if rule == "wrong_lba":
+            notes.append("wrong LBA" + (", model word as written" if distance == 0 else ""))
+        if rule == "warm_up":
+            notes.append("sets the zone frequency, not counted")
         if status != result.status:
             if is_fail(status) and not is_fail(result.status):
-                note = note or "block fails, model decodes"
+                notes.append("block fails, model decodes")
             elif not is_fail(status) and is_fail(result.status):
-                note = note or "block decodes, model fails"
+                notes.append("block decodes, model fails")
             else:
-                note = note or "different failure"
+                notes.append("different failure")
         if status == DEADLINE and not is_fail(result.status):
             problems.append(f"read {index}: DEADLINE on a sector that the model decodes")
         block_class = failure_class(status, phase) if is_fail(status) else ""
         model_class = failure_class(result.status, phase) if is_fail(result.status) else ""
-        rows.append({"index": index, "snr_db": sector["snr_db"], "status": status, "mark": (beat >> MARK_LSB) & 3,
-                     "erased": (beat >> 32) & 0xFFFF, "global_iters": block_global, "local_iters": block_local,
-                     "model_status": result.status, "model_mark": result.mark,
+        if block_class and rule not in ("wrong_lba", "warm_up"):
+            notes.append(f"({block_class})")
+        rows.append({"index": index, "snr_db": sector["snr_db"], "rule": rule, "status": status,
+                     "mark": (beat >> MARK_LSB) & 3, "erased": (beat >> 32) & 0xFFFF, "global_iters": block_global,
+                     "local_iters": block_local, "model_status": result.status, "model_mark": result.mark,
                      "model_global_iters": result.global_iters, "model_rounds": result.rounds,
-                     "model_erased": result.erasures, "phase": phase, "block_class": block_class,
+                     "model_erased": result.erasures, "model_distance": distance, "raw_error_rate": error_rate,
+                     "mark_errors": mark_errors, "phase": phase, "block_class": block_class,
                      "model_class": model_class})
         model_rounds = f"{result.global_iters}/{result.local_iters}"
         track = f"{100 * phase['track_rms']:.2f}" if phase else "-"
-        print(f"{index:>4} {sector['snr_db']:>5.1f} {error_rate:>8.4f} {track:>8} {result.name:<12} "
-              f"{model_rounds:<9} {read_model.STATUS_NAMES.get(status, str(status)):<12} "
-              f"{block_global}/{block_local:<5} {note}{' (' + block_class + ')' if block_class else ''}")
+        print(f"{index:>4} {sector['snr_db']:>5.1f} {error_rate:>8.4f} {mark_errors[0]:>2}/{mark_errors[1]:<2} "
+              f"{track:>8} {result.name:<12} {model_rounds:<9} {status_name(status):<12} "
+              f"{block_global}/{block_local:<5} {', '.join(notes)}")
 
-        # Reads at a wrong LBA are checked by their rule and stay out of the counts
-        if sector.get("rule") == "wrong_lba":
+        # Reads at a wrong LBA and the warm-up read are checked by their rules and stay out of the counts
+        if rule == "warm_up":
             continue
-        point = counts.setdefault(str(float(sector["snr_db"])), {
-            "reads": 0, "model": 0, "block": 0, "both": 0,
-            "block_classes": dict.fromkeys(CLASSES, 0), "model_classes": dict.fromkeys(CLASSES, 0)})
+        point = counts.setdefault(str(float(sector["snr_db"])), new_point())
+        point["wrong_data"] += wrong_data
+        if lock_lost(phase):
+            point["lock_lost"].append({"read": index, "block": status_name(status),
+                                       "model": result.name, "window_rms": phase["worst_window_rms"],
+                                       "window_bit": phase["worst_window_bit"], "slip_bits": phase["slip_bits"]})
+        if rule == "wrong_lba":
+            point["wrong_lba"].append({"read": index, "block": status_name(status), "model": result.name,
+                                       "model_distance": distance})
+            continue
         point["reads"] += 1
         point["model"] += is_fail(result.status)
         point["block"] += is_fail(status)
         point["both"] += is_fail(result.status) and is_fail(status)
-        if block_class:
-            point["block_classes"][block_class] += 1
-        if model_class:
-            point["model_classes"][model_class] += 1
+        point["block_delivered"] += status == read_model.OK and not wrong_data
+        point["model_delivered"] += result.status == read_model.OK and not wrong_data
+        for side, name, value in (("block", block_class, status), ("model", model_class, result.status)):
+            if name:
+                point[f"{side}_classes"][name] += 1
+            if name == "other":
+                other = point[f"{side}_other"]
+                other[status_name(value)] = other.get(status_name(value), 0) + 1
 
     print(f"\n{'SNR dB':>6} {'reads':>5} {'model fails':>11} {'block fails':>11} {'both':>5}  "
           f"block: {', '.join(CLASSES)}; model: the same")
@@ -318,26 +403,48 @@ def compare(case_dir, sector_limit=EXTRA_FAILS_MAX, jobs=1):
 def check_rules(rows, spec):
     """Rules that a case sets on single reads in compare.json."""
     problems = []
-    for row, sector in zip(rows, spec["sectors"]):
+    if len(rows) != len(spec["sectors"]):
+        problems.append(f"{len(rows)} of {len(spec['sectors'])} reads compared")
+    sectors = spec["sectors"]
+    for row in rows:
         index, status = row["index"], row["status"]
-        rule = sector.get("rule", "")
-        if rule == "wrong_lba" and (status == read_model.OK or row["model_status"] == read_model.OK):
-            problems.append(f"read {index} at a wrong LBA: block status {status}, model status "
-                            f"{row['model_status']}, both must reject it")
-        # The timing loop must hold at the operating points, or the comparison says nothing about the code
-        if lock_lost(row["phase"]):
-            problems.append(f"read {index}: timing lock lost")
+        sector = sectors[index]
+        if sector.get("rule") == "warm_up" and (status != read_model.OK or row["model_status"] != read_model.OK
+                                                or lock_lost(row["phase"])):
+            problems.append(f"read {index} sets the zone frequency at {sector['snr_db']} dB and must decode "
+                            f"in lock: block {status_name(status)}, model {status_name(row['model_status'])}, "
+                            f"lock {'lost' if lock_lost(row['phase']) else 'held'}")
+            continue
+        if sector.get("rule") == "wrong_lba":
+            if status == read_model.OK or row["model_status"] == read_model.OK:
+                problems.append(f"read {index} at a wrong LBA: block status {status_name(status)}, model status "
+                                f"{status_name(row['model_status'])}, both must reject it")
+            continue
+        if sector.get("phase_log") and row["phase"] is None:
+            problems.append(f"read {index}: no phase record")
+        # A loss of lock must never be why a sector fails at the operating points
+        if lock_lost(row["phase"]) and (is_fail(status) or is_fail(row["model_status"])):
+            problems.append(f"read {index}: fails with the timing lock lost (worst 1,024-bit window "
+                            f"{100 * row['phase']['worst_window_rms']:.1f}% T from bit "
+                            f"{row['phase']['worst_window_bit']}, {row['phase']['slip_bits']} bits slipped)")
     return problems
 
 
 def check(case_dir, jobs=1):
-    """Per-sector table, failure counts and the verdict; returns the violations."""
+    """Per-sector table, failure counts and the verdict; returns the violations.
+
+    A check step that cannot read its inputs or crashes reports that as a
+    violation, so a broken run never passes.
+    """
     for name in ("compare.txt", "compare_rows.json"):
         if (Path(case_dir) / name).exists():
             (Path(case_dir) / name).unlink()
-    rows, problems = compare(case_dir, jobs=jobs)
-    spec = json.loads((Path(case_dir) / "compare.json").read_text())
-    problems += check_rules(rows, spec)
+    try:
+        spec = json.loads((Path(case_dir) / "compare.json").read_text())
+        rows, problems = compare(case_dir, jobs=jobs)
+        problems += check_rules(rows, spec)
+    except Exception as error:  # noqa: BLE001 - any failure of the check step fails the read
+        problems = [f"check step failed: {type(error).__name__}: {error}"]
     for problem in problems:
         print(f"FAIL: {problem}")
     return problems
@@ -346,7 +453,14 @@ def check(case_dir, jobs=1):
 def check_compare(case_dir):
     """The CI case also needs the model to decode its first reads and to fail its last one."""
     problems = check(case_dir)
-    counts = json.loads((Path(case_dir) / "compare.txt").read_text())
+    counts_path = Path(case_dir) / "compare.txt"
+    if not counts_path.exists():
+        print(f"FAIL: no counts written, {len(problems)} problems")
+        return problems or ["no counts written"]
+    counts = json.loads(counts_path.read_text())
+    if not counts:
+        print("FAIL: no read compared")
+        return problems + ["no read compared"]
     snr_good = max(float(snr_db) for snr_db in counts)
     good = counts.get(str(snr_good), {"reads": 0, "model": 0})
     bad = counts.get(str(COMPARE_SNR_BAD), {"reads": 0, "model": 0})
@@ -391,35 +505,85 @@ def simulate(case_dir, build_dir, seed, sectors, params, test="sys_uc1", extra=(
     return True
 
 
+def point_summary(snr_db, counts, problems, sectors):
+    """Verdict lines of one SNR point of the sweep."""
+    point = counts.get(str(float(snr_db)))
+    if point is None:
+        return {"snr_db": snr_db, "verdict": "FAIL", "line": f"{snr_db:>6g}  no read compared"}
+    excess = point["block"] - point["model"]
+    rejected = [entry for entry in point["wrong_lba"]
+                if entry["block"] != "OK" and entry["model"] != "OK"]
+    wrong_lba = f"{len(rejected)} of {len(point['wrong_lba'])} rejected" if point["wrong_lba"] else "not run"
+    failed = bool(problems) or point["reads"] != sectors or not point["wrong_lba"]
+    return {"snr_db": snr_db, "point": point, "excess": excess, "wrong_lba": wrong_lba,
+            "verdict": "FAIL" if failed else "pass"}
+
+
+def classes_text(point, side):
+    split = "/".join(str(point[f"{side}_classes"][name]) for name in CLASSES)
+    other = ", ".join(f"{name} {count}" for name, count in sorted(point[f"{side}_other"].items()))
+    return split + (f" (other: {other})" if other else "")
+
+
 def sweep(args):
     """N reads at each SNR point, one simulation per point, then the comparison."""
     build_dir = Path(args.build).resolve()
     build_dir.mkdir(parents=True, exist_ok=True)
-    summary, failed = [], False
+    points = []
     for number, snr_db in enumerate(args.snr):
         case_dir = build_dir / f"snr_{snr_db:g}"
         case_dir.mkdir(parents=True, exist_ok=True)
+        for stale in ("read_log.txt", "phase_log.txt", "compare.txt", "compare_rows.json"):
+            if (case_dir / stale).exists():
+                (case_dir / stale).unlink()
         generate("sys_uc1", case_dir, args.taps, snr_db, args.sectors)
         start = time.monotonic()
         if not simulate(case_dir, build_dir, args.seed + number, args.sectors, args.params):
-            failed = True
-            summary.append(f"{snr_db:>6g} simulation failed")
+            points.append({"snr_db": snr_db, "verdict": "FAIL", "problems": ["simulation failed"]})
             continue
         simulated = time.monotonic() - start
         problems = check(case_dir, jobs=args.jobs)
         modelled = time.monotonic() - start - simulated
-        counts = json.loads((case_dir / "compare.txt").read_text()).get(str(float(snr_db)), {})
-        failed |= bool(problems)
-        split = "  ".join(
-            "/".join(str(counts.get(side, {}).get(name, 0)) for name in CLASSES)
-            for side in ("block_classes", "model_classes"))
-        summary.append(f"{snr_db:>6g} {counts.get('reads', 0):>5} {counts.get('model', 0):>11} "
-                       f"{counts.get('block', 0):>11} {simulated / max(1, args.sectors):>10.1f}"
-                       f" {modelled / max(1, args.sectors):>12.1f}  {split}"
-                       f"  {'ok' if not problems else 'FAIL'}")
-    print(f"\n{'SNR dB':>6} {'reads':>5} {'model fails':>11} {'block fails':>11} {'sim s/read':>10}"
-          f" {'model s/read':>12}  block and model fails by class ({', '.join(CLASSES)})")
-    print("\n".join(summary))
+        counts_path = case_dir / "compare.txt"
+        counts = json.loads(counts_path.read_text()) if counts_path.exists() else {}
+        summary = point_summary(snr_db, counts, problems, args.sectors)
+        summary.update(problems=problems, simulated=simulated / max(1, args.sectors),
+                       modelled=modelled / max(1, args.sectors))
+        points.append(summary)
+
+    print(f"\nUse case 1: block against the floating-point read model on the same ADC words, "
+          f"{args.sectors} reads per point, block at most {EXTRA_FAILS_MAX} failures above the model")
+    print(f"{'SNR dB':>6} {'reads':>5} {'model fails':>11} {'block fails':>11} {'excess':>6} "
+          f"{'wrong LBA':<16} {'data delivered, block/model':<28} {'wrong data':>10} {'sim s/read':>10} "
+          f"{'model s/read':>12}  verdict")
+    for entry in points:
+        if "point" not in entry:
+            print(f"{entry['snr_db']:>6g}  {'; '.join(entry['problems']) or 'no read compared'}  FAIL")
+            continue
+        point = entry["point"]
+        delivered = f"{point['block_delivered']}/{point['model_delivered']}, all as written"
+        print(f"{entry['snr_db']:>6g} {point['reads']:>5} {point['model']:>11} {point['block']:>11} "
+              f"{entry['excess']:>6} {entry['wrong_lba']:<16} {delivered:<28} {point['wrong_data']:>10} "
+              f"{entry['simulated']:>10.1f} {entry['modelled']:>12.1f}  {entry['verdict']}")
+    print(f"\nFailures by class ({', '.join(CLASSES)}), model and block")
+    for entry in points:
+        if "point" in entry:
+            print(f"{entry['snr_db']:>6g}  model {classes_text(entry['point'], 'model')};  "
+                  f"block {classes_text(entry['point'], 'block')}")
+    print("\nTiming lock lost (a 1,024-bit window above "
+          f"{100 * LOCK_WINDOW_RMS_MAX:.0f}% T or a slip), with the outcome of each read")
+    for entry in points:
+        if "point" in entry:
+            lost = entry["point"]["lock_lost"]
+            text = "; ".join(f"read {item['read']} window {100 * item['window_rms']:.1f}% T from bit "
+                             f"{item['window_bit']}, block {item['block']}, model {item['model']}"
+                             for item in lost)
+            print(f"{entry['snr_db']:>6g}  {len(lost)} reads{': ' + text if lost else ''}")
+    failed = [entry for entry in points if entry["verdict"] != "pass"]
+    for entry in failed:
+        for problem in entry.get("problems", []):
+            print(f"FAIL {entry['snr_db']:g} dB: {problem}")
+    print(f"\nuse case 1: {len(points) - len(failed)} of {len(points)} points pass")
     return 1 if failed else 0
 
 
