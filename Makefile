@@ -170,8 +170,10 @@ mixed-long:
 	  --build $(BUILD)/mixed-long --jobs $(JOBS)
 
 # Use case 1 outside CI: UC1_SECTORS reads at each of the three SNR points in
-# UC1_SNR, one simulation per point, each read compared with the floating-point
-# read model on the ADC words that the block took
+# UC1_SNR (by default those of make operating-points), one simulation per
+# point, each read compared with the floating-point read model on the ADC
+# words that the block took
+UC1_SNR ?= $(shell awk '!/^\#/ { print $$2 }' $(BUILD)/operating_points.txt 2>/dev/null)
 UC1_SECTORS ?= 200
 UC1_SEED ?= 1
 # Model reads run in parallel in the check steps of the long runs
@@ -179,7 +181,7 @@ MODEL_JOBS ?= 2
 
 .PHONY: uc1
 uc1:
-	@test -n "$(UC1_SNR)" || { echo 'uc1: give three SNR points, as in make uc1 UC1_SNR="16.5 17 17.5"'; exit 1; }
+	@test -n "$(UC1_SNR)" || { echo 'uc1: run make operating-points or give three SNR points, as in make uc1 UC1_SNR="16.5 17 17.5"'; exit 1; }
 	$(PYTHON) dv/tests/read/model_compare.py sweep --snr $(UC1_SNR) --sectors $(UC1_SECTORS) \
 	  --seed $(UC1_SEED) --build $(BUILD)/uc1 --jobs $(MODEL_JOBS)
 
@@ -206,14 +208,21 @@ uc6:
 	$(PYTHON) dv/tests/adapt/adapt_case.py uc6 --snr $(UC6_SNR) --passes $(UC6_PASSES) --build $(BUILD)/uc6
 
 # Timing-recovery figures on the floating-point model, outside CI. The
-# operating points (SNRs where about 30%, 10% and 1% of 200 sectors fail with
-# the samples at the bit centres) feed the lock and pull-in studies.
+# operating points (SNRs where about 30%, 10% and 1% of 200 sectors fail on the
+# read model through its own timing loop) feed use case 1 and the lock and
+# pull-in studies. OP_SNR measures the SNRs given instead of searching.
+# operating-points-centres samples at the bit centres instead.
 FIGURE_JOBS ?= 4
 TR_DEVICES ?= viterbi:8,8 slicer
 
-.PHONY: operating-points tr-uc3 tr-lock tr-decode tr-pullin
+.PHONY: operating-points operating-points-centres tr-uc3 tr-lock tr-decode tr-pullin
 operating-points:
-	$(PYTHON) dv/model/operating_points.py --jobs $(FIGURE_JOBS) --out $(BUILD)/operating_points.txt
+	$(PYTHON) dv/model/operating_points.py --jobs $(FIGURE_JOBS) --out $(BUILD)/operating_points.txt \
+	  $(if $(OP_SNR),--snr $(OP_SNR))
+
+operating-points-centres:
+	$(PYTHON) dv/model/operating_points.py --centres --jobs $(FIGURE_JOBS) \
+	  --out $(BUILD)/operating_points_centres.txt
 
 tr-uc3:
 	$(PYTHON) dv/model/timing_study.py uc3

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Sector failure rate of the floating-point read model against SNR, sampled at the bit centres."""
+"""Sector failure rate of the floating-point read model against SNR, through its own timing loop or
+sampled at the bit centres."""
 
 import argparse
 import math
@@ -16,6 +17,7 @@ import kr_model as codec  # noqa: E402
 import kr_plant_model as plant  # noqa: E402
 import kr_read_model as read_model  # noqa: E402
 import kr_signal_model as signal_model  # noqa: E402
+import timing_study  # noqa: E402
 
 KEY = 0x0123_4567_89AB_CDEF
 TARGET_RATES = (0.30, 0.10, 0.01)
@@ -23,6 +25,8 @@ TARGET_RATES = (0.30, 0.10, 0.01)
 IDLE_WORDS = 1
 # The testbench's plant takes the SNR in tenths of a dB
 SNR_STEP = 0.1
+# Sectors per timing-loop batch; the loop runs a batch side by side
+LOOP_CHUNK = 10
 
 _worker = {}
 
@@ -35,33 +39,83 @@ def _setup():
     _worker["profile"] = read_model.ReadProfile(signal=equalized)
 
 
-def sector_words(tables, snr_db, seed, number):
-    """ADC words of sector `number`, written by the codec model and played at the bit centres."""
+def written_sector(tables, seed, number):
+    """User data, LBA, NRZ bits, precompensation codes and plant seed of sector `number`."""
     rng = np.random.default_rng([seed, number])
     user = rng.integers(0, 256, codec.USER_BYTES, dtype=np.uint8).tobytes()
     lba = int(rng.integers(0, 1 << 48))
     bits, codes = codec.write_sector(user, lba, KEY, [0] * 16, tables)
-    config = plant.PlantConfig(awgn_on=1, snr_db=snr_db, seed=int(rng.integers(1, 1 << 31)))
+    return user, lba, bits, codes, int(rng.integers(1, 1 << 31))
+
+
+def sector_words(tables, snr_db, seed, number):
+    """ADC words of sector `number`, written by the codec model and played at the bit centres."""
+    user, lba, bits, codes, plant_seed = written_sector(tables, seed, number)
+    config = plant.PlantConfig(awgn_on=1, snr_db=snr_db, seed=plant_seed)
     source = plant.Plant(config)
     source.load(bits, codes)
     words = source.play(read_model.RECORD_WORDS + 16).words
     return np.concatenate([np.zeros((IDLE_WORDS, read_model.LANES)), words]), user, lba
 
 
-def read_one(job):
-    snr_db, seed, number = job
+def loop_words(tables, snr_db, seed, numbers):
+    """ADC words of a batch of sectors sampled through the model's timing loop, and the loop's
+    lock-loss flags.
+
+    The plant is the one of the use case 1 run (AWGN only, starting phase 0, no
+    frequency offset), and the loop starts from a zone frequency written back
+    by an earlier read, as every read after the first of a zone does.
+    """
+    sectors = [written_sector(tables, seed, number) for number in numbers]
+    count = len(sectors)
+    sampler = signal_model.Sampler(np.array([entry[2] for entry in sectors]),
+                                   np.array([entry[3] for entry in sectors]),
+                                   config=plant.PlantConfig(awgn_on=1, snr_db=snr_db),
+                                   start_phase=np.zeros(count), freq_ppm=np.zeros(count),
+                                   cycles=read_model.RECORD_WORDS + 16,
+                                   seeds=np.array([entry[4] for entry in sectors]))
+    zone = timing_study.zone_frequency(0.0, np.random.default_rng([seed, numbers[0], 7]), count)
+    result = signal_model.run_loop(sampler, _worker["profile"].signal, zone_frequency=zone)
+    lost, _, _ = result.lock_lost()
+    idle = np.zeros((IDLE_WORDS, read_model.LANES))
+    return [(np.concatenate([idle, result.words[index]]), entry[0], entry[1])
+            for index, entry in enumerate(sectors)], lost
+
+
+def read_chunk(job):
+    """Outcome of each sector of a chunk: failed, status and lock lost (False at the bit centres)."""
+    snr_db, seed, numbers, loop = job
     if not _worker:
         _setup()
-    words, user, lba = sector_words(_worker["tables"], snr_db, seed, number)
-    result = _worker["reader"].read(words, _worker["profile"], lba, KEY)
-    if result.status == read_model.OK and result.data != user:
-        raise RuntimeError(f"sector {number} at {snr_db} dB: the model delivered wrong data")
-    return result.status != read_model.OK
+    if loop:
+        reads, lost = loop_words(_worker["tables"], snr_db, seed, numbers)
+    else:
+        reads = [sector_words(_worker["tables"], snr_db, seed, number) for number in numbers]
+        lost = np.zeros(len(numbers), dtype=bool)
+    outcomes = []
+    for number, (words, user, lba), lock_lost in zip(numbers, reads, lost):
+        result = _worker["reader"].read(words, _worker["profile"], lba, KEY)
+        if result.status == read_model.OK and result.data != user:
+            raise RuntimeError(f"sector {number} at {snr_db} dB: the model delivered wrong data")
+        outcomes.append((result.status != read_model.OK, result.status, bool(lock_lost)))
+    return outcomes
 
 
-def failures(pool, snr_db, sectors, seed):
-    jobs = [(snr_db, seed, number) for number in range(sectors)]
-    return sum(pool.map(read_one, jobs, chunksize=4))
+def failures(pool, snr_db, sectors, seed, loop, tally=None):
+    """Failed sectors of `sectors` at snr_db; per-status counts and lock losses go into tally."""
+    size = LOOP_CHUNK if loop else 4
+    jobs = [(snr_db, seed, list(range(first, min(first + size, sectors))), loop)
+            for first in range(0, sectors, size)]
+    failed = 0
+    tally = {} if tally is None else tally
+    for outcomes in pool.map(read_chunk, jobs):
+        for fail, status, lock_lost in outcomes:
+            failed += fail
+            if fail:
+                name = read_model.STATUS_NAMES.get(status, str(status))
+                tally[name] = tally.get(name, 0) + 1
+            tally["lock lost"] = tally.get("lock lost", 0) + lock_lost
+    return failed
 
 
 def probit(rate):
@@ -89,34 +143,72 @@ def interpolate(points, rate):
     return ordered[-1][0]
 
 
-def write_points(path, rows):
+def write_points(path, rows, loop):
+    sampling = "through the model's timing loop" if loop else "at the bit centres"
     with open(path, "w") as out:
-        out.write("# failure rate | SNR dB (plant, AWGN at the bit centres) | sectors | failures\n")
+        out.write(f"# failure rate | SNR dB (plant, AWGN, sampled {sampling}) | sectors | failures\n")
         for rate, snr_db, sectors, failed in rows:
             out.write(f"{rate:.2f} {snr_db:.1f} {sectors} {failed}\n")
 
 
+def tally_text(tally):
+    return ", ".join(f"{name} {count}" for name, count in sorted(tally.items()) if count)
+
+
+def measure(pool, args, loop, start):
+    """Failures at given SNRs; each target rate takes the SNR whose count comes closest to it."""
+    measured = {}
+    for snr_db in args.snr:
+        tally = {}
+        measured[snr_db] = (failures(pool, snr_db, args.sectors, args.seed, loop, tally), tally)
+        print(f"{snr_db:5.1f} dB: {measured[snr_db][0]} of {args.sectors} fail ({tally_text(tally) or 'none'}) "
+              f"({time.monotonic() - start:.0f} s)", flush=True)
+    rows = []
+    for rate in TARGET_RATES:
+        snr_db = min(measured, key=lambda value: abs(math.log((measured[value][0] + 0.5) / (rate * args.sectors))))
+        rows.append((rate, snr_db, args.sectors, measured[snr_db][0]))
+    write_points(args.out, rows, loop)
+    print(f"\n{'SNR dB':>6} {'sectors':>7} {'failures':>8} {'rate':>6}  failures by status, lock losses")
+    for snr_db, (failed, tally) in sorted(measured.items()):
+        print(f"{snr_db:6.1f} {args.sectors:7d} {failed:8d} {100 * failed / args.sectors:5.1f}%  "
+              f"{tally_text(tally) or '-'}")
+    print(f"nearest to 30%, 10% and 1%: {', '.join(f'{row[1]:.1f} dB' for row in rows)}, written to {args.out}")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--grid", type=float, nargs="+", default=[16.5, 17.0, 17.5, 18.0, 18.5, 19.0],
-                        help="SNR points of the first pass, in dB")
+    parser.add_argument("--grid", type=float, nargs="+", help="SNR points of the first pass, in dB")
     parser.add_argument("--grid-sectors", type=int, default=40)
     parser.add_argument("--sectors", type=int, default=200, help="sectors at each operating point")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--refine", type=int, default=2, help="0.1 dB steps tried around each target")
+    parser.add_argument("--centres", action="store_true",
+                        help="sample at the bit centres instead of through the model's timing loop")
+    parser.add_argument("--snr", type=float, nargs="+",
+                        help="measure these SNRs with --sectors each instead of searching the points")
     parser.add_argument("--out", default="build/operating_points.txt")
     args = parser.parse_args()
+    loop = not args.centres
+    if args.grid is None:
+        args.grid = [17.5, 17.8, 18.2, 18.7, 19.2] if loop else [16.5, 17.0, 17.5, 18.0, 18.5, 19.0]
 
     os.makedirs(os.path.dirname(os.path.abspath(args.out)), exist_ok=True)
+    print(f"read model sampled {'through its timing loop' if loop else 'at the bit centres'}", flush=True)
     start = time.monotonic()
+    tallies = {}
     with ProcessPoolExecutor(args.jobs) as pool:
+        if args.snr:
+            return measure(pool, args, loop, start)
+
         # Coarse waterfall
         grid = {}
         for snr_db in args.grid:
-            failed = failures(pool, snr_db, args.grid_sectors, args.seed + 1000)
+            tally = {}
+            failed = failures(pool, snr_db, args.grid_sectors, args.seed + 1000, loop, tally)
             grid[snr_db] = failed / args.grid_sectors
-            print(f"grid {snr_db:5.1f} dB: {failed} of {args.grid_sectors} fail "
+            print(f"grid {snr_db:5.1f} dB: {failed} of {args.grid_sectors} fail ({tally_text(tally) or 'none'}) "
                   f"({time.monotonic() - start:.0f} s)", flush=True)
 
         # Each target at the interpolated SNR on the testbench's 0.1 dB grid, then one step
@@ -128,9 +220,11 @@ def main():
             best = None
             for _ in range(1 + args.refine):
                 if snr_db not in full:
-                    full[snr_db] = failures(pool, snr_db, args.sectors, args.seed)
-                    print(f"target {100 * rate:4.0f}%: {snr_db:.1f} dB, {full[snr_db]} of "
-                          f"{args.sectors} fail ({time.monotonic() - start:.0f} s)", flush=True)
+                    tallies[snr_db] = {}
+                    full[snr_db] = failures(pool, snr_db, args.sectors, args.seed, loop, tallies[snr_db])
+                    print(f"target {100 * rate:4.0f}%: {snr_db:.1f} dB, {full[snr_db]} of {args.sectors} fail "
+                          f"({tally_text(tallies[snr_db]) or 'none'}) ({time.monotonic() - start:.0f} s)",
+                          flush=True)
                 miss = abs(math.log((full[snr_db] + 0.5) / (rate * args.sectors)))
                 if best is not None and miss >= best[0]:
                     break
@@ -138,11 +232,12 @@ def main():
                 step = SNR_STEP if full[snr_db] > rate * args.sectors else -SNR_STEP
                 snr_db = round(snr_db + step, 1)
             rows.append((rate, best[1], args.sectors, full[best[1]]))
-            write_points(args.out, rows)
+            write_points(args.out, rows, loop)
 
-    print(f"\n{'target':>6} {'SNR dB':>6} {'sectors':>7} {'failures':>8} {'rate':>6}")
+    print(f"\n{'target':>6} {'SNR dB':>6} {'sectors':>7} {'failures':>8} {'rate':>6}  failures by status, lock losses")
     for rate, snr_db, sectors, failed in rows:
-        print(f"{100 * rate:5.0f}% {snr_db:6.1f} {sectors:7d} {failed:8d} {100 * failed / sectors:5.1f}%")
+        print(f"{100 * rate:5.0f}% {snr_db:6.1f} {sectors:7d} {failed:8d} {100 * failed / sectors:5.1f}%  "
+              f"{tally_text(tallies[snr_db]) or '-'}")
     print(f"written to {args.out}")
     return 0
 
