@@ -599,7 +599,7 @@ def main():
     test = sub.add_parser("check")
     test.add_argument("case_dir")
     run = sub.add_parser("sweep")
-    run.add_argument("--snr", type=float, nargs=3, required=True, help="three SNR points in dB")
+    run.add_argument("--snr", type=float, nargs="+", required=True, help="SNR points in dB, three for the use case")
     run.add_argument("--sectors", type=int, default=200)
     run.add_argument("--build", required=True)
     run.add_argument("--seed", type=int, default=1)
