@@ -561,7 +561,8 @@ def sweep(args):
             print(f"{entry['snr_db']:>6g}  {'; '.join(entry['problems']) or 'no read compared'}  FAIL")
             continue
         point = entry["point"]
-        delivered = f"{point['block_delivered']}/{point['model_delivered']}, all as written"
+        delivered = f"{point['block_delivered']}/{point['model_delivered']}" + (
+            ", all as written" if point["wrong_data"] == 0 else ", WRONG DATA")
         print(f"{entry['snr_db']:>6g} {point['reads']:>5} {point['model']:>11} {point['block']:>11} "
               f"{entry['excess']:>6} {entry['wrong_lba']:<16} {delivered:<28} {point['wrong_data']:>10} "
               f"{entry['simulated']:>10.1f} {entry['modelled']:>12.1f}  {entry['verdict']}")
