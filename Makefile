@@ -234,3 +234,35 @@ tr-pullin:
 	@test -s $(BUILD)/operating_points.txt || { echo "tr-pullin: run make operating-points first"; exit 1; }
 	$(PYTHON) dv/model/timing_study.py pullin --points $(BUILD)/operating_points.txt --sectors 20 \
 	  --stretches 512 768 1152 --jobs $(FIGURE_JOBS)
+
+# Formal proofs at small sizes, outside CI. Each prints its result and depth.
+FORMAL_PROOFS := kr_seq_queue
+FORMAL_TIMEOUT ?= 600
+
+.PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
+formal:
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix formal-,$(FORMAL_PROOFS)) > /dev/null 2>&1; \
+	status=0; \
+	for proof in $(FORMAL_PROOFS); do \
+	  dir=$(BUILD)/formal/$$proof; \
+	  result=$$(cat $$dir/result 2>/dev/null || echo "NOT RUN"); \
+	  mode=$$(sed -n 's/^mode *//p' dv/formal/$$proof.sby); \
+	  depth=$$(sed -n 's/^depth *//p' dv/formal/$$proof.sby); \
+	  engine=$$(sed -n '/^\[engines\]/{n;p;}' dv/formal/$$proof.sby); \
+	  case "$$mode $$engine" in \
+	    "prove abc pdr") kind="unbounded (pdr)";; \
+	    prove*) kind="unbounded (k-induction, depth $${depth:-20})";; \
+	    *) kind="bounded, depth $${depth:-20}";; \
+	  esac; \
+	  printf '%-16s %-8s %s\n' $$proof "$$result" "$$kind"; \
+	  test "$$result" = PASS || status=1; \
+	done; \
+	exit $$status
+
+$(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
+	@rm -rf $(BUILD)/formal/$* && mkdir -p $(BUILD)/formal/$*
+	@(cd dv/formal && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) sby -f -d $(abspath $(BUILD))/formal/$* $*.sby) \
+	  > $(BUILD)/formal/$*.log 2>&1; \
+	result=$$(sed -n 's/.*DONE (\([A-Z]*\), rc=.*/\1/p' $(BUILD)/formal/$*.log | tail -n 1); \
+	echo "$${result:-TIMEOUT}" > $(BUILD)/formal/$*/result; \
+	test "$$result" = PASS
