@@ -95,6 +95,8 @@ altogether. Its load data is ignored, it is never read in an iteration, its
 hard decisions are 0 and its extrinsic output is 0. This gives the same result
 as loading the most positive LLR and keeping it there, without relying on
 saturation to hold it.
+The checker asserts that the posterior of circulant 171 is never read and
+never written by an update.
 
 Iterations
 ~~~~~~~~~~
@@ -130,11 +132,11 @@ Quantity                          Bits         Range
 ================================  ===========  ==============================================
 Channel LLR ``L``                 ``W``        ``-LMAX`` to ``LMAX``, ``LMAX = 2^(W-1) - 1``
 Posterior ``P``, message ``Q``    ``W + 2``    ``-PMAX`` to ``PMAX``, ``PMAX = 2^(W+1) - 1``
-Check message magnitude           ``W + 1``    0 to ``PMAX - (PMAX >> 2)``
+Check message magnitude           ``W + 1``    0 to ``(3 * PMAX) >> 2``
 Extrinsic ``E``                   ``W``        ``-LMAX`` to ``LMAX``
 ================================  ===========  ==============================================
 
-For ``W = 6`` these are 31, 127 and 96. ``satP(x)`` clips an integer to
+For ``W = 6`` these are 31, 127 and 95. ``satP(x)`` clips an integer to
 ``[-PMAX, PMAX]`` and ``satL(x)`` to ``[-LMAX, LMAX]``. Every sum below is
 formed exactly and then clipped.
 
@@ -153,8 +155,8 @@ in iteration 1:
 
 1. For every column ``c`` in ``N(j)``: ``Q_c = satP(P_v - R_old_c)``, the
    sign bit ``s_c = 1`` if ``Q_c < 0`` else 0, and the normalized magnitude
-   ``m_c = |Q_c| - (|Q_c| >> 2)``. This is 0.75 times ``|Q_c|`` rounded up,
-   so a magnitude of 1, 2 or 3 passes unchanged and 4 becomes 3.
+   ``m_c = (3 * |Q_c|) >> 2``. This is 0.75 times ``|Q_c|`` rounded down,
+   so magnitudes 1, 2, 3 and 4 become 0, 1, 2 and 3.
 2. ``min1`` is the smallest ``m_c``, ``k`` is a column where it occurs, and
    ``min2`` is the smallest ``m_c`` over the columns other than ``k``.
    ``S`` is the XOR of all ``s_c``.
@@ -169,9 +171,21 @@ not matter either, because then ``min2 = min1``. Normalizing each ``|Q_c|``
 before taking the minima is the same as normalizing the minima, since the
 map is monotonic.
 
+The normalization rounds down on purpose. A magnitude of 1 then sends no
+message at all and other small magnitudes lose up to one more step than the
+factor 0.75 alone takes, which acts like a small offset on top of the scale.
+Rounding up or to the nearest value passes the smallest magnitudes at full
+weight, and on the read channel's LLRs the chain of the bit-exact detector and
+decoder then fails far more sectors than the floating-point model (section
+Results). The price is slower convergence, both where most sectors decode
+and where most checks hold a channel LLR of magnitude 1. With ``W = 5``,
+magnitudes drawn evenly from 1 to 15 and 150 weak wrong-sign bits, a round
+needs five or six iterations where the floating-point decoder needs three or
+four.
+
 A new message is negative for ``S xor s_c = 1`` even when its magnitude is 0,
 and then ``R_new_c = 0`` all the same. Example for ``W = 6``: ``P_v = 40`` and
-``R_old = -70`` give ``Q = satP(110) = 110`` and ``m = 110 - 27 = 83``. If
+``R_old = -70`` give ``Q = satP(110) = 110`` and ``m = 330 >> 2 = 82``. If
 another column of the check holds ``min1 = 9``, this column gets magnitude
 9. With ``S = 1`` and ``s_c = 0`` the new message is ``-9``, and
 ``P_v = 101``.
@@ -196,7 +210,11 @@ whole iteration and every check was satisfied when its layer was visited.
 The test is made after every iteration, the last one included. A round whose
 last layer changes a hard decision does not converge in that iteration even
 if the new hard decisions happen to form a codeword. ``ldpc_sched_iters`` is
-``n`` on convergence and ``K`` otherwise.
+``n`` on convergence and ``K`` otherwise. The checker forms each layer's parity
+from the hard decisions as the layer reads them, apart from the decoder's own
+tracking, and asserts that a round which converges after iteration ``n`` had
+all 24 layers of that iteration checked with zero parity and no changed
+decision.
 
 Note that an input of all zero LLRs (a fully erased sector) converges in
 iteration 1 to the all-zero word, because every posterior stays 0 and 0
@@ -363,3 +381,39 @@ Failed round, ``K = 1``, with export      513            1,011
 Failed round, ``K = 4``, with export      1,665          3,315
 Abort to busy low, longest seen           25             41
 ========================================  =============  =============
+
+The fixed-point loss was measured with ``make codec-study``. Each sector is
+written by the codec model, played through the plant at the bit centres and
+equalized by the floating-point front end. The floating-point read model
+decodes the equalized samples, and so does the chain of the bit-exact detector
+and decoder models after the samples are rounded to 8 bits, with three global
+iterations of four local ones in both. The table gives the sectors that fail
+out of 200 at the three points of use case 1, and the global iterations run
+over the 200 (``make codec-study CODEC_SECTORS=200 CODEC_RULES=down``). Every
+width failed the same sectors with the same iteration counts.
+
+=========  =================  =================  ====================
+SNR        Floating point     Rounded down,      Global iterations,
+           fails              ``W`` = 5, 6, 7    floating point and
+                                                 rounded down
+=========  =================  =================  ====================
+17.6 dB    49                 38, 38, 38         554 and 560
+17.7 dB    15                 12, 12, 12         514 and 539
+18.7 dB    2                  0, 0, 0            207 and 255
+=========  =================  =================  ====================
+
+Rounding down costs iterations where most sectors decode. At 18.7 dB it runs
+about a fifth more global iterations than the floating-point model, while
+rounding up and rounding to nearest run about as many (65 and 64 against 63
+on the first 60 sectors at ``W = 6``, measured by ``codec_study.py --snr 18.7
+--sectors 60 --rules up down nearest --widths 6``). Rounding up failed 60, 58 and 0 of the
+first 60 sectors at the three points, at every width, where the floating-point
+model failed 15, 4 and 0 (``make codec-study``).
+
+Rounding to the nearest value, and rounding with one fraction bit on the
+posteriors and messages, were only screened on the first 8 sectors at
+17.7 dB (``codec_study.py --snr 17.7 --sectors 8`` with every rule). There the
+floating-point model failed 1, rounding down 0, rounding down with a
+magnitude of 1 kept at 1 failed 3, rounding to nearest 7, and one fraction bit
+2 when rounded down and 4 when rounded to nearest. A fraction bit would also
+widen the posteriors past ``W + 2`` bits.
