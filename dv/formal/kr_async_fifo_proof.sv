@@ -12,7 +12,7 @@ module kr_async_fifo_proof #(
     input logic track_pick
 );
 
-  localparam int unsigned COUNT_W = $clog2(DEPTH) + 3;
+  localparam int unsigned COUNT_W = $clog2(DEPTH) + 2;
 
   logic wr_rst_n = 1'b0;
   logic rd_rst_n = 1'b0;

@@ -1,0 +1,16 @@
+[options]
+mode bmc
+depth 14
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang kr_pkg.sv kr_sched_grant.sv kr_sched_jobs.sv kr_sched_jobs_proof.sv --top kr_sched_jobs_proof
+prep -top kr_sched_jobs_proof
+
+[files]
+../../rtl/pkg/kr_pkg.sv
+../../rtl/sched/kr_sched_grant.sv
+../../rtl/sched/kr_sched_jobs.sv
+kr_sched_jobs_proof.sv

@@ -1,0 +1,268 @@
+// Proof harness for slot ownership in the scheduler's job records
+// Every input of the job records is free. Each slot must have at most one
+// holding job, the slot table must agree with the job records, and the
+// decoder and the global bank may touch only a slot that the table gives them.
+module kr_sched_jobs_proof
+  import kr_pkg::*;
+#(
+    parameter  int unsigned JOBS  = 8,
+    localparam int unsigned JOB_W = $clog2(JOBS)
+) (
+  input logic clk,
+  input logic rst_n,
+  input logic sector_pulse,
+   input rx_cmd_t rx_cmd_fields,
+    input logic start_request,
+  input profile_t seq_rx_profile,
+  input logic seq_sched_cpl_ready,
+  input logic fe_eq_valid,
+  input logic [LANES-1:0] fe_eq_erasure,
+  input logic sync_sched_done,
+  input mark_e sync_sched_mark,
+  input logic ilv_sched_rx_done,
+  input logic ilv_sched_gdet_done,
+  input logic ldpc_sched_busy,
+  input logic ldpc_ilv_load_req,
+  input logic ldpc_sched_done,
+  input logic [2:0] ldpc_sched_iters,
+  input logic ldpc_sched_hd_valid,
+  input logic [RBUF_W-1:0] bind_rbuf,
+  input logic [$clog2(RESULT_BUFFERS+1)-1:0] free_count,
+  input logic check_done,
+  input logic [JOB_W-1:0] check_job,
+  input status_e check_status
+);
+
+  logic    seq_rx_start;
+  rx_cmd_t seq_rx_cmd;
+
+  logic sched_seq_admit;
+  logic [SLOT_W-1:0] sched_seq_slot;
+  logic rx_seq_busy;
+  logic sched_seq_cpl_valid;
+  rd_cpl_t sched_seq_cpl;
+  logic sched_ilv_gdet_start;
+  logic [SLOT_W-1:0] sched_ilv_gdet_slot;
+  logic sched_ilv_gdet_abort;
+  logic [SLOT_W-1:0] sched_ilv_ldpc_slot;
+  logic sched_ilv_ldpc_export;
+  logic [TARGET_TAPS-1:0][TARGET_W-1:0] sched_gdet_target;
+  logic [7:0] sched_gdet_llr_scale;
+  logic sched_ldpc_start;
+  logic [2:0] sched_ldpc_local_iters;
+  logic sched_ldpc_abort;
+  logic dec_live;
+  logic [JOB_W-1:0] dec_job;
+  logic [LFSR_W-1:0] dec_seed;
+  logic [TAG_W-1:0] dec_tag;
+  logic cpl_take;
+  logic cpl_has_rbuf;
+  logic cpl_ok;
+  logic [RBUF_W-1:0] cpl_rbuf;
+
+  kr_sched_jobs #(
+      .JOBS(JOBS)
+  ) u_jobs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sector_pulse(sector_pulse),
+      .sched_seq_admit(sched_seq_admit),
+      .sched_seq_slot(sched_seq_slot),
+      .seq_rx_start(seq_rx_start),
+      .seq_rx_cmd(seq_rx_cmd),
+      .seq_rx_profile(seq_rx_profile),
+      .rx_seq_busy(rx_seq_busy),
+      .sched_seq_cpl_valid(sched_seq_cpl_valid),
+      .seq_sched_cpl_ready(seq_sched_cpl_ready),
+      .sched_seq_cpl(sched_seq_cpl),
+      .fe_eq_valid(fe_eq_valid),
+      .fe_eq_erasure(fe_eq_erasure),
+      .sync_sched_done(sync_sched_done),
+      .sync_sched_mark(sync_sched_mark),
+      .ilv_sched_rx_done(ilv_sched_rx_done),
+      .ilv_sched_gdet_done(ilv_sched_gdet_done),
+      .sched_ilv_gdet_start(sched_ilv_gdet_start),
+      .sched_ilv_gdet_slot(sched_ilv_gdet_slot),
+      .sched_ilv_gdet_abort(sched_ilv_gdet_abort),
+      .sched_ilv_ldpc_slot(sched_ilv_ldpc_slot),
+      .sched_ilv_ldpc_export(sched_ilv_ldpc_export),
+      .sched_gdet_target(sched_gdet_target),
+      .sched_gdet_llr_scale(sched_gdet_llr_scale),
+      .sched_ldpc_start(sched_ldpc_start),
+      .sched_ldpc_local_iters(sched_ldpc_local_iters),
+      .sched_ldpc_abort(sched_ldpc_abort),
+      .ldpc_sched_busy(ldpc_sched_busy),
+      .ldpc_ilv_load_req(ldpc_ilv_load_req),
+      .ldpc_sched_done(ldpc_sched_done),
+      .ldpc_sched_iters(ldpc_sched_iters),
+      .ldpc_sched_hd_valid(ldpc_sched_hd_valid),
+      .dec_live(dec_live),
+      .dec_job(dec_job),
+      .dec_seed(dec_seed),
+      .dec_tag(dec_tag),
+      .bind_rbuf(bind_rbuf),
+      .free_count(free_count),
+      .check_done(check_done),
+      .check_job(check_job),
+      .check_status(check_status),
+      .cpl_take(cpl_take),
+      .cpl_has_rbuf(cpl_has_rbuf),
+      .cpl_ok(cpl_ok),
+      .cpl_rbuf(cpl_rbuf)
+  );
+
+  // Sequencer side: a read or replay start is decided while the scheduler
+  // admits, and reaches the records a cycle later with the offered slot
+  logic    start_now;
+
+  assign start_now = start_request && sched_seq_admit && !seq_rx_start;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_rx_start <= 1'b0;
+      seq_rx_cmd <= '0;
+    end else begin
+      seq_rx_start <= start_now;
+      if (start_now) begin
+        seq_rx_cmd <= rx_cmd_fields;
+        seq_rx_cmd.slot <= sched_seq_slot;
+      end
+    end
+  end
+
+  // Decoder side: after a start it loads the slot in one unbroken stretch,
+  // and gives hard decisions and its done only after the load
+  typedef enum logic [1:0] {
+    DECODER_IDLE,
+    DECODER_ARMED,
+    DECODER_LOAD,
+    DECODER_RUN
+  } decoder_e;
+
+  decoder_e decoder_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decoder_q <= DECODER_IDLE;
+    end else if (sched_ldpc_abort) begin
+      decoder_q <= DECODER_IDLE;
+    end else if (sched_ldpc_start) begin
+      decoder_q <= DECODER_ARMED;
+    end else begin
+      unique case (decoder_q)
+        DECODER_ARMED: begin
+          if (ldpc_ilv_load_req) begin
+            decoder_q <= DECODER_LOAD;
+          end
+        end
+        DECODER_LOAD: begin
+          if (!ldpc_ilv_load_req) begin
+            decoder_q <= DECODER_RUN;
+          end
+        end
+        DECODER_RUN: begin
+          if (ldpc_sched_done) begin
+            decoder_q <= DECODER_IDLE;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  always_comb begin
+    if ((decoder_q == DECODER_IDLE) || (decoder_q == DECODER_RUN)) begin
+      assume (!ldpc_ilv_load_req);
+    end
+    if (decoder_q != DECODER_RUN) begin
+      assume (!ldpc_sched_done);
+      assume (!ldpc_sched_hd_valid);
+    end
+  end
+
+  // Global bank side: a done only for a pass that was started
+  logic pass_running_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_running_q <= 1'b0;
+    end else if (sched_ilv_gdet_start) begin
+      pass_running_q <= 1'b1;
+    end else if (sched_ilv_gdet_abort || ilv_sched_gdet_done) begin
+      pass_running_q <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    if (!pass_running_q) begin
+      assume (!ilv_sched_gdet_done);
+    end
+  end
+
+  // Reset in the first cycle only
+  logic first_q = 1'b1;
+
+  always_ff @(posedge clk) begin
+    first_q <= 1'b0;
+  end
+
+  always_comb begin
+    assume (rst_n == !first_q);
+  end
+
+  // State codes of the job and slot records
+  localparam logic [3:0] JOB_RX = 4'd1;
+  localparam logic [3:0] JOB_WAIT_DEC = 4'd2;
+  localparam logic [3:0] JOB_DEC = 4'd3;
+  localparam logic [3:0] JOB_WAIT_DET = 4'd4;
+  localparam logic [3:0] JOB_DET = 4'd5;
+  localparam logic [3:0] JOB_LAST_LOAD = 4'd6;
+  localparam logic [2:0] SLOT_FREE = 3'd0;
+  localparam logic [2:0] SLOT_RECEIVER = 3'd1;
+  localparam logic [2:0] SLOT_HELD = 3'd2;
+  localparam logic [2:0] SLOT_DECODER = 3'd3;
+  localparam logic [2:0] SLOT_PASS = 3'd4;
+
+  // Slot holders by job, and the owner that the job records imply
+  logic [SLOTS-1:0][JOBS-1:0] slot_holders;
+  logic [SLOTS-1:0][2:0] record_owner;
+  logic [SLOTS-1:0] record_known;
+
+  always_comb begin
+    slot_holders = '0;
+    record_owner = '0;
+    record_known = '1;
+    for (int j = 0; j < JOBS; j++) begin
+      if (u_jobs.holds_slot[j]) begin
+        slot_holders[u_jobs.job_slot[j]][j] = 1'b1;
+        unique case (4'(u_jobs.state_q[j]))
+          JOB_RX: record_owner[u_jobs.job_slot[j]] = SLOT_RECEIVER;
+          JOB_WAIT_DEC, JOB_WAIT_DET: record_owner[u_jobs.job_slot[j]] = SLOT_HELD;
+          JOB_DEC, JOB_LAST_LOAD: record_owner[u_jobs.job_slot[j]] = SLOT_DECODER;
+          JOB_DET: record_owner[u_jobs.job_slot[j]] = SLOT_PASS;
+          default: record_known[u_jobs.job_slot[j]] = 1'b0;
+        endcase
+      end
+    end
+  end
+
+  // Properties
+  always_comb begin
+    if (rst_n) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        assert ((slot_holders[s] & (slot_holders[s] - 1'b1)) == '0);
+        assert (record_known[s] && (3'(u_jobs.slot_owner_q[s]) == record_owner[s]));
+      end
+      if (u_jobs.dec_live_q && ldpc_ilv_load_req) begin
+        assert (3'(u_jobs.slot_owner_q[sched_ilv_ldpc_slot]) == SLOT_DECODER);
+      end
+      if (u_jobs.det_live_q) begin
+        assert (3'(u_jobs.slot_owner_q[sched_ilv_gdet_slot]) == SLOT_PASS);
+      end
+      if (seq_rx_start) begin
+        assert (3'(u_jobs.slot_owner_q[seq_rx_cmd.slot]) == SLOT_FREE);
+      end
+    end
+  end
+
+endmodule
