@@ -246,7 +246,7 @@ tr-pullin:
 	  --stretches 512 768 1152 --jobs $(FIGURE_JOBS)
 
 # Formal proofs at small sizes, outside CI. Each prints its result and depth.
-FORMAL_PROOFS := kr_seq_queue kr_async_fifo kr_sched_jobs
+FORMAL_PROOFS := kr_seq_queue kr_async_fifo kr_sched_jobs kr_det_acs
 FORMAL_TIMEOUT ?= 300
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))

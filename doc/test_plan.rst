@@ -752,3 +752,89 @@ Lines miss the 90% target and branches meet it. The coverage configuration
 still excludes only the testbench and its models, so functions that
 elaboration evaluates, such as those of the write formatter and the front
 end's tables, count as missed lines. No exclusion of design code was added.
+
+Formal proofs
+-------------
+
+``make formal`` runs one SymbiYosys proof per harness in ``dv/formal``, in
+parallel, and prints one line per proof with its result and its depth. It
+fails if any proof fails or does not finish within five minutes. It is not
+part of CI yet. Each harness drives the block from free inputs, restricted
+only by the block's stated contract with its neighbours, and states each
+property as an immediate assertion. The same property is written as
+concurrent SVA in the unit's bound checker, which runs in every simulation.
+
+=====================  ==========================================  ==================  ===========================
+Proof                  Property                                    Method              Checker assertion
+=====================  ==========================================  ==================  ===========================
+``kr_seq_queue``       Every allocated descriptor retires exactly  k-induction,        ``a_retire_in_order``,
+                       once, in allocation order. The queue has    unbounded           ``a_count_bound``
+                       its full 16 entries, because the depth is                       (``kr_seq_checker``)
+                       a package constant.
+``kr_async_fifo``      At depth 2, with both clocks free, every    PDR, unbounded      ``a_wr_level``,
+                       written word is read once and in order.                         ``a_rd_level`` (level only)
+``kr_sched_jobs``      A slot has at most one holding job, the     bounded, 14 cycles  ``f_one_owner``,
+                       slot table agrees with the job records, a   from reset          ``f_slot_table``,
+                       read starts only on a free slot, and the                        ``f_load_slot``,
+                       decoder and the global bank touch only a                        ``f_pass_slot``,
+                       slot that the table gives them.                                 ``a_start_free_slot``
+``kr_det_acs``         Two states whose newest ``k`` bits differ   k-induction         ``a_spread_bound``
+                       have metrics within ``k`` branch ranges,                        (``kr_det_acs_checker``)
+                       so the spread stays within ``4R``, for any
+                       branch metrics within one range per step.
+=====================  ==========================================  ==================  ===========================
+
+The queue and FIFO harnesses follow one item, picked freely as it enters,
+which alone carries a marker bit. We count the items ahead of it, and an
+item leaving must carry the marker exactly when that count is zero. Since
+the pick is free, this covers every item, so nothing is lost, duplicated or
+reordered. The queue never looks at the fields it stores, so one marker bit
+stands for all of them. The queue proof holds the sequencer to its contract
+(no allocation when full, no retirement before the entry is ready, no start
+or underrun without a head), and leaves completions, seeds, packet ends and
+flush marks free. Both resets of the FIFO are released once at the start, so
+resets in mid-traffic are left to the unit testbench.
+
+The scheduler proof covers the job records and engine grants
+(``kr_sched_jobs``) with the sequencer modelled as admitting a read or replay
+one cycle before it starts on the offered slot. The decoder is modelled as
+loading in one unbroken stretch after its start and giving hard decisions and
+its done only after the load, and the global bank gives a done only for a
+pass that was started. Every other input is free. Induction does not close
+without invariants on the grant logic, so the proof is bounded.
+
+The detector proof checks the pairwise bound, which implies the spread bound
+of the detector bank specification, section Path-metric arithmetic, and is
+inductive on its own. A loaded vector is assumed to meet it, because it comes
+from a warm-up recursion of the same kind. The proof is run for the forward
+recursion at ``LLR_W = 7``, where the margin is smallest.
+
+The interleave is a constant table, so it is checked exhaustively by the
+Python tests rather than by a proof. ``test_interleave_is_bijection`` maps
+every media bit and finds each circulant bit exactly once, and
+``test_burst_meets_each_circulant_at_most_eight_times`` slides the 1,536-bit
+window over the whole sector. ``test_decoder_pair_access_has_no_bank_conflict``
+and ``test_transposer_input_has_no_bank_conflict`` check every pair of
+circulants and every detector word against the bank assignment. These tests
+use the model's mapping. That the RTL follows the same mapping is checked by
+simulation only.
+
+Results of one ``make formal JOBS=4`` run with other jobs on the machine:
+
+=====================  ==========  ===================================================
+Proof                  Result      Note
+=====================  ==========  ===================================================
+``kr_seq_queue``       passes      induction closes at depth 4, about 20 seconds
+``kr_async_fifo``      passes      about one minute
+``kr_sched_jobs``      passes      no failure within 14 cycles, about 35 seconds
+``kr_det_acs``         open        the solver does not finish the induction step in
+                                   five minutes, so the target fails
+=====================  ==========  ===================================================
+
+The detector proof is still open. Its base case passes, but neither the
+induction step nor a bounded run past three steps finished with yices,
+boolector or bitwuzla. Until it closes, the spread bound rests on the
+argument of the detector bank specification and on ``a_spread_bound`` in
+simulation. The FIFO checker asserts pointer levels only, so the order of the
+data is checked in simulation by the scoreboard of the FIFO unit testbench,
+not by a concurrent assertion.
