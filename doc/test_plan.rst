@@ -831,9 +831,9 @@ Proof                  Result      Note
                                    five minutes, so the target fails
 =====================  ==========  ===================================================
 
-The detector proof is still open. Its base case passes, but neither the
-induction step nor a bounded run past three steps finished with yices,
-boolector or bitwuzla. Until it closes, the spread bound rests on the
+The detector proof is still open. Its base case passes, but the induction
+step did not finish in ten minutes with yices, boolector or bitwuzla, and a
+bounded run with yices did not get past its third step. Until it closes, the spread bound rests on the
 argument of the detector bank specification and on ``a_spread_bound`` in
 simulation. The FIFO checker asserts pointer levels only, so the order of the
 data is checked in simulation by the scoreboard of the FIFO unit testbench,

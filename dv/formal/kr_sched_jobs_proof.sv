@@ -8,29 +8,29 @@ module kr_sched_jobs_proof
     parameter  int unsigned JOBS  = 8,
     localparam int unsigned JOB_W = $clog2(JOBS)
 ) (
-  input logic clk,
-  input logic rst_n,
-  input logic sector_pulse,
-   input rx_cmd_t rx_cmd_fields,
+    input logic clk,
+    input logic rst_n,
+    input logic sector_pulse,
+    input rx_cmd_t rx_cmd_fields,
     input logic start_request,
-  input profile_t seq_rx_profile,
-  input logic seq_sched_cpl_ready,
-  input logic fe_eq_valid,
-  input logic [LANES-1:0] fe_eq_erasure,
-  input logic sync_sched_done,
-  input mark_e sync_sched_mark,
-  input logic ilv_sched_rx_done,
-  input logic ilv_sched_gdet_done,
-  input logic ldpc_sched_busy,
-  input logic ldpc_ilv_load_req,
-  input logic ldpc_sched_done,
-  input logic [2:0] ldpc_sched_iters,
-  input logic ldpc_sched_hd_valid,
-  input logic [RBUF_W-1:0] bind_rbuf,
-  input logic [$clog2(RESULT_BUFFERS+1)-1:0] free_count,
-  input logic check_done,
-  input logic [JOB_W-1:0] check_job,
-  input status_e check_status
+    input profile_t seq_rx_profile,
+    input logic seq_sched_cpl_ready,
+    input logic fe_eq_valid,
+    input logic [LANES-1:0] fe_eq_erasure,
+    input logic sync_sched_done,
+    input mark_e sync_sched_mark,
+    input logic ilv_sched_rx_done,
+    input logic ilv_sched_gdet_done,
+    input logic ldpc_sched_busy,
+    input logic ldpc_ilv_load_req,
+    input logic ldpc_sched_done,
+    input logic [2:0] ldpc_sched_iters,
+    input logic ldpc_sched_hd_valid,
+    input logic [RBUF_W-1:0] bind_rbuf,
+    input logic [$clog2(RESULT_BUFFERS+1)-1:0] free_count,
+    input logic check_done,
+    input logic [JOB_W-1:0] check_job,
+    input status_e check_status
 );
 
   logic    seq_rx_start;
@@ -113,14 +113,14 @@ module kr_sched_jobs_proof
 
   // Sequencer side: a read or replay start is decided while the scheduler
   // admits, and reaches the records a cycle later with the offered slot
-  logic    start_now;
+  logic start_now;
 
   assign start_now = start_request && sched_seq_admit && !seq_rx_start;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_rx_start <= 1'b0;
-      seq_rx_cmd <= '0;
+      seq_rx_cmd   <= '0;
     end else begin
       seq_rx_start <= start_now;
       if (start_now) begin

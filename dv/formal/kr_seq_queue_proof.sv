@@ -9,34 +9,34 @@ module kr_seq_queue_proof (
     input logic clk,
     input logic rst_n,
 
-    input logic                         alloc_valid,
-    input logic [                  3:0] alloc_opcode,
-    input logic [                 15:0] alloc_cmd_id,
-    input logic [                 47:0] alloc_lba,
-    input logic [   kr_pkg::ZONE_W-1:0] alloc_zone,
-    input logic                         alloc_capture,
-    input logic                         alloc_bad,
-    input logic                         alloc_packet_end,
-    input logic                         alloc_flush,
-    input logic [  kr_pkg::EPOCH_W-1:0] epoch,
-    input logic                         seed_valid,
-    input logic [kr_pkg::CMD_TAG_W-1:0] seed_tag,
-    input logic [   kr_pkg::LFSR_W-1:0] seed_value,
-    input logic [kr_pkg::CMD_TAG_W-1:0] packet_tag,
-    input logic                         packet_end,
-    input logic                         write_verdict,
-    input logic                         write_good,
-    input logic                         write_refused,
-    input logic                         flush_unstarted,
-    input logic                         head_start,
-    input logic                         head_underrun,
-    input logic                         write_done,
-    input logic [kr_pkg::CMD_TAG_W-1:0] write_done_tag,
-    input logic                         write_done_short,
-    input logic                         read_done,
-    input kr_pkg::rd_cpl_t              read_done_cpl,
-    input logic                         retire_ack,
-    input logic                         track_pick
+    input logic                                    alloc_valid,
+    input logic            [                  3:0] alloc_opcode,
+    input logic            [                 15:0] alloc_cmd_id,
+    input logic            [                 47:0] alloc_lba,
+    input logic            [   kr_pkg::ZONE_W-1:0] alloc_zone,
+    input logic                                    alloc_capture,
+    input logic                                    alloc_bad,
+    input logic                                    alloc_packet_end,
+    input logic                                    alloc_flush,
+    input logic            [  kr_pkg::EPOCH_W-1:0] epoch,
+    input logic                                    seed_valid,
+    input logic            [kr_pkg::CMD_TAG_W-1:0] seed_tag,
+    input logic            [   kr_pkg::LFSR_W-1:0] seed_value,
+    input logic            [kr_pkg::CMD_TAG_W-1:0] packet_tag,
+    input logic                                    packet_end,
+    input logic                                    write_verdict,
+    input logic                                    write_good,
+    input logic                                    write_refused,
+    input logic                                    flush_unstarted,
+    input logic                                    head_start,
+    input logic                                    head_underrun,
+    input logic                                    write_done,
+    input logic            [kr_pkg::CMD_TAG_W-1:0] write_done_tag,
+    input logic                                    write_done_short,
+    input logic                                    read_done,
+    input kr_pkg::rd_cpl_t                         read_done_cpl,
+    input logic                                    retire_ack,
+    input logic                                    track_pick
 );
   import kr_pkg::*;
 
@@ -180,7 +180,7 @@ module kr_seq_queue_proof (
       end
       if (tracked_leaves) begin
         tracking_q <= 1'b0;
-        retired_q <= 1'b1;
+        retired_q  <= 1'b1;
       end else if (tracking_q && retire_ack) begin
         ahead_q <= ahead_q - 1'b1;
       end
