@@ -273,6 +273,8 @@ $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 	@rm -rf $(BUILD)/formal/$* && mkdir -p $(BUILD)/formal/$*
 	@(cd dv/formal && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) sby -f -d $(abspath $(BUILD))/formal/$* $*.sby) \
 	  > $(BUILD)/formal/$*.log 2>&1; \
+	code=$$?; \
 	result=$$(sed -n 's/.*DONE (\([A-Z]*\), rc=.*/\1/p' $(BUILD)/formal/$*.log | tail -n 1); \
-	echo "$${result:-TIMEOUT}" > $(BUILD)/formal/$*/result; \
+	if [ $$code -eq 124 ]; then result=TIMEOUT; fi; \
+	echo "$${result:-ERROR}" > $(BUILD)/formal/$*/result; \
 	test "$$result" = PASS
