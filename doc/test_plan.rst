@@ -832,8 +832,9 @@ Proof                  Result      Note
 =====================  ==========  ===================================================
 
 The detector proof is still open. Its base case passes, but the induction
-step did not finish in ten minutes with yices, boolector or bitwuzla, and a
-bounded run with yices did not get past its third step. Until it closes, the spread bound rests on the
+step did not finish in ten minutes with yices, boolector or bitwuzla, PDR
+had not finished after six minutes, and a bounded run with yices did not get
+past its third step. Until it closes, the spread bound rests on the
 argument of the detector bank specification and on ``a_spread_bound`` in
 simulation. The FIFO checker asserts pointer levels only, so the order of the
 data is checked in simulation by the scoreboard of the FIFO unit testbench,
