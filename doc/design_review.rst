@@ -13,17 +13,25 @@ First review
 =====  ==============================================  ========  ==================================================  ==============================
 Id     Failing case                                    Severity  Fix                                                 Covered by
 =====  ==============================================  ========  ==================================================  ==============================
-R1     With three slots, sector N+3's read gate finds  High      Four slots, and a slot is freed once the decoder    ``unit/sched``, one-owner
-       every slot held, so a hard sector loses its               has loaded it for the last round                    assertion in the interleave
-       third global iteration                                                                                        checker, ``top/sys_hard_sector``
+R1     With three slots, sector N+3's read gate finds  High      Four slots, and a slot is freed once the decoder    Slot-table assertions in the
+       every slot held, so a hard sector loses its               has loaded it for the last round                    scheduler checker and the
+       third global iteration                                                                                        slot-access checker at the
+                                                                                                                     top, ``unit/sched``,
+                                                                                                                     ``unit/ilv``,
+                                                                                                                     ``top/sys_hard_sector``,
+                                                                                                                     ``top/sys_late_converge``,
+                                                                                                                     ``make formal``
 R2     Zero-phase start landed after bit 128           High      Estimate on raw ADC samples, predict the phase at   ``unit/tr`` (known issue: 6 of
                                                                  the step, frequency from a later window             32 starting points miss)
 R3     A global pass on 8-wide ports takes at least    High      16-wide sample, a-priori and LLR streams on both    ``unit/det_exact`` (16-wide
-       4,968 cycles, so three iterations miss the                detector bank instances                             ports, 288 cycles per segment)
-       deadline
-R4     Result buffers run out at full rate with no     High      Six result buffers bound at convergence, admission  ``unit/sched``, one-user
-       backpressure                                              at read start counts reads in flight                assertion in the scheduler
-                                                                                                                     checker, ``top/sys_late_converge``
+       4,968 cycles, so three iterations miss the                detector bank instances                             ports, pass length bound),
+       deadline                                                                                                      ``top/sys_late_converge``
+R4     Result buffers run out at full rate with no     High      Six result buffers bound at convergence, admission  ``unit/sched``, one-user and
+       backpressure                                              at read start counts reads in flight                admission assertions in the
+                                                                                                                     scheduler checker,
+                                                                                                                     ``top/sys_full_rate``,
+                                                                                                                     ``top/sys_late_converge``,
+                                                                                                                     ``make uc4``
 R5     An OVERFLOW completion had nowhere to live      High      The descriptor queue is also the completion queue   ``top/host_queue_full``,
                                                                                                                      ``top/host_queue_depth``
 R6     After a host reset, queued commands from        High      Drop unstarted commands, reset the parser, advance  ``top/host_reset_host``
@@ -37,11 +45,14 @@ R9     Export took 196 cycles because the channel      Medium    The decoder kee
 R10    An asperity in the acquisition windows loaded   Medium    An asperity ends the estimate, and a read with no   ``unit/tr_zone_freq``,
        a garbage frequency                                       clean preamble pulls in on the zone frequency       ``top/sys_asperity_preamble``
 R11    A deadline abort raced the read start in the    Medium    Aborts happen at the sector pulse, before any       ``unit/sched``,
-       same pulse                                                read gate                                           ``top/sys_deadline``
+       same pulse                                                read gate                                           ``top/sys_deadline`` (the next
+                                                                                                                     read starts in the slot that
+                                                                                                                     the pulse frees)
 R12    Framing offset and mark used had no per-slot    Low       Slot metadata                                       ``top/read_sm2_frames`` (mark
        home                                                                                                          used in the completion)
-R13    A normalizing subtract in the add-compare-      Low       Modulo path metrics with a proved spread bound      Spread assertion in ``unit/det*``
-       select loop may not close at 480 MHz
+R13    A normalizing subtract in the add-compare-      Low       Modulo path metrics with a proved spread bound      Spread assertion in
+       select loop may not close at 480 MHz                                                                          ``unit/det*``; the formal
+                                                                                                                     proof of the bound is open
 R14    The SM2 delay line had 24 bits of margin        Low       Size it with mark-detector latency and lane         ``unit/sync*`` (SM2 framing)
                                                                  alignment
 R15    A greedy shift choice cannot reach girth 8      Low       Hill-climbing search, girth checked by a test       ``pytest/...test_code_tables``
