@@ -253,8 +253,10 @@ Timing recovery        ``tr``: RMS timing error against the plant's true phase (
                        acquisition at 6 of 32 starting points)
 Framer                 ``sync*``: mark decisions and every output LLR against its media index
 Detector bank          ``det*``: noiseless decisions and branch metrics; ``det_exact*``: every LLR and
-                       decision against the bit-exact detector model
-Interleave buffer      ``ilv``: every LLR at its circulant and offset, erasures, export, global pass
+                       decision against the bit-exact detector model, and the pass length bound
+                       (``det_exact_gaps`` with long input gaps that hold the cores between periods)
+Interleave buffer      ``ilv``: every LLR at its circulant and offset, erasures, export, global pass,
+                       two receptions at full rate
 Decoder                ``ldpc*``: random codewords; ``ldpc_exact*``: every decision, extrinsic value
                        and cycle count against the bit-exact decoder model
 Scheduler              ``sched``, ``sched_s2``: admission, grants, deadlines, output checks
@@ -678,6 +680,17 @@ Test                       What it checks                                       
                            gate 64 bits ahead of the preamble, the largest lead
                            (``+plant_gate_offset=64``): both OK with the
                            data.
+``mixed_reset_decode``     A host reset in mid-WRITE packet with a READ offered   Requirements: each
+                           in the first cycle after it, host and channel resets   reset alone in mid-
+                           while a READ decodes, and a host reset during a        traffic
+                           REDECODE replay. Every completion is as the model
+                           expects.
+``mixed_gate_errors``      A read gate during a replay (GATE_CONFLICT, halt, the  Interface: Errors,
+                           queued command FLUSHED), clearing error and interrupt  Counters
+                           bits, QUEUE_RESTART, the sector, command, completion,
+                           ignored-gate and flush counters, and a write gate
+                           held through a channel reset, which is a new gate
+                           that finds the queue empty.
 =========================  =====================================================  ==========================
 
 The three timing tests are written from the revised interface
