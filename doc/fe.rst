@@ -319,36 +319,36 @@ sample of each size is compared with a direct convolution computed in the
 testbench from the AGC output and the taps the testbench loaded, and every
 ``fe_eq_valid`` with the input valid bit 12 cycles earlier.
 
-===============  ===============================================================
-Test             What it checks
-===============  ===============================================================
-``fe_fir``       Random words (full scale included), random gate and replay
-                 valid bits and random taps loaded through ``adapt_fe_tap``,
-                 with no start, so the loops are idle and the AGC output must be
-                 the input word: latency, saturation, replay select, the
-                 reset taps up to the first load, tap loads
-``fe_agc``       A preamble and 4,000 random bits at amplitudes 0.5, 1.0 (with
-                 white noise at 24 dB) and 1.6: the preset gain against the
-                 exact ``T / RMS`` of the measured words, the word at which the
-                 preset gain takes over, the RMS of ``a`` against ``T``
-``fe_baseline``  The same sector with and without sine wander (0.2, period
-                 4,000 samples), baseline shift 4: wander left in ``b``
-``fe_asperity``  A 1,000-bit asperity of amplitude 1.0 from record bit 1,200,
-                 flat with threshold 100, then decaying over 1,500 T with
-                 threshold 80: every word inside flagged, guard spans, no flag
-                 elsewhere, gain held
-``fe_preset``    Reads at gate leads 0, 16 and 64 bits with white noise at
-                 24 dB, each followed by a replay of its record: the measured
-                 words inside the preamble (from the plant's sample
-                 positions), the AGC output on either side of the preset
-                 against the table arithmetic above computed in the testbench
-                 from ``b``, and the same restored words and gain in the read
-                 and the replay
-``fe_reset_mid`` A reset inside a flagged asperity, then the same sector from
-                 the first cycle after the reset, with the ADC quiet up to its
-                 gate as before the fresh read: every output, flag, ``b``,
-                 ``a`` and gain equal to the fresh read's
-===============  ===============================================================
+================  ===============================================================
+Test              What it checks
+================  ===============================================================
+``fe_fir``        Random words (full scale included), random gate and replay
+                  valid bits and random taps loaded through ``adapt_fe_tap``,
+                  with no start, so the loops are idle and the AGC output must be
+                  the input word: latency, saturation, replay select, the
+                  reset taps up to the first load, tap loads
+``fe_agc``        A preamble and 4,000 random bits at amplitudes 0.5, 1.0 (with
+                  white noise at 24 dB) and 1.6: the preset gain against the
+                  exact ``T / RMS`` of the measured words, the word at which the
+                  preset gain takes over, the RMS of ``a`` against ``T``
+``fe_baseline``   The same sector with and without sine wander (0.2, period
+                  4,000 samples), baseline shift 4: wander left in ``b``
+``fe_asperity``   A 1,000-bit asperity of amplitude 1.0 from record bit 1,200,
+                  flat with threshold 100, then decaying over 1,500 T with
+                  threshold 80: every word inside flagged, guard spans, no flag
+                  elsewhere, gain held
+``fe_preset``     Reads at gate leads 0, 16 and 64 bits with white noise at
+                  24 dB, each followed by a replay of its record: the measured
+                  words inside the preamble (from the plant's sample
+                  positions), the AGC output on either side of the preset
+                  against the table arithmetic above computed in the testbench
+                  from ``b``, and the same restored words and gain in the read
+                  and the replay
+``fe_reset_mid``  A reset inside a flagged asperity, then the same sector from
+                  the first cycle after the reset, with the ADC quiet up to its
+                  gate as before the fresh read: every output, flag, ``b``,
+                  ``a`` and gain equal to the fresh read's
+================  ===============================================================
 
 Results
 -------
