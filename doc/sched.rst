@@ -175,7 +175,9 @@ the last pulse before ``seq_rx_start``, which also holds for a REDECODE,
 whose start follows its pulse by two cycles. The record is loaded with ``D``
 at ``seq_rx_start`` and counts down at every pulse after it, a pulse in the
 cycle of ``seq_rx_start`` included. The pulse that brings the count to 0 is
-the deadline. At that pulse:
+the deadline. The job records take ``sector_pulse`` through an input
+register, because the port arrives late in its cycle, so they act on a pulse
+one cycle after the port samples it. At that pulse:
 
 ==========================  =========================================================
 State                       Action
@@ -187,8 +189,10 @@ RX                          Marked expired, completes DEADLINE at its receive en
 LAST, HARD, CHECK, CPL      Nothing, the job no longer holds a slot
 ==========================  =========================================================
 
-The slot is free in the cycle after the pulse, before the sequencer can judge
-a read gate, because the gate of the next sector comes after its pulse. A job
+The slot is free two cycles after the port samples the pulse. The sequencer
+judges a read gate in the cycle after the port samples it high, and the gate
+of the next sector comes at least one cycle after its pulse, so the slot is
+free before any read gate can be judged. A job
 whose round ends with ``ldpc_sched_done`` in the pulse cycle is not aborted
 (the decoder is already idle) but still gets DEADLINE if it held its slot.
 The same holds for a pass that ends in the pulse cycle.

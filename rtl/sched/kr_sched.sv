@@ -74,6 +74,20 @@ module kr_sched
   assign sched_ilv_rx_start = seq_rx_start;
   assign sched_ilv_rx_slot  = seq_rx_cmd.slot;
 
+  // The sector pulse comes from the port with most of a cycle spent outside,
+  // so the job records take it a cycle later. A read start follows its gate
+  // by at least two cycles and the gate follows the pulse, so an abort still
+  // frees its slot before any read that the pulse precedes.
+  logic sector_pulse_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sector_pulse_q <= 1'b0;
+    end else begin
+      sector_pulse_q <= sector_pulse;
+    end
+  end
+
   logic dec_live;
   logic [JOB_W-1:0] dec_job;
   logic [LFSR_W-1:0] dec_seed;
@@ -93,7 +107,7 @@ module kr_sched
   ) u_jobs (
       .clk                   (clk),
       .rst_n                 (rst_n),
-      .sector_pulse          (sector_pulse),
+      .sector_pulse          (sector_pulse_q),
       .sched_seq_admit       (sched_seq_admit),
       .sched_seq_slot        (sched_seq_slot),
       .seq_rx_start          (seq_rx_start),

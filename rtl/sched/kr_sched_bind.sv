@@ -47,7 +47,7 @@ bind kr_sched kr_sched_checker #(
     .ldpc_ilv_load_req    (ldpc_ilv_load_req),
     .sched_ilv_ldpc_slot  (sched_ilv_ldpc_slot),
     .sched_ilv_gdet_slot  (sched_ilv_gdet_slot),
-    .sector_pulse         (sector_pulse),
+    .sector_pulse         (sector_pulse_q),
     .sched_seq_admit      (sched_seq_admit),
     .sched_ldpc_abort     (sched_ldpc_abort),
     .ldpc_sched_done      (ldpc_sched_done),

@@ -548,16 +548,20 @@ module tb_kr_sched;
     end
   end
 
-  // Aborts come in the cycle after a deadline pulse
+  // The scheduler takes the sector pulse through an input register, so the
+  // job records see it a cycle after the port, and aborts come in the cycle
+  // after that
+  logic pulse_seen;
   logic pulse_q;
   int   det_aborts;
   int   dec_aborts;
   int   aborts_while_streaming;
 
   always @(posedge clk) begin
-    pulse_q <= sector_pulse;
+    pulse_seen <= sector_pulse;
+    pulse_q <= pulse_seen;
     if (sched_ilv_gdet_abort || sched_ldpc_abort) begin
-      if (!pulse_q) fail("abort not in the cycle after a sector pulse");
+      if (!pulse_q) fail("abort not two cycles after a sector pulse");
       if (sched_ilv_gdet_abort) det_aborts++;
       if (sched_ldpc_abort) dec_aborts++;
       if (rx_seq_busy) aborts_while_streaming++;
@@ -566,9 +570,10 @@ module tb_kr_sched;
     end
   end
 
-  // Deadline model from the stand-ins. At a sector's deadline pulse, a pass
-  // or a round that is still running for it must be aborted in the next
-  // cycle, except a last round past its load or a round writing hard decisions.
+  // Deadline model from the stand-ins. At a sector's deadline pulse, as the
+  // job records see it, a pass or a round that is still running for it must
+  // be aborted in the next cycle, except a last round past its load or a
+  // round writing hard decisions.
   int pulse_count;
   int deadline_pulse[TAGS];
   int last_pulse_cycle;
@@ -581,7 +586,7 @@ module tb_kr_sched;
   always @(posedge clk) begin
     want_det_abort <= 1'b0;
     want_dec_abort <= 1'b0;
-    if (sector_pulse) begin
+    if (pulse_seen) begin
       pulse_count <= pulse_count + 1;
       last_pulse_cycle <= cycle;
     end
@@ -591,7 +596,7 @@ module tb_kr_sched;
       deadline_seen[seq_rx_cmd.tag] <= 1'b0;
       own_pulse_cycle[seq_rx_cmd.tag] <= last_pulse_cycle;
     end
-    if (sector_pulse) begin
+    if (pulse_seen) begin
       for (int t = 0; t < TAGS; t++) begin
         if (!done_tag[t] && !deadline_seen[t] && deadline_pulse[t] == pulse_count + 1) begin
           int want;
