@@ -23,8 +23,8 @@ KEY = 0x0123_4567_89AB_CDEF
 TARGET_RATES = (0.30, 0.10, 0.01)
 # The plant drives its first sample after the gate edge, so the front end's word 0 is idle
 IDLE_WORDS = 1
-# The testbench's plant takes the SNR in tenths of a dB
-SNR_STEP = 0.1
+# The testbench's plant takes the SNR in hundredths of a dB
+SNR_STEP = 0.01
 # Sectors per timing-loop batch; the loop runs a batch side by side
 LOOP_CHUNK = 10
 
@@ -148,7 +148,7 @@ def write_points(path, rows, loop):
     with open(path, "w") as out:
         out.write(f"# failure rate | SNR dB (plant, AWGN, sampled {sampling}) | sectors | failures\n")
         for rate, snr_db, sectors, failed in rows:
-            out.write(f"{rate:.2f} {snr_db:.1f} {sectors} {failed}\n")
+            out.write(f"{rate:.2f} {snr_db:.2f} {sectors} {failed}\n")
 
 
 def tally_text(tally):
@@ -161,7 +161,7 @@ def measure(pool, args, loop, start):
     for snr_db in args.snr:
         tally = {}
         measured[snr_db] = (failures(pool, snr_db, args.sectors, args.seed, loop, tally), tally)
-        print(f"{snr_db:5.1f} dB: {measured[snr_db][0]} of {args.sectors} fail ({tally_text(tally) or 'none'}) "
+        print(f"{snr_db:5.2f} dB: {measured[snr_db][0]} of {args.sectors} fail ({tally_text(tally) or 'none'}) "
               f"({time.monotonic() - start:.0f} s)", flush=True)
     rows = []
     for rate in TARGET_RATES:
@@ -170,9 +170,9 @@ def measure(pool, args, loop, start):
     write_points(args.out, rows, loop)
     print(f"\n{'SNR dB':>6} {'sectors':>7} {'failures':>8} {'rate':>6}  failures by status, lock losses")
     for snr_db, (failed, tally) in sorted(measured.items()):
-        print(f"{snr_db:6.1f} {args.sectors:7d} {failed:8d} {100 * failed / args.sectors:5.1f}%  "
+        print(f"{snr_db:6.2f} {args.sectors:7d} {failed:8d} {100 * failed / args.sectors:5.1f}%  "
               f"{tally_text(tally) or '-'}")
-    print(f"nearest to 30%, 10% and 1%: {', '.join(f'{row[1]:.1f} dB' for row in rows)}, written to {args.out}")
+    print(f"nearest to 30%, 10% and 1%: {', '.join(f'{row[1]:.2f} dB' for row in rows)}, written to {args.out}")
     return 0
 
 
@@ -208,7 +208,7 @@ def main():
             tally = {}
             failed = failures(pool, snr_db, args.grid_sectors, args.seed + 1000, loop, tally)
             grid[snr_db] = failed / args.grid_sectors
-            print(f"grid {snr_db:5.1f} dB: {failed} of {args.grid_sectors} fail ({tally_text(tally) or 'none'}) "
+            print(f"grid {snr_db:5.2f} dB: {failed} of {args.grid_sectors} fail ({tally_text(tally) or 'none'}) "
                   f"({time.monotonic() - start:.0f} s)", flush=True)
 
         # Each target at the interpolated SNR on the testbench's 0.1 dB grid, then one step
@@ -216,13 +216,13 @@ def main():
         full = {}
         rows = []
         for rate in TARGET_RATES:
-            snr_db = round(round(interpolate({**grid, **full}, rate) / SNR_STEP) * SNR_STEP, 1)
+            snr_db = round(round(interpolate({**grid, **full}, rate) / SNR_STEP) * SNR_STEP, 2)
             best = None
             for _ in range(1 + args.refine):
                 if snr_db not in full:
                     tallies[snr_db] = {}
                     full[snr_db] = failures(pool, snr_db, args.sectors, args.seed, loop, tallies[snr_db])
-                    print(f"target {100 * rate:4.0f}%: {snr_db:.1f} dB, {full[snr_db]} of {args.sectors} fail "
+                    print(f"target {100 * rate:4.0f}%: {snr_db:.2f} dB, {full[snr_db]} of {args.sectors} fail "
                           f"({tally_text(tallies[snr_db]) or 'none'}) ({time.monotonic() - start:.0f} s)",
                           flush=True)
                 miss = abs(math.log((full[snr_db] + 0.5) / (rate * args.sectors)))
@@ -230,13 +230,13 @@ def main():
                     break
                 best = (miss, snr_db)
                 step = SNR_STEP if full[snr_db] > rate * args.sectors else -SNR_STEP
-                snr_db = round(snr_db + step, 1)
+                snr_db = round(snr_db + step, 2)
             rows.append((rate, best[1], args.sectors, full[best[1]]))
             write_points(args.out, rows, loop)
 
     print(f"\n{'target':>6} {'SNR dB':>6} {'sectors':>7} {'failures':>8} {'rate':>6}  failures by status, lock losses")
     for rate, snr_db, sectors, failed in rows:
-        print(f"{100 * rate:5.0f}% {snr_db:6.1f} {sectors:7d} {failed:8d} {100 * failed / sectors:5.1f}%  "
+        print(f"{100 * rate:5.0f}% {snr_db:6.2f} {sectors:7d} {failed:8d} {100 * failed / sectors:5.1f}%  "
               f"{tally_text(tallies[snr_db]) or '-'}")
     print(f"written to {args.out}")
     return 0

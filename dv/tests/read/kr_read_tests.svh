@@ -256,14 +256,14 @@ endtask
 task automatic read_run_op(input int index, input write_op_t op, output bit done);
   done = 1'b0;
   case (op.code)
-    // Capture a, SNR b in 0.1 dB (0 for no noise), plant seed c
+    // Capture a, SNR b in 0.01 dB (0 for no noise), plant seed c
     ROP_PLANT_LOAD: begin
       plant.load_capture($sformatf("%s/wcap_%0d.hex", case_dir, op.a), WRITE_LATENCY);
       plant.awgn_on = op.b != 0;
-      plant.snr_db = real'(op.b) / 10.0;
+      plant.snr_db = real'(op.b) / 100.0;
       plant.seed = longint'(op.c);
       $display(
-          "kr_tb: plant holds %0d bits of capture %0d, SNR %0.1f dB %s, phase %0.3f T, %0.0f ppm",
+          "kr_tb: plant holds %0d bits of capture %0d, SNR %0.2f dB %s, phase %0.3f T, %0.0f ppm",
           plant.written_bits(), op.a, plant.snr_db, plant.awgn_on ? "on" : "off",
           plant.start_phase, plant.freq_ppm);
     end

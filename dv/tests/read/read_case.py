@@ -90,7 +90,7 @@ class ReadCase(write_case.Case):
         return {"id": cmd_id, "zone": zone, "lba": lba, "key": self.key}
 
     def plant_load(self, capture, snr_db, seed):
-        self.op("plant_load", capture, int(round(snr_db * 10)), seed)
+        self.op("plant_load", capture, int(round(snr_db * 100)), seed)
 
     def read_sector(self, cycles=READ_GATE):
         self.pulse()
