@@ -501,28 +501,30 @@ Results
 Operating points
 ~~~~~~~~~~~~~~~~
 
-The floating-point read model was run with the sampling phase taken from the
-plant (no timing loop, samples at the bit centres) on sectors written by the
-codec model, with AWGN only and the Wiener taps of the default plant. The
-target ``operating-points`` of the Makefile finds the points, with
-``dv/model/operating_points.py``.
-
-The target first runs 40 sectors on a grid of SNRs, then 200 sectors at the
-SNR it interpolates for each failure rate on the testbench's 0.1 dB grid, and
-at its neighbours while they come closer. The run (seed 1, 4 processes, about
-an hour on a loaded machine) gave:
+The floating-point read model was run through its own timing loop, with the
+zone frequency known, on sectors written by the codec model, with AWGN only
+and the Wiener taps of the default plant. It runs the block's schedule of
+three global iterations of four local ones with early stop. The target
+``operating-points`` of the Makefile finds the points with
+``dv/model/operating_points.py``, or measures the SNRs given in ``OP_SNR``.
+The testbench's plant takes the SNR in hundredths of a dB. With the sync
+marks of the current code tables (no isolated bit) every failure below is
+DECODE_FAIL and no read lost lock:
 
 ==============  ======  =======  ========  =======
 Target rate     SNR dB  Sectors  Failures  Rate
 ==============  ======  =======  ========  =======
-30%             17.6    200      49        24.5%
-10%             17.7    200      15        7.5%
-1%              18.7    200      2         1.0%
+30%             17.62   200      51        25.5%
+10%             17.67   200      23        11.5%
+1%              17.76   200      3         1.5%
 ==============  ======  =======  ========  =======
 
-The waterfall is steep. Around the points, 17.5 dB failed 144 of 200, 17.8 dB
-10 of 200, 18.5 dB 4 of 200 and 18.6 dB 3 of 200, so no point of the 0.1 dB
-grid comes nearer to 30% or 10%.
+The waterfall is steep. Around the points, 17.60 dB failed 77 of 200,
+17.63 dB 49, 17.70 dB 12, 17.74 dB 5 and 17.80 dB none.
+``make operating-points-centres`` samples at the bit centres instead of
+through the loop, for comparison. The lock and pull-in figures below were
+measured at the points of an earlier code table (17.6, 17.7 and 18.7 dB),
+whose marks failed more often.
 
 Use case 3
 ~~~~~~~~~~
