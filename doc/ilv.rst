@@ -190,8 +190,9 @@ indices in ascending order, until ``196 / DEC_CPC`` beats are issued. With
 circulants ``2k`` and ``2k + 1``. With ``DEC_CPC = 1`` beat ``k`` reads
 address ``k div 2`` in the 8 banks ``(b, k mod 2)``. The beat leaves 2 cycles
 after the cycle in which it was issued, so the first beat leaves 2 cycles
-after ``ldpc_ilv_load_req`` rises. A load that falls early stops issuing, and
-the beats still in flight are sent.
+after ``ldpc_ilv_load_req`` rises. A load that falls early (an aborted round)
+stops issuing, and the beats still in flight are dropped, so no load beat
+leaves while the request is low.
 
 ``ilv_ldpc_export_ready`` is high except in reset. An accepted export beat
 writes its words into the same banks and addresses as the load beat of that

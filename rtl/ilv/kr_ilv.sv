@@ -410,6 +410,7 @@ module kr_ilv
   logic [CIRC_W-1:0] load_count_q;
   logic load_issue;
   logic load_issue_q;
+  logic load_valid_q;
   logic [CIRC_W-1:0] load_circ_q;
   logic [SLOT_W-1:0] load_slot_q;
   logic [CIRC_W-1:0] load_circ;
@@ -419,12 +420,12 @@ module kr_ilv
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      load_count_q        <= '0;
-      load_issue_q        <= 1'b0;
-      ilv_ldpc_load_valid <= 1'b0;
+      load_count_q <= '0;
+      load_issue_q <= 1'b0;
+      load_valid_q <= 1'b0;
     end else begin
-      load_issue_q        <= load_issue;
-      ilv_ldpc_load_valid <= load_issue_q;
+      load_issue_q <= load_issue;
+      load_valid_q <= load_issue_q && ldpc_ilv_load_req;
       if (!ldpc_ilv_load_req) begin
         load_count_q <= '0;
       end else if (load_issue) begin
@@ -432,6 +433,10 @@ module kr_ilv
       end
     end
   end
+
+  // An aborted round drops its request at any cycle, and the decoder takes no
+  // beat outside it, so beats still in flight are dropped with the request
+  assign ilv_ldpc_load_valid = load_valid_q && ldpc_ilv_load_req;
 
   always_ff @(posedge clk) begin
     if (load_issue) begin
