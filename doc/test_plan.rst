@@ -348,8 +348,9 @@ summary each failing read is put in one class, for block and model alike:
 lock lost first, then DECODE_FAIL, DEADLINE, or other (SYNC_LOST, CRC_FAIL,
 TAG_MISMATCH). The model reads the same samples, so a lost lock fails both.
 
-The SNR points are those of ``make operating-points``: 17.6, 17.7 and 18.7 dB
-for the 30%, 10% and 1% points, so the use case 5 asperity runs at 19.7 dB.
+The SNR points are those of ``make operating-points``: 17.62, 17.67 and
+17.76 dB for the 30%, 10% and 1% points, so the use case 5 asperity runs at
+18.76 dB.
 Every generate step and long run takes the 1% point as a parameter
 (``--snr``). The clean stretch
 before SM2 in the preamble asperity tests (256 bits, and half of it) is
@@ -429,21 +430,19 @@ with ``held`` or ``NOT HELD``. The table and the rules are printed from what
 the simulation logged even when it ends with an error, and a rule whose data
 is missing is not held.
 
-The use case 1 run was made before the timing loop's rework, on RTL that
-loses lock below about 27 dB, so it shows the rules working rather than the
-code's margin. The block takes a second global iteration on 29 of the 64
-reads of the use case 4 run, and the model on 9.
+At 17.76 dB the model itself needs three global iterations on 52 of the 64
+reads of the use case 4 run and two on the rest, so the block, with one
+global bank, ends 63 of them DEADLINE. At 18.7 dB, the 1% point of the
+earlier sync marks, every read decoded.
 
 =====================================  ================================  ===========================================  =============================================================
 Figure                                 Target                            Result                                       Measured by
 =====================================  ================================  ===========================================  =============================================================
-Use case 1, fails of 10 reads at       block at most 2 above the model   10 and 10 at every point, all lock lost;     ``make uc1 UC1_SNR="17.6 17.7 18.5" UC1_SECTORS=10``
-17.6, 17.7 and 18.5 dB                                                   the wrong-LBA reads rejected by both
-Use case 4, 64 reads at full rate at   no OVERFLOW, DEADLINE only where  64 of 64 OK, no OVERFLOW, no ignored gate,   ``make uc4``
-18.7 dB                                the model fails                   no DEADLINE, completions in order; the
-                                                                         model fails none. The first read misses the
-                                                                         test's lock rule (10.6% T just after its
-                                                                         cold acquisition), so the run fails.
+Use case 1, fails of 20 reads at       block at most 2 above the model   block 2, 0, 0; model 4, 2, 0; the wrong-LBA  ``make uc1 UC1_SNR="17.62 17.67 17.76" UC1_SECTORS=20``
+17.62, 17.67 and 17.76 dB                                                reads rejected by both, no lock loss
+Use case 4, 64 reads at full rate at   no OVERFLOW, DEADLINE only where  no OVERFLOW, no ignored gate, completions    ``make uc4 UC4_SNR=17.76``
+17.76 dB                               the model fails                   in order, but 63 reads DEADLINE that the
+                                                                         model decodes
 =====================================  ================================  ===========================================  =============================================================
 
 Saturated LLRs at the shortened positions are not visible at the block's
