@@ -379,6 +379,32 @@ package kr_pkg;
     return {state[LFSR_W-2:0], ^(state & LFSR_TAPS)};
   endfunction
 
+  // Ideal sample of a target for a bit pattern, bit m taken with tap m
+  function automatic logic signed [VITERBI_IDEAL_W-1:0] target_ideal(
+      input logic [TARGET_TAPS-1:0][TARGET_W-1:0] target, input logic [TARGET_TAPS-1:0] bits);
+    logic signed [VITERBI_IDEAL_W-1:0] sum;
+    sum = '0;
+    for (int unsigned m = 0; m < TARGET_TAPS; m++) begin
+      if (bits[m]) sum = sum + VITERBI_IDEAL_W'(signed'(target[m]));
+      else sum = sum - VITERBI_IDEAL_W'(signed'(target[m]));
+    end
+    return sum;
+  endfunction
+
+  // Sample minus ideal, clipped to an equalized sample
+  function automatic logic [EQ_W-1:0] slicer_error(input logic [EQ_W-1:0] sample,
+                                                   input logic signed [VITERBI_IDEAL_W-1:0] ideal);
+    logic signed [VITERBI_IDEAL_W:0] error;
+    logic signed [VITERBI_IDEAL_W:0] high;
+    logic signed [VITERBI_IDEAL_W:0] low;
+    high  = (VITERBI_IDEAL_W + 1)'((1 <<< (EQ_W - 1)) - 1);
+    low   = -high - (VITERBI_IDEAL_W + 1)'(1);
+    error = (VITERBI_IDEAL_W + 1)'(signed'(sample)) - (VITERBI_IDEAL_W + 1)'(ideal);
+    if (error > high) return high[EQ_W-1:0];
+    if (error < low) return low[EQ_W-1:0];
+    return error[EQ_W-1:0];
+  endfunction
+
   // Precompensation table index for the bit at k, from bits k-2 .. k+1
   function automatic logic [3:0] precomp_index(input logic before2, input logic before1,
                                                input logic current, input logic after1);

@@ -64,8 +64,6 @@ module kr_tr
   localparam int unsigned KICK_WAIT = TRK_DELAY + 1;
   localparam int unsigned KICK_WAIT_W = $clog2(KICK_WAIT + 1);
   localparam int unsigned HISTORY = TARGET_TAPS - 1;
-  localparam int unsigned IDEAL_W = VITERBI_IDEAL_W;
-  localparam int unsigned ERROR_W = IDEAL_W + 1;
   localparam int unsigned START_DEPTH = FE_LATENCY + VITERBI_LATENCY + 1;
 
   typedef struct packed {
@@ -644,21 +642,6 @@ module kr_tr
     end
   end
 
-  function automatic logic [EQ_W-1:0] adapt_error_of(input logic [EQ_W-1:0] sample,
-                                                     input logic [TARGET_TAPS-1:0] bits_of);
-    logic signed [ERROR_W-1:0] ideal;
-    logic signed [ERROR_W-1:0] error;
-    ideal = '0;
-    for (int unsigned m = 0; m < TARGET_TAPS; m++) begin
-      if (bits_of[m]) ideal = ideal + ERROR_W'(signed'(adapt_target_q[m]));
-      else ideal = ideal - ERROR_W'(signed'(adapt_target_q[m]));
-    end
-    error = ERROR_W'(signed'(sample)) - ideal;
-    if (error > ERROR_W'((1 <<< (EQ_W - 1)) - 1)) return EQ_W'((1 <<< (EQ_W - 1)) - 1);
-    if (error < -ERROR_W'(1 <<< (EQ_W - 1))) return EQ_W'(-(1 <<< (EQ_W - 1)));
-    return error[EQ_W-1:0];
-  endfunction
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       adapt_decision_q <= '0;
@@ -666,7 +649,8 @@ module kr_tr
     end else if (viterbi_valid) begin
       adapt_decision_q <= viterbi_decision;
       for (int unsigned i = 0; i < HISTORY; i++) begin
-        adapt_error_q[i] <= adapt_error_of(sample_line_q[VITERBI_LATENCY-1][i], adapt_pattern[i]);
+        adapt_error_q[i] <= slicer_error(sample_line_q[VITERBI_LATENCY-1][i],
+                                         target_ideal(adapt_target_q, adapt_pattern[i]));
       end
     end
   end

@@ -36,7 +36,6 @@ module kr_tr_mm
   localparam int unsigned HISTORY = TARGET_TAPS - 1;
   localparam int unsigned PATTERNS = 1 << TARGET_TAPS;
   localparam int unsigned IDEAL_W = VITERBI_IDEAL_W;
-  localparam int unsigned ERROR_W = IDEAL_W + 1;
   localparam int unsigned TAP_PRODUCT_W = EQ_W + TARGET_W;
   localparam int unsigned TERM_W = EQ_W + IDEAL_W + 1;
   localparam int unsigned SUM_W = TERM_W + $clog2(LANES);
@@ -71,20 +70,11 @@ module kr_tr_mm
     end else if (target_load) begin
       tap_q <= target;
       for (int unsigned h = 0; h < PATTERNS; h++) begin
-        table_q[h] <= ideal_of(TARGET_TAPS'(h));
+        table_q[h] <= target_ideal(target, TARGET_TAPS'(h));
       end
     end
   end
 
-  function automatic logic signed [IDEAL_W-1:0] ideal_of(input logic [TARGET_TAPS-1:0] bits_of);
-    logic signed [IDEAL_W-1:0] sum;
-    sum = '0;
-    for (int unsigned m = 0; m < TARGET_TAPS; m++) begin
-      if (bits_of[m]) sum = sum + IDEAL_W'(signed'(target[m]));
-      else sum = sum - IDEAL_W'(signed'(target[m]));
-    end
-    return sum;
-  endfunction
 
   // Ideal samples of the word, oldest history bit first in the bit string
   always_comb begin
@@ -197,18 +187,11 @@ module kr_tr_mm
       word_decision  <= in_decision;
       middle_rows_q  <= middle_rows;
       for (int unsigned i = 0; i < LANES; i++) begin
-        word_error[i] <= saturate(ERROR_W'(signed'(in_sample[i])) - ERROR_W'(signed'(ideal[i])));
+        word_error[i] <= slicer_error(in_sample[i], ideal[i]);
       end
     end
   end
 
-  function automatic logic [EQ_W-1:0] saturate(input logic signed [ERROR_W-1:0] value);
-    localparam logic signed [ERROR_W-1:0] HIGH = (1 <<< (EQ_W - 1)) - 1;
-    localparam logic signed [ERROR_W-1:0] LOW = -(1 <<< (EQ_W - 1));
-    if (value > HIGH) return HIGH[EQ_W-1:0];
-    if (value < LOW) return LOW[EQ_W-1:0];
-    return value[EQ_W-1:0];
-  endfunction
 
   always_ff @(posedge clk) begin
     if (valid_q[0]) word_rows_q <= word_rows;

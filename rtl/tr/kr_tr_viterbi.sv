@@ -44,20 +44,11 @@ module kr_tr_viterbi
       ideal_q <= '0;
     end else if (target_load) begin
       for (int unsigned h = 0; h < VITERBI_HYPOTHESES; h++) begin
-        ideal_q[h] <= ideal_of(TARGET_TAPS'(h));
+        ideal_q[h] <= target_ideal(target, TARGET_TAPS'(h));
       end
     end
   end
 
-  function automatic logic [VITERBI_IDEAL_W-1:0] ideal_of(input logic [TARGET_TAPS-1:0] bits);
-    logic signed [VITERBI_IDEAL_W-1:0] sum;
-    sum = '0;
-    for (int unsigned m = 0; m < TARGET_TAPS; m++) begin
-      if (bits[m]) sum = sum + VITERBI_IDEAL_W'(signed'(target[m]));
-      else sum = sum - VITERBI_IDEAL_W'(signed'(target[m]));
-    end
-    return sum;
-  endfunction
 
   // Sample line
   assign word = in_valid ? in_sample : '0;
