@@ -18,6 +18,8 @@ package kr_pkg;
   localparam int unsigned FIR_TAPS_MAX = 16;
   localparam int unsigned DET_CORES_MIN = 6;
   localparam int unsigned DET_CORES_MAX = 12;
+  localparam int unsigned GLOBAL_CORES_MIN = 6;
+  localparam int unsigned GLOBAL_CORES_MAX = 24;
 
   // Host side
   localparam int unsigned APB_ADDR_W = 12;
@@ -101,6 +103,11 @@ package kr_pkg;
   localparam int unsigned ZONES = 8;
   localparam int unsigned ZONE_W = $clog2(ZONES);
   localparam int unsigned EPOCH_W = 2;
+  // The global detector bank takes three media words a beat, and two decoders
+  // share the slots
+  localparam int unsigned GLOBAL_LANES = 3 * LANES;
+  localparam int unsigned DECODERS = 2;
+  localparam int unsigned DECODER_W = $clog2(DECODERS);
   localparam int unsigned GLOBAL_ITERS_MAX = 3;
   localparam int unsigned LOCAL_ITERS_MAX = 4;
 
