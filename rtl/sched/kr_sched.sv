@@ -1,8 +1,8 @@
 // Iteration scheduler and output. Job records follow every admitted read
-// through reception and its global iterations, granting the decoder and the
-// global bank in deadline order, and six result buffers take converged
-// sectors through the descrambler, the CRC and tag check and out to the
-// sequencer.
+// through reception and its global iterations, granting the two decoders and
+// the global bank in deadline order, and six result buffers take converged
+// sectors from either decoder through the descrambler, the CRC and tag check
+// and out to the sequencer.
 module kr_sched
   import kr_pkg::*;
 #(
@@ -12,59 +12,59 @@ module kr_sched
     // verilator lint_on UNUSEDPARAM
     parameter int unsigned DEC_CPC = 2
 ) (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
-    input  logic                                      sector_pulse,
+    input  logic                                                    clk,
+    input  logic                                                    rst_n,
+    input  logic                                                    sector_pulse,
     // sequencer
-    output logic                                      sched_seq_admit,
-    output logic     [     SLOT_W-1:0]                sched_seq_slot,
-    input  logic                                      seq_rx_start,
-    input  rx_cmd_t                                   seq_rx_cmd,
-    input  profile_t                                  seq_rx_profile,
-    output logic                                      rx_seq_busy,
-    output logic                                      sched_seq_cpl_valid,
-    input  logic                                      seq_sched_cpl_ready,
-    output rd_cpl_t                                   sched_seq_cpl,
-    input  logic                                      seq_sched_data_req,
-    input  logic     [     RBUF_W-1:0]                seq_sched_data_rbuf,
-    output logic                                      sched_seq_data_valid,
-    input  logic                                      seq_sched_data_ready,
-    output logic     [     AXIS_W-1:0]                sched_seq_data,
-    output logic                                      sched_seq_data_last,
+    output logic                                                    sched_seq_admit,
+    output logic     [     SLOT_W-1:0]                              sched_seq_slot,
+    input  logic                                                    seq_rx_start,
+    input  rx_cmd_t                                                 seq_rx_cmd,
+    input  profile_t                                                seq_rx_profile,
+    output logic                                                    rx_seq_busy,
+    output logic                                                    sched_seq_cpl_valid,
+    input  logic                                                    seq_sched_cpl_ready,
+    output rd_cpl_t                                                 sched_seq_cpl,
+    input  logic                                                    seq_sched_data_req,
+    input  logic     [     RBUF_W-1:0]                              seq_sched_data_rbuf,
+    output logic                                                    sched_seq_data_valid,
+    input  logic                                                    seq_sched_data_ready,
+    output logic     [     AXIS_W-1:0]                              sched_seq_data,
+    output logic                                                    sched_seq_data_last,
     // Old-epoch data is drained by the sequencer like any other
     // verilator lint_off UNUSEDSIGNAL
-    input  logic     [    EPOCH_W-1:0]                seq_sched_epoch,
+    input  logic     [    EPOCH_W-1:0]                              seq_sched_epoch,
     // verilator lint_on UNUSEDSIGNAL
     // front end
-    input  logic                                      fe_eq_valid,
-    input  logic     [      LANES-1:0]                fe_eq_erasure,
+    input  logic                                                    fe_eq_valid,
+    input  logic     [      LANES-1:0]                              fe_eq_erasure,
     // receive path
-    input  logic                                      sync_sched_done,
-    input  mark_e                                     sync_sched_mark,
-    input  logic                                      ilv_sched_rx_done,
-    input  logic                                      ilv_sched_gdet_done,
-    output logic                                      sched_ilv_rx_start,
-    output logic     [     SLOT_W-1:0]                sched_ilv_rx_slot,
-    output logic                                      sched_ilv_gdet_start,
-    output logic     [     SLOT_W-1:0]                sched_ilv_gdet_slot,
-    output logic                                      sched_ilv_gdet_abort,
-    output logic     [     SLOT_W-1:0]                sched_ilv_ldpc_slot,
-    output logic                                      sched_ilv_ldpc_export,
-    output logic     [TARGET_TAPS-1:0][ TARGET_W-1:0] sched_gdet_target,
-    output logic     [            7:0]                sched_gdet_llr_scale,
-    // decoder
-    output logic                                      sched_ldpc_start,
-    output logic     [            2:0]                sched_ldpc_local_iters,
-    output logic                                      sched_ldpc_abort,
-    input  logic                                      ldpc_sched_busy,
-    input  logic                                      ldpc_ilv_load_req,
-    input  logic                                      ldpc_sched_done,
-    input  logic                                      ldpc_sched_converged,
-    input  logic     [            2:0]                ldpc_sched_iters,
-    input  logic                                      ldpc_sched_hd_valid,
-    input  logic     [            7:0]                ldpc_sched_hd_circ,
-    input  logic     [    DEC_CPC-1:0][CIRC_BITS-1:0] ldpc_sched_hd,
-    output logic                                      sched_ldpc_hd_ready
+    input  logic                                                    sync_sched_done,
+    input  mark_e                                                   sync_sched_mark,
+    input  logic                                                    ilv_sched_rx_done,
+    input  logic                                                    ilv_sched_gdet_done,
+    output logic                                                    sched_ilv_rx_start,
+    output logic     [     SLOT_W-1:0]                              sched_ilv_rx_slot,
+    output logic                                                    sched_ilv_gdet_start,
+    output logic     [     SLOT_W-1:0]                              sched_ilv_gdet_slot,
+    output logic                                                    sched_ilv_gdet_abort,
+    output logic     [   DECODERS-1:0][  SLOT_W-1:0]                sched_ilv_ldpc_slot,
+    output logic     [   DECODERS-1:0]                              sched_ilv_ldpc_export,
+    output logic     [TARGET_TAPS-1:0][TARGET_W-1:0]                sched_gdet_target,
+    output logic     [            7:0]                              sched_gdet_llr_scale,
+    // decoders
+    output logic     [   DECODERS-1:0]                              sched_ldpc_start,
+    output logic     [   DECODERS-1:0][         2:0]                sched_ldpc_local_iters,
+    output logic     [   DECODERS-1:0]                              sched_ldpc_abort,
+    input  logic     [   DECODERS-1:0]                              ldpc_sched_busy,
+    input  logic     [   DECODERS-1:0]                              ldpc_ilv_load_req,
+    input  logic     [   DECODERS-1:0]                              ldpc_sched_done,
+    input  logic     [   DECODERS-1:0]                              ldpc_sched_converged,
+    input  logic     [   DECODERS-1:0][         2:0]                ldpc_sched_iters,
+    input  logic     [   DECODERS-1:0]                              ldpc_sched_hd_valid,
+    input  logic     [   DECODERS-1:0][         7:0]                ldpc_sched_hd_circ,
+    input  logic     [   DECODERS-1:0][ DEC_CPC-1:0][CIRC_BITS-1:0] ldpc_sched_hd,
+    output logic     [   DECODERS-1:0]                              sched_ldpc_hd_ready
 );
 
   localparam int unsigned JOBS = 8;
@@ -88,11 +88,11 @@ module kr_sched
     end
   end
 
-  logic dec_live;
-  logic [JOB_W-1:0] dec_job;
-  logic [LFSR_W-1:0] dec_seed;
-  logic [TAG_W-1:0] dec_tag;
-  logic [RBUF_W-1:0] bind_rbuf;
+  logic [DECODERS-1:0] dec_live;
+  logic [DECODERS-1:0][JOB_W-1:0] dec_job;
+  logic [DECODERS-1:0][LFSR_W-1:0] dec_seed;
+  logic [DECODERS-1:0][TAG_W-1:0] dec_tag;
+  logic [DECODERS-1:0][RBUF_W-1:0] bind_rbuf;
   logic [$clog2(RESULT_BUFFERS+1)-1:0] free_count;
   logic check_done;
   logic [JOB_W-1:0] check_job;

@@ -6,61 +6,62 @@ module kr_sched_checker
     parameter int unsigned JOBS  = 8,
     parameter int unsigned JOB_W = 3
 ) (
-    input logic                                     clk,
-    input logic                                     rst_n,
-    input logic                                     seq_rx_start,
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic                                        seq_rx_start,
     // Only the tag and slot of a start are checked
     // verilator lint_off UNUSEDSIGNAL
-    input rx_cmd_t                                  seq_rx_cmd,
+    input rx_cmd_t                                     seq_rx_cmd,
     // verilator lint_on UNUSEDSIGNAL
-    input logic                                     sched_seq_cpl_valid,
-    input logic                                     seq_sched_cpl_ready,
-    input rd_cpl_t                                  sched_seq_cpl,
-    input logic                                     sched_seq_data_valid,
-    input logic                                     seq_sched_data_ready,
-    input logic    [        AXIS_W-1:0]             sched_seq_data,
-    input logic                                     sched_seq_data_last,
-    input logic                                     sched_ldpc_start,
-    input logic                                     ldpc_sched_busy,
-    input logic                                     sched_ilv_ldpc_export,
-    input logic                                     sched_ilv_gdet_start,
-    input logic                                     ldpc_sched_hd_valid,
-    input logic    [          JOBS-1:0]             holds_slot,
-    input logic    [          JOBS-1:0]             is_idle,
-    input logic    [          JOBS-1:0][       3:0] job_state,
-    input logic    [          JOBS-1:0][SLOT_W-1:0] job_slot,
-    input logic    [          JOBS-1:0][RBUF_W-1:0] job_rbuf,
-    input logic    [          JOBS-1:0][       2:0] job_remain,
-    input logic    [         JOB_W-1:0]             dec_job,
-    input logic    [         JOB_W-1:0]             det_job,
-    input logic    [RESULT_BUFFERS-1:0][       2:0] rbuf_state,
-    input logic                                     seq_sched_data_req,
-    input logic    [        RBUF_W-1:0]             seq_sched_data_rbuf,
-    input logic                                     bind_now,
-    input logic    [        RBUF_W-1:0]             bind_rbuf,
-    input logic                                     rbuf_filling,
-    input logic    [        RBUF_W-1:0]             rbuf_fill,
-    input logic                                     rbuf_check_start,
-    input logic                                     rbuf_check_busy,
-    input logic    [        RBUF_W-1:0]             rbuf_check,
-    input logic                                     rbuf_out_start,
-    input logic                                     rbuf_out_busy,
-    input logic    [        RBUF_W-1:0]             rbuf_out,
-    input logic    [RESULT_BUFFERS-1:0][ JOB_W-1:0] rbuf_job,
-    input logic    [         SLOTS-1:0][       2:0] slot_owner,
-    input logic                                     dec_live,
-    input logic                                     det_live,
-    input logic                                     ldpc_ilv_load_req,
-    input logic    [        SLOT_W-1:0]             sched_ilv_ldpc_slot,
-    input logic    [        SLOT_W-1:0]             sched_ilv_gdet_slot,
+    input logic                                        sched_seq_cpl_valid,
+    input logic                                        seq_sched_cpl_ready,
+    input rd_cpl_t                                     sched_seq_cpl,
+    input logic                                        sched_seq_data_valid,
+    input logic                                        seq_sched_data_ready,
+    input logic    [        AXIS_W-1:0]                sched_seq_data,
+    input logic                                        sched_seq_data_last,
+    input logic    [      DECODERS-1:0]                sched_ldpc_start,
+    input logic    [      DECODERS-1:0]                ldpc_sched_busy,
+    input logic    [      DECODERS-1:0]                sched_ilv_ldpc_export,
+    input logic                                        sched_ilv_gdet_start,
+    input logic    [      DECODERS-1:0]                ldpc_sched_hd_valid,
+    input logic    [          JOBS-1:0]                holds_slot,
+    input logic    [          JOBS-1:0]                is_idle,
+    input logic    [          JOBS-1:0][          3:0] job_state,
+    input logic    [          JOBS-1:0][   SLOT_W-1:0] job_slot,
+    input logic    [          JOBS-1:0][   RBUF_W-1:0] job_rbuf,
+    input logic    [          JOBS-1:0][          2:0] job_remain,
+    input logic    [          JOBS-1:0][DECODER_W-1:0] job_decoder,
+    input logic    [      DECODERS-1:0][    JOB_W-1:0] dec_job,
+    input logic    [          JOBS-1:0]                det_job_hot,
+    input logic    [RESULT_BUFFERS-1:0][          2:0] rbuf_state,
+    input logic                                        seq_sched_data_req,
+    input logic    [        RBUF_W-1:0]                seq_sched_data_rbuf,
+    input logic    [      DECODERS-1:0]                bind_now,
+    input logic    [      DECODERS-1:0][   RBUF_W-1:0] bind_rbuf,
+    input logic    [      DECODERS-1:0]                rbuf_filling,
+    input logic    [      DECODERS-1:0][   RBUF_W-1:0] rbuf_fill,
+    input logic                                        rbuf_check_start,
+    input logic                                        rbuf_check_busy,
+    input logic    [        RBUF_W-1:0]                rbuf_check,
+    input logic                                        rbuf_out_start,
+    input logic                                        rbuf_out_busy,
+    input logic    [        RBUF_W-1:0]                rbuf_out,
+    input logic    [RESULT_BUFFERS-1:0][    JOB_W-1:0] rbuf_job,
+    input logic    [         SLOTS-1:0][          2:0] slot_owner,
+    input logic    [      DECODERS-1:0]                dec_live,
+    input logic                                        det_live,
+    input logic    [      DECODERS-1:0]                ldpc_ilv_load_req,
+    input logic    [      DECODERS-1:0][   SLOT_W-1:0] sched_ilv_ldpc_slot,
+    input logic    [        SLOT_W-1:0]                sched_ilv_gdet_slot,
     // Trace only
-    input logic                                     sector_pulse,
-    input logic                                     sched_seq_admit,
-    input logic                                     sched_ldpc_abort,
-    input logic                                     ldpc_sched_done,
-    input logic                                     ldpc_sched_converged,
-    input logic                                     sched_ilv_gdet_abort,
-    input logic                                     ilv_sched_gdet_done
+    input logic                                        sector_pulse,
+    input logic                                        sched_seq_admit,
+    input logic    [      DECODERS-1:0]                sched_ldpc_abort,
+    input logic    [      DECODERS-1:0]                ldpc_sched_done,
+    input logic    [      DECODERS-1:0]                ldpc_sched_converged,
+    input logic                                        sched_ilv_gdet_abort,
+    input logic                                        ilv_sched_gdet_done
 );
 
   // State codes of the job, slot and buffer records
@@ -91,6 +92,7 @@ module kr_sched_checker
   // Slot holders by job, and the owner that the job records imply
   logic [SLOTS-1:0][JOBS-1:0] slot_holders;
   logic [SLOTS-1:0][2:0] record_owner;
+  logic [JOB_W-1:0] det_job;
 
   always_comb begin
     slot_holders = '0;
@@ -105,6 +107,12 @@ module kr_sched_checker
           JOB_DET: record_owner[job_slot[j]] = SLOT_PASS;
           default: record_owner[job_slot[j]] = '1;
         endcase
+      end
+    end
+    det_job = '0;
+    for (int j = 0; j < JOBS; j++) begin
+      if (det_job_hot[j]) begin
+        det_job = det_job | JOB_W'(j);
       end
     end
   end
@@ -133,20 +141,55 @@ module kr_sched_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_rx_start |-> (slot_owner[seq_rx_cmd.slot] == SLOT_FREE) && (is_idle != '0));
 
-  // Each engine touches only a slot that the table gives it
-  a_round_slot :
+  // Each engine touches only a slot that the table gives it and that its own
+  // job holds, and the two decoders and the global bank never share a slot or
+  // a job
+  logic [DECODERS-1:0] on_slot;
+
+  for (genvar d = 0; d < DECODERS; d++) begin : g_decoder
+    logic own_slot;
+
+    assign on_slot[d] = dec_live[d] &&
+        ((job_state[dec_job[d]] == JOB_DEC) || (job_state[dec_job[d]] == JOB_LAST_LOAD));
+    assign own_slot = (slot_owner[sched_ilv_ldpc_slot[d]] == SLOT_DECODER) &&
+        (job_slot[dec_job[d]] == sched_ilv_ldpc_slot[d]) &&
+        (job_decoder[dec_job[d]] == DECODER_W'(d));
+
+    a_round_slot :
+    assert property (@(posedge clk) disable iff (!rst_n) sched_ldpc_start[d] |-> own_slot);
+    a_load_slot :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dec_live[d] && ldpc_ilv_load_req[d] |-> own_slot);
+    f_load_slot :
+    assert property (@(posedge clk) !rst_n || !(dec_live[d] && ldpc_ilv_load_req[d]) || own_slot);
+    a_pass_apart :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        on_slot[d] && det_live |-> sched_ilv_ldpc_slot[d] != sched_ilv_gdet_slot);
+    a_decoder_idle :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sched_ldpc_start[d] |-> !ldpc_sched_busy[d]);
+    a_last_round_no_export :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sched_ldpc_start[d] && (job_state[dec_job[d]] == JOB_LAST_LOAD) |->
+        !sched_ilv_ldpc_export[d]);
+    a_round_job :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dec_live[d] |-> job_decoder[dec_job[d]] == DECODER_W'(d));
+  end
+
+  a_decoders_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sched_ldpc_start |-> slot_owner[sched_ilv_ldpc_slot] == SLOT_DECODER);
-  a_load_slot :
+      dec_live[0] && dec_live[1] |-> dec_job[0] != dec_job[1]);
+  a_slots_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dec_live && ldpc_ilv_load_req |-> slot_owner[sched_ilv_ldpc_slot] == SLOT_DECODER);
+      on_slot[0] && on_slot[1] |-> sched_ilv_ldpc_slot[0] != sched_ilv_ldpc_slot[1]);
+  f_slots_apart :
+  assert property (@(posedge clk)
+      !rst_n || !(on_slot[0] && on_slot[1]) ||
+      (sched_ilv_ldpc_slot[0] != sched_ilv_ldpc_slot[1]));
   a_pass_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
       det_live |-> slot_owner[sched_ilv_gdet_slot] == SLOT_PASS);
-  f_load_slot :
-  assert property (@(posedge clk)
-      !rst_n || !(dec_live && ldpc_ilv_load_req) ||
-      (slot_owner[sched_ilv_ldpc_slot] == SLOT_DECODER));
   f_pass_slot :
   assert property (@(posedge clk)
       !rst_n || !det_live || (slot_owner[sched_ilv_gdet_slot] == SLOT_PASS));
@@ -194,12 +237,7 @@ module kr_sched_checker
         holds_slot[j] && (job_state[j] != JOB_RX) |-> job_remain[j] != '0);
   end
 
-  // Engines
-  a_decoder_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) sched_ldpc_start |-> !ldpc_sched_busy);
-  a_last_round_no_export :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      sched_ldpc_start && (job_state[dec_job] == JOB_LAST_LOAD) |-> !sched_ilv_ldpc_export);
+  // Global bank
   a_pass_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
       sched_ilv_gdet_start |-> job_state[det_job] == JOB_DET);
@@ -245,11 +283,23 @@ module kr_sched_checker
     end
   end
 
-  a_bind_free :
+  for (genvar d = 0; d < DECODERS; d++) begin : g_bind
+    a_bind_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bind_now[d] |-> rbuf_state[bind_rbuf[d]] == BUF_FREE);
+    a_bind_on_beat :
+    assert property (@(posedge clk) disable iff (!rst_n) bind_now[d] |-> ldpc_sched_hd_valid[d]);
+    a_fill_owner :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rbuf_filling[d] |-> rbuf_state[rbuf_fill[d]] == BUF_FILL);
+  end
+
+  a_bind_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bind_now |-> rbuf_state[bind_rbuf] == BUF_FREE);
-  a_bind_on_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) bind_now |-> ldpc_sched_hd_valid);
+      bind_now[0] && bind_now[1] |-> bind_rbuf[0] != bind_rbuf[1]);
+  a_fill_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rbuf_filling[0] && rbuf_filling[1] |-> rbuf_fill[0] != rbuf_fill[1]);
 
   // A buffer is bound to at most one sector. A record in CPL still names the
   // buffer of an OK read that its completion hands over, so only HARD and
@@ -285,7 +335,7 @@ module kr_sched_checker
     assert property (@(posedge clk) !rst_n || !in_job || named_back);
   end
 
-  // Result-buffer users: the hard-decision writer, the checker and the output
+  // Result-buffer users: the hard-decision writers, the checker and the output
   // reader. Each works on one buffer, in the state that belongs to it, and no
   // two of them share a buffer.
   logic check_active;
@@ -294,9 +344,6 @@ module kr_sched_checker
   assign check_active = rbuf_check_start || rbuf_check_busy;
   assign out_active   = rbuf_out_start || rbuf_out_busy;
 
-  a_fill_owner :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rbuf_filling |-> rbuf_state[rbuf_fill] == BUF_FILL);
   a_check_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
       check_active |-> rbuf_state[rbuf_check] == BUF_CHECK);
@@ -305,13 +352,15 @@ module kr_sched_checker
       out_active |-> rbuf_state[rbuf_out] == BUF_OUT);
 
   for (genvar b = 0; b < RESULT_BUFFERS; b++) begin : g_rbuf_user
-    logic [2:0] users;
+    logic [DECODERS+1:0] users;
 
-    assign users = {
-      out_active && (rbuf_out == RBUF_W'(b)),
-      check_active && (rbuf_check == RBUF_W'(b)),
-      rbuf_filling && (rbuf_fill == RBUF_W'(b))
-    };
+    always_comb begin
+      users[DECODERS+1] = out_active && (rbuf_out == RBUF_W'(b));
+      users[DECODERS]   = check_active && (rbuf_check == RBUF_W'(b));
+      for (int d = 0; d < DECODERS; d++) begin
+        users[d] = rbuf_filling[d] && (rbuf_fill[d] == RBUF_W'(b));
+      end
+    end
 
     a_one_user :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(users));
@@ -383,14 +432,18 @@ module kr_sched_checker
       if (seq_rx_start) begin
         $info("sched %0d receive tag %0d slot %0d", cycle_q, seq_rx_cmd.tag, seq_rx_cmd.slot);
       end
-      if (sched_ldpc_start) begin
-        $info("sched %0d round start job %0d slot %0d", cycle_q, dec_job, sched_ilv_ldpc_slot);
-      end
-      if (ldpc_sched_done) begin
-        $info("sched %0d round done job %0d converged %0d", cycle_q, dec_job, ldpc_sched_converged);
-      end
-      if (sched_ldpc_abort) begin
-        $info("sched %0d round abort job %0d", cycle_q, dec_job);
+      for (int d = 0; d < DECODERS; d++) begin
+        if (sched_ldpc_start[d]) begin
+          $info("sched %0d decoder %0d round start job %0d slot %0d", cycle_q, d, dec_job[d],
+                sched_ilv_ldpc_slot[d]);
+        end
+        if (ldpc_sched_done[d]) begin
+          $info("sched %0d decoder %0d round done job %0d converged %0d", cycle_q, d, dec_job[d],
+                ldpc_sched_converged[d]);
+        end
+        if (sched_ldpc_abort[d]) begin
+          $info("sched %0d decoder %0d round abort job %0d", cycle_q, d, dec_job[d]);
+        end
       end
       if (sched_ilv_gdet_start) begin
         $info("sched %0d pass start job %0d slot %0d", cycle_q, det_job, sched_ilv_gdet_slot);

@@ -1,16 +1,16 @@
 // Deadline-order pick: the requesting job that comes before every other job
-// that requests or reserves the engine, by pulses left and then by age
+// that requests or reserves the engine, by pulses left and then by age, as a
+// one-hot vector
 module kr_sched_grant #(
-    parameter  int unsigned JOBS     = 8,
-    parameter  int unsigned REMAIN_W = 3,
-    localparam int unsigned JOB_W    = $clog2(JOBS)
+    parameter int unsigned JOBS     = 8,
+    parameter int unsigned REMAIN_W = 3
 ) (
-    input  logic [ JOBS-1:0]               request,
-    input  logic [ JOBS-1:0]               reserve,
-    input  logic [ JOBS-1:0][REMAIN_W-1:0] remain,
-    input  logic [ JOBS-1:0][    JOBS-1:0] older,
-    output logic                           grant_valid,
-    output logic [JOB_W-1:0]               grant_index
+    input  logic [JOBS-1:0]               request,
+    input  logic [JOBS-1:0]               reserve,
+    input  logic [JOBS-1:0][REMAIN_W-1:0] remain,
+    input  logic [JOBS-1:0][    JOBS-1:0] older,
+    output logic                          grant_valid,
+    output logic [JOBS-1:0]               grant_onehot
 );
 
   logic [JOBS-1:0] first;
@@ -29,14 +29,7 @@ module kr_sched_grant #(
   end
 
   // The order is strict, so at most one job is first
-  always_comb begin
-    grant_valid = |first;
-    grant_index = '0;
-    for (int i = 0; i < JOBS; i++) begin
-      if (first[i]) begin
-        grant_index = grant_index | JOB_W'(i);
-      end
-    end
-  end
+  assign grant_valid  = |first;
+  assign grant_onehot = first;
 
 endmodule

@@ -1,8 +1,9 @@
 // Job records and engine grants. Every admitted read gets a record at its
 // receive start that follows it through reception, its global iterations and
-// the output check until its completion is taken. The decoder and the global
-// bank are granted in deadline order, and the sector pulse that is a job's
-// deadline aborts it while it still holds its slot.
+// the output check until its completion is taken. Both decoders and the global
+// bank are granted in deadline order without preemption, one job to an engine,
+// and the sector pulse that is a job's deadline aborts it while it still holds
+// its slot.
 module kr_sched_jobs
   import kr_pkg::*;
 #(
@@ -35,25 +36,25 @@ module kr_sched_jobs
     output logic                                                  sched_ilv_gdet_start,
     output logic     [                  SLOT_W-1:0]               sched_ilv_gdet_slot,
     output logic                                                  sched_ilv_gdet_abort,
-    output logic     [                  SLOT_W-1:0]               sched_ilv_ldpc_slot,
-    output logic                                                  sched_ilv_ldpc_export,
+    output logic     [                DECODERS-1:0][  SLOT_W-1:0] sched_ilv_ldpc_slot,
+    output logic     [                DECODERS-1:0]               sched_ilv_ldpc_export,
     output logic     [             TARGET_TAPS-1:0][TARGET_W-1:0] sched_gdet_target,
     output logic     [                         7:0]               sched_gdet_llr_scale,
-    // decoder
-    output logic                                                  sched_ldpc_start,
-    output logic     [                         2:0]               sched_ldpc_local_iters,
-    output logic                                                  sched_ldpc_abort,
-    input  logic                                                  ldpc_sched_busy,
-    input  logic                                                  ldpc_ilv_load_req,
-    input  logic                                                  ldpc_sched_done,
-    input  logic     [                         2:0]               ldpc_sched_iters,
-    input  logic                                                  ldpc_sched_hd_valid,
+    // decoders
+    output logic     [                DECODERS-1:0]               sched_ldpc_start,
+    output logic     [                DECODERS-1:0][         2:0] sched_ldpc_local_iters,
+    output logic     [                DECODERS-1:0]               sched_ldpc_abort,
+    input  logic     [                DECODERS-1:0]               ldpc_sched_busy,
+    input  logic     [                DECODERS-1:0]               ldpc_ilv_load_req,
+    input  logic     [                DECODERS-1:0]               ldpc_sched_done,
+    input  logic     [                DECODERS-1:0][         2:0] ldpc_sched_iters,
+    input  logic     [                DECODERS-1:0]               ldpc_sched_hd_valid,
     // result buffers
-    output logic                                                  dec_live,
-    output logic     [                   JOB_W-1:0]               dec_job,
-    output logic     [                  LFSR_W-1:0]               dec_seed,
-    output logic     [                   TAG_W-1:0]               dec_tag,
-    input  logic     [                  RBUF_W-1:0]               bind_rbuf,
+    output logic     [                DECODERS-1:0]               dec_live,
+    output logic     [                DECODERS-1:0][   JOB_W-1:0] dec_job,
+    output logic     [                DECODERS-1:0][  LFSR_W-1:0] dec_seed,
+    output logic     [                DECODERS-1:0][   TAG_W-1:0] dec_tag,
+    input  logic     [                DECODERS-1:0][  RBUF_W-1:0] bind_rbuf,
     input  logic     [$clog2(RESULT_BUFFERS+1)-1:0]               free_count,
     input  logic                                                  check_done,
     input  logic     [                   JOB_W-1:0]               check_job,
@@ -91,13 +92,6 @@ module kr_sched_jobs
     SLOT_PASS
   } slot_owner_e;
 
-  typedef enum logic [1:0] {
-    DEC_IDLE,
-    DEC_ARM,
-    DEC_RUN,
-    DEC_DRAIN
-  } dec_state_e;
-
   typedef struct packed {
     logic [CMD_TAG_W-1:0]                 tag;
     logic [SLOT_W-1:0]                    slot;
@@ -115,6 +109,7 @@ module kr_sched_jobs
     status_e                              status;
     logic [RBUF_W-1:0]                    rbuf;
     logic                                 has_rbuf;
+    logic [DECODER_W-1:0]                 decoder;
   } job_t;
 
   job_state_e [JOBS-1:0] state_q;
@@ -126,6 +121,7 @@ module kr_sched_jobs
   // State classes
   logic [JOBS-1:0][SLOT_W-1:0] job_slot;
   logic [JOBS-1:0][RBUF_W-1:0] job_rbuf;
+  logic [JOBS-1:0][DECODER_W-1:0] job_decoder;
   logic [JOBS-1:0] holds_slot;
   logic [JOBS-1:0] in_flight;
   logic [JOBS-1:0] is_idle;
@@ -139,11 +135,13 @@ module kr_sched_jobs
       is_idle[j] = (state_q[j] == JOB_IDLE);
       job_slot[j] = job_q[j].slot;
       job_rbuf[j] = job_q[j].rbuf;
+      job_decoder[j] = job_q[j].decoder;
     end
   end
 
   // Record for the next receive start
   logic [JOB_W-1:0] alloc_job;
+  logic [JOBS-1:0] alloc_hot;
   logic [REMAIN_W-1:0] deadline;
 
   always_comb begin
@@ -153,6 +151,7 @@ module kr_sched_jobs
         alloc_job = JOB_W'(j);
       end
     end
+    alloc_hot = is_idle & ~(is_idle - JOBS'(1));
   end
 
   assign deadline = (seq_rx_profile.deadline_pulses == '0) ? REMAIN_W'(4) :
@@ -245,13 +244,14 @@ module kr_sched_jobs
   logic [JOBS-1:0] det_request;
   logic [JOBS-1:0] det_reserve;
   logic dec_pick_valid;
+  logic [JOBS-1:0] dec_pick_hot;
   logic [JOB_W-1:0] dec_pick;
   logic det_pick_valid;
-  logic [JOB_W-1:0] det_pick;
+  logic [JOBS-1:0] det_pick_hot;
 
-  // A job that waits for the decoder for a round other than its last will
-  // need the bank as much as one whose round runs. Reserving only for running
-  // rounds lets a later job take the bank while the earlier one waits for the
+  // A job that waits for a decoder for a round other than its last will need
+  // the bank as much as one whose round runs. Reserving only for running
+  // rounds lets a later job take the bank while the earlier one waits for a
   // decoder, even for a single cycle between its pass and its next round.
   // A job whose next pulse is its deadline reserves nothing, because a round
   // and a pass after it never fit in one sector period at full rate, and the
@@ -273,133 +273,173 @@ module kr_sched_jobs
       .JOBS    (JOBS),
       .REMAIN_W(REMAIN_W)
   ) u_dec_grant (
-      .request    (dec_request),
-      .reserve    ('0),
-      .remain     (remain_q),
-      .older      (older_q),
-      .grant_valid(dec_pick_valid),
-      .grant_index(dec_pick)
+      .request     (dec_request),
+      .reserve     ('0),
+      .remain      (remain_q),
+      .older       (older_q),
+      .grant_valid (dec_pick_valid),
+      .grant_onehot(dec_pick_hot)
   );
 
   kr_sched_grant #(
       .JOBS    (JOBS),
       .REMAIN_W(REMAIN_W)
   ) u_det_grant (
-      .request    (det_request),
-      .reserve    (det_reserve),
-      .remain     (remain_q),
-      .older      (older_q),
-      .grant_valid(det_pick_valid),
-      .grant_index(det_pick)
+      .request     (det_request),
+      .reserve     (det_reserve),
+      .remain      (remain_q),
+      .older       (older_q),
+      .grant_valid (det_pick_valid),
+      .grant_onehot(det_pick_hot)
   );
 
-  // Decoder engine
-  dec_state_e dec_state_q;
-  logic [JOB_W-1:0] dec_job_q;
-  logic dec_live_q;
-  logic [1:0] drain_count_q;
-  logic load_req_q;
-  logic dec_grant;
-  logic dec_last;
-  logic hard_first;
-  logic dec_done;
-  logic load_end;
-  logic dec_abort;
-  job_state_e dec_job_state;
+  // Fields of the picked jobs, selected by their one-hot grants
+  logic dec_pick_last;
+  logic [SLOT_W-1:0] dec_pick_slot;
+  logic [2:0] dec_pick_local;
+  logic [LFSR_W-1:0] dec_pick_seed;
+  logic [TAG_W-1:0] dec_pick_tag;
+  logic [SLOT_W-1:0] det_pick_slot;
+  logic [TARGET_TAPS-1:0][TARGET_W-1:0] det_pick_target;
+  logic [7:0] det_pick_scale;
 
-  assign dec_grant = (dec_state_q == DEC_IDLE) && dec_pick_valid && !sector_pulse;
-  assign dec_last = next_round_last[dec_pick];
-  assign dec_job_state = state_q[dec_job_q];
-  assign hard_first = ldpc_sched_hd_valid && dec_live_q && (dec_job_state != JOB_HARD);
-  assign dec_done = ldpc_sched_done && (dec_state_q == DEC_RUN);
-  assign load_end = load_req_q && !ldpc_ilv_load_req && (dec_state_q == DEC_RUN);
-  assign dec_abort = (dec_state_q == DEC_RUN) && expire[dec_job_q] && !hard_first && !dec_done &&
-      ((dec_job_state == JOB_DEC) || ((dec_job_state == JOB_LAST_LOAD) && !load_end));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dec_state_q            <= DEC_IDLE;
-      dec_job_q              <= '0;
-      dec_live_q             <= 1'b0;
-      drain_count_q          <= '0;
-      load_req_q             <= 1'b0;
-      sched_ldpc_start       <= 1'b0;
-      sched_ldpc_abort       <= 1'b0;
-      sched_ldpc_local_iters <= '0;
-      sched_ilv_ldpc_slot    <= '0;
-      sched_ilv_ldpc_export  <= 1'b0;
-      dec_seed               <= '0;
-      dec_tag                <= '0;
-    end else begin
-      load_req_q       <= ldpc_ilv_load_req;
-      sched_ldpc_start <= 1'b0;
-      sched_ldpc_abort <= 1'b0;
-      unique case (dec_state_q)
-        DEC_IDLE: begin
-          if (dec_grant) begin
-            dec_state_q            <= DEC_ARM;
-            dec_job_q              <= dec_pick;
-            dec_live_q             <= 1'b1;
-            sched_ilv_ldpc_slot    <= job_q[dec_pick].slot;
-            sched_ilv_ldpc_export  <= !dec_last;
-            sched_ldpc_local_iters <= job_q[dec_pick].local_max;
-            dec_seed               <= job_q[dec_pick].seed;
-            dec_tag                <= job_q[dec_pick].lba;
-          end
-        end
-        DEC_ARM: begin
-          if (expire[dec_job_q]) begin
-            dec_state_q <= DEC_IDLE;
-            dec_live_q  <= 1'b0;
-          end else begin
-            dec_state_q      <= DEC_RUN;
-            sched_ldpc_start <= 1'b1;
-          end
-        end
-        DEC_RUN: begin
-          if (ldpc_sched_done) begin
-            dec_state_q <= DEC_IDLE;
-            dec_live_q  <= 1'b0;
-          end else if (dec_abort) begin
-            dec_state_q      <= DEC_DRAIN;
-            dec_live_q       <= 1'b0;
-            drain_count_q    <= '0;
-            sched_ldpc_abort <= 1'b1;
-          end
-        end
-        DEC_DRAIN: begin
-          if (drain_count_q != 2'd3) begin
-            drain_count_q <= drain_count_q + 2'd1;
-          end
-          if ((drain_count_q >= 2'd2) && !ldpc_sched_busy) begin
-            dec_state_q <= DEC_IDLE;
-          end
-        end
-        default: dec_state_q <= DEC_IDLE;
-      endcase
+  always_comb begin
+    dec_pick_last   = |(dec_pick_hot & next_round_last);
+    dec_pick        = '0;
+    dec_pick_slot   = '0;
+    dec_pick_local  = '0;
+    dec_pick_seed   = '0;
+    dec_pick_tag    = '0;
+    det_pick_slot   = '0;
+    det_pick_target = '0;
+    det_pick_scale  = '0;
+    for (int j = 0; j < JOBS; j++) begin
+      if (dec_pick_hot[j]) begin
+        dec_pick       = dec_pick | JOB_W'(j);
+        dec_pick_slot  = dec_pick_slot | job_q[j].slot;
+        dec_pick_local = dec_pick_local | job_q[j].local_max;
+        dec_pick_seed  = dec_pick_seed | job_q[j].seed;
+        dec_pick_tag   = dec_pick_tag | job_q[j].lba;
+      end
+      if (det_pick_hot[j]) begin
+        det_pick_slot   = det_pick_slot | job_q[j].slot;
+        det_pick_target = det_pick_target | job_q[j].target;
+        det_pick_scale  = det_pick_scale | job_q[j].llr_scale;
+      end
     end
   end
 
-  assign dec_live = dec_live_q;
-  assign dec_job  = dec_job_q;
+  // Decoders. The lowest idle decoder takes the picked job, so at most one
+  // grant is made a cycle and the second decoder picks from the rest a cycle
+  // later.
+  logic [DECODERS-1:0] dec_idle;
+  logic [DECODERS-1:0] dec_grant;
+  logic [JOBS-1:0] job_in_dec;
+  logic [JOBS-1:0] job_in_last_load;
+  logic [JOBS-1:0] job_in_hard;
+  logic [DECODERS-1:0][JOBS-1:0] dec_hot;
+  logic [DECODERS-1:0] hard_first;
+  logic [DECODERS-1:0] dec_done;
+  logic [DECODERS-1:0] load_end;
+  logic dec_granted;
+  logic [DECODER_W-1:0] grant_decoder;
+
+  always_comb begin
+    for (int j = 0; j < JOBS; j++) begin
+      job_in_dec[j]       = (state_q[j] == JOB_DEC);
+      job_in_last_load[j] = (state_q[j] == JOB_LAST_LOAD);
+      job_in_hard[j]      = (state_q[j] == JOB_HARD);
+    end
+    dec_grant = '0;
+    grant_decoder = '0;
+    for (int d = DECODERS - 1; d >= 0; d--) begin
+      if (dec_idle[d]) begin
+        dec_grant = '0;
+        dec_grant[d] = dec_pick_valid && !sector_pulse;
+        grant_decoder = DECODER_W'(d);
+      end
+    end
+    dec_granted = |dec_grant;
+  end
+
+  for (genvar d = 0; d < DECODERS; d++) begin : g_decoder
+    kr_sched_dec #(
+        .JOBS(JOBS)
+    ) u_dec (
+        .clk                   (clk),
+        .rst_n                 (rst_n),
+        .grant                 (dec_grant[d]),
+        .grant_job             (dec_pick_hot),
+        .grant_index           (dec_pick),
+        .grant_last            (dec_pick_last),
+        .grant_slot            (dec_pick_slot),
+        .grant_local_iters     (dec_pick_local),
+        .grant_seed            (dec_pick_seed),
+        .grant_tag             (dec_pick_tag),
+        .expire                (expire),
+        .job_in_dec            (job_in_dec),
+        .job_in_last_load      (job_in_last_load),
+        .job_in_hard           (job_in_hard),
+        .sched_ldpc_start      (sched_ldpc_start[d]),
+        .sched_ldpc_local_iters(sched_ldpc_local_iters[d]),
+        .sched_ldpc_abort      (sched_ldpc_abort[d]),
+        .sched_ilv_ldpc_slot   (sched_ilv_ldpc_slot[d]),
+        .sched_ilv_ldpc_export (sched_ilv_ldpc_export[d]),
+        .ldpc_sched_busy       (ldpc_sched_busy[d]),
+        .ldpc_ilv_load_req     (ldpc_ilv_load_req[d]),
+        .ldpc_sched_done       (ldpc_sched_done[d]),
+        .ldpc_sched_hd_valid   (ldpc_sched_hd_valid[d]),
+        .idle                  (dec_idle[d]),
+        .live                  (dec_live[d]),
+        .job                   (dec_hot[d]),
+        .job_index             (dec_job[d]),
+        .seed                  (dec_seed[d]),
+        .tag                   (dec_tag[d]),
+        .hard_first            (hard_first[d]),
+        .round_done            (dec_done[d]),
+        .load_end              (load_end[d])
+    );
+  end
+
+  // Round events by job
+  logic [JOBS-1:0] job_hard_first;
+  logic [JOBS-1:0] job_round_done;
+  logic [JOBS-1:0] job_load_end;
+  logic [JOBS-1:0][2:0] job_iters;
+  logic [JOBS-1:0][RBUF_W-1:0] job_bind_rbuf;
+
+  always_comb begin
+    job_hard_first = '0;
+    job_round_done = '0;
+    job_load_end   = '0;
+    for (int d = 0; d < DECODERS; d++) begin
+      job_hard_first = job_hard_first | (dec_hot[d] & {JOBS{hard_first[d]}});
+      job_round_done = job_round_done | (dec_hot[d] & {JOBS{dec_done[d]}});
+      job_load_end   = job_load_end | (dec_hot[d] & {JOBS{load_end[d]}});
+    end
+    for (int j = 0; j < JOBS; j++) begin
+      job_iters[j]     = ldpc_sched_iters[job_decoder[j]];
+      job_bind_rbuf[j] = bind_rbuf[job_decoder[j]];
+    end
+  end
 
   // Global bank engine
   logic det_busy_q;
   logic det_live_q;
-  logic [JOB_W-1:0] det_job_q;
+  logic [JOBS-1:0] det_hot_q;
   logic det_grant;
   logic det_done;
   logic det_abort;
 
   assign det_grant = !det_busy_q && det_pick_valid && !sector_pulse;
   assign det_done  = det_busy_q && ilv_sched_gdet_done;
-  assign det_abort = det_busy_q && det_live_q && expire[det_job_q] && !ilv_sched_gdet_done;
+  assign det_abort = det_busy_q && det_live_q && |(det_hot_q & expire) && !ilv_sched_gdet_done;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       det_busy_q           <= 1'b0;
       det_live_q           <= 1'b0;
-      det_job_q            <= '0;
+      det_hot_q            <= '0;
       sched_ilv_gdet_start <= 1'b0;
       sched_ilv_gdet_abort <= 1'b0;
       sched_ilv_gdet_slot  <= '0;
@@ -411,11 +451,11 @@ module kr_sched_jobs
       if (det_grant) begin
         det_busy_q           <= 1'b1;
         det_live_q           <= 1'b1;
-        det_job_q            <= det_pick;
+        det_hot_q            <= det_pick_hot;
         sched_ilv_gdet_start <= 1'b1;
-        sched_ilv_gdet_slot  <= job_q[det_pick].slot;
-        sched_gdet_target    <= job_q[det_pick].target;
-        sched_gdet_llr_scale <= job_q[det_pick].llr_scale;
+        sched_ilv_gdet_slot  <= det_pick_slot;
+        sched_gdet_target    <= det_pick_target;
+        sched_gdet_llr_scale <= det_pick_scale;
       end else if (det_done) begin
         det_busy_q <= 1'b0;
         det_live_q <= 1'b0;
@@ -425,7 +465,6 @@ module kr_sched_jobs
       end
     end
   end
-
 
   // Completion register
   logic cpl_valid_q;
@@ -515,181 +554,256 @@ module kr_sched_jobs
     end
   end
 
+  // Record transitions. Each job names the next owner of the slot it touches,
+  // so the slot table below is written from one-hot events instead of a slot
+  // index computed inside the job loop.
+  job_state_e [JOBS-1:0] state_next;
+  logic [JOBS-1:0] owner_write;
+  slot_owner_e [JOBS-1:0] owner_next;
+  logic [JOBS-1:0][SLOTS-1:0] owner_slot;
+  logic [JOBS-1:0] take_rbuf;
+  logic [JOBS-1:0] count_round;
+  logic [JOBS-1:0] set_status;
+  status_e [JOBS-1:0] status_next;
+  logic [JOBS-1:0] dec_granted_job;
+  logic [JOBS-1:0] det_granted_job;
+  logic [JOBS-1:0] alloc_now;
+  logic [JOBS-1:0] decide_now;
+  logic [JOBS-1:0] rx_end_now;
+
+  always_comb begin
+    for (int j = 0; j < JOBS; j++) begin
+      mark_e final_mark;
+
+      alloc_now[j] = seq_rx_start && alloc_hot[j];
+      decide_now[j] = decide_event && (decide_job == JOB_W'(j));
+      rx_end_now[j] = rx_end_event && (rx_end_job == JOB_W'(j));
+      dec_granted_job[j] = dec_granted && dec_pick_hot[j];
+      det_granted_job[j] = det_grant && det_pick_hot[j];
+      final_mark = decide_now[j] ? sync_sched_mark : job_q[j].mark;
+
+      state_next[j] = state_q[j];
+      owner_write[j] = 1'b0;
+      owner_next[j] = SLOT_FREE;
+      owner_slot[j] = SLOTS'(1) << job_slot[j];
+      take_rbuf[j] = 1'b0;
+      count_round[j] = 1'b0;
+      set_status[j] = 1'b0;
+      status_next[j] = ST_DEADLINE;
+
+      unique case (state_q[j])
+        JOB_IDLE: begin
+          if (alloc_now[j]) begin
+            state_next[j]  = JOB_RX;
+            owner_write[j] = 1'b1;
+            owner_next[j]  = SLOT_RECEIVER;
+            owner_slot[j]  = SLOTS'(1) << seq_rx_cmd.slot;
+          end
+        end
+        JOB_RX: begin
+          if (rx_end_now[j]) begin
+            owner_write[j] = 1'b1;
+            if (job_q[j].expired || expire[j]) begin
+              state_next[j] = JOB_CPL;
+              set_status[j] = 1'b1;
+            end else if (final_mark == MARK_NONE) begin
+              state_next[j]  = JOB_CPL;
+              set_status[j]  = 1'b1;
+              status_next[j] = ST_SYNC_LOST;
+            end else begin
+              state_next[j] = JOB_WAIT_DEC;
+              owner_next[j] = SLOT_HELD;
+            end
+          end
+        end
+        JOB_WAIT_DEC: begin
+          if (expire[j]) begin
+            state_next[j]  = JOB_CPL;
+            set_status[j]  = 1'b1;
+            owner_write[j] = 1'b1;
+          end else if (dec_granted_job[j]) begin
+            state_next[j]  = dec_pick_last ? JOB_LAST_LOAD : JOB_DEC;
+            owner_write[j] = 1'b1;
+            owner_next[j]  = SLOT_DECODER;
+          end
+        end
+        JOB_DEC: begin
+          if (job_hard_first[j]) begin
+            state_next[j]  = JOB_HARD;
+            take_rbuf[j]   = 1'b1;
+            owner_write[j] = 1'b1;
+          end else if (job_round_done[j]) begin
+            count_round[j] = 1'b1;
+            owner_write[j] = 1'b1;
+            if (expire[j]) begin
+              state_next[j] = JOB_CPL;
+              set_status[j] = 1'b1;
+            end else begin
+              state_next[j] = JOB_WAIT_DET;
+              owner_next[j] = SLOT_HELD;
+            end
+          end else if (expire[j]) begin
+            state_next[j]  = JOB_CPL;
+            set_status[j]  = 1'b1;
+            owner_write[j] = 1'b1;
+          end
+        end
+        JOB_LAST_LOAD: begin
+          if (job_hard_first[j]) begin
+            state_next[j]  = JOB_HARD;
+            take_rbuf[j]   = 1'b1;
+            owner_write[j] = 1'b1;
+          end else if (job_load_end[j]) begin
+            state_next[j]  = JOB_LAST;
+            owner_write[j] = 1'b1;
+          end else if (expire[j]) begin
+            state_next[j]  = JOB_CPL;
+            set_status[j]  = 1'b1;
+            owner_write[j] = 1'b1;
+          end
+        end
+        JOB_LAST: begin
+          if (job_hard_first[j]) begin
+            state_next[j] = JOB_HARD;
+            take_rbuf[j]  = 1'b1;
+          end else if (job_round_done[j]) begin
+            state_next[j]  = JOB_CPL;
+            count_round[j] = 1'b1;
+            set_status[j]  = 1'b1;
+            status_next[j] = ST_DECODE_FAIL;
+          end
+        end
+        JOB_HARD: begin
+          if (job_round_done[j]) begin
+            state_next[j]  = JOB_CHECK;
+            count_round[j] = 1'b1;
+          end
+        end
+        JOB_WAIT_DET: begin
+          if (expire[j]) begin
+            state_next[j]  = JOB_CPL;
+            set_status[j]  = 1'b1;
+            owner_write[j] = 1'b1;
+          end else if (det_granted_job[j]) begin
+            state_next[j]  = JOB_DET;
+            owner_write[j] = 1'b1;
+            owner_next[j]  = SLOT_PASS;
+          end
+        end
+        JOB_DET: begin
+          if (expire[j]) begin
+            state_next[j]  = JOB_CPL;
+            set_status[j]  = 1'b1;
+            owner_write[j] = 1'b1;
+          end else if (det_done && det_live_q && det_hot_q[j]) begin
+            state_next[j]  = JOB_WAIT_DEC;
+            owner_write[j] = 1'b1;
+            owner_next[j]  = SLOT_HELD;
+          end
+        end
+        JOB_CHECK: begin
+          if (check_done && (check_job == JOB_W'(j))) begin
+            state_next[j]  = JOB_CPL;
+            set_status[j]  = 1'b1;
+            status_next[j] = check_status;
+          end
+        end
+        JOB_CPL: begin
+          if (cpl_take && (cpl_job_q == JOB_W'(j))) begin
+            state_next[j] = JOB_IDLE;
+          end
+        end
+        default: state_next[j] = JOB_IDLE;
+      endcase
+    end
+  end
+
   // Records
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q      <= {JOBS{JOB_IDLE}};
-      job_q        <= '0;
-      remain_q     <= '0;
-      older_q      <= '0;
-      slot_owner_q <= {SLOTS{SLOT_FREE}};
+      state_q  <= {JOBS{JOB_IDLE}};
+      job_q    <= '0;
+      remain_q <= '0;
+      older_q  <= '0;
     end else begin
       for (int j = 0; j < JOBS; j++) begin
-        logic               mine_decide;
-        logic               mine_dec;
-        mark_e              final_mark;
-        logic  [SLOT_W-1:0] own_slot;
-
-        mine_decide = decide_event && (decide_job == JOB_W'(j));
-        mine_dec = (dec_job_q == JOB_W'(j));
-        final_mark = mine_decide ? sync_sched_mark : job_q[j].mark;
-        own_slot = job_slot[j];
-
+        state_q[j] <= state_next[j];
         if (sector_pulse && (remain_q[j] != '0)) begin
           remain_q[j] <= remain_q[j] - REMAIN_W'(1);
         end
         if (erasure_end && (erasure_job_q == JOB_W'(j))) begin
           job_q[j].erasures <= erasure_sum_q + 16'(erasure_word);
         end
+        if (alloc_now[j]) begin
+          job_q[j]            <= '0;
+          job_q[j].tag        <= seq_rx_cmd.tag;
+          job_q[j].slot       <= seq_rx_cmd.slot;
+          job_q[j].lba        <= seq_rx_cmd.lba[TAG_W-1:0];
+          job_q[j].seed       <= seq_rx_cmd.seed;
+          job_q[j].target     <= seq_rx_profile.target;
+          job_q[j].llr_scale  <= seq_rx_profile.llr_scale;
+          job_q[j].rounds_max <= seq_rx_profile.global_iters;
+          job_q[j].local_max  <= seq_rx_profile.local_iters;
+          job_q[j].mark       <= MARK_NONE;
+          job_q[j].status     <= ST_OK;
+          job_q[j].expired    <= sector_pulse && (deadline == REMAIN_W'(1));
+          remain_q[j]         <= deadline - REMAIN_W'(sector_pulse);
+          for (int k = 0; k < JOBS; k++) begin
+            older_q[j][k] <= 1'b0;
+            if (k != j) begin
+              older_q[k][j] <= 1'b1;
+            end
+          end
+        end
+        if ((state_q[j] == JOB_RX) && decide_now[j]) begin
+          job_q[j].mark <= sync_sched_mark;
+        end
+        if ((state_q[j] == JOB_RX) && expire[j]) begin
+          job_q[j].expired <= 1'b1;
+        end
+        if (dec_granted_job[j]) begin
+          job_q[j].decoder <= grant_decoder;
+        end
+        if (take_rbuf[j]) begin
+          job_q[j].rbuf     <= job_bind_rbuf[j];
+          job_q[j].has_rbuf <= 1'b1;
+        end
+        if (count_round[j]) begin
+          job_q[j].rounds    <= job_q[j].rounds + 2'd1;
+          job_q[j].local_sum <= job_q[j].local_sum + 4'(job_iters[j]);
+        end
+        if (set_status[j]) begin
+          job_q[j].status <= status_next[j];
+        end
+      end
+    end
+  end
 
-        unique case (state_q[j])
-          JOB_IDLE: begin
-            if (seq_rx_start && (alloc_job == JOB_W'(j))) begin
-              state_q[j]                    <= JOB_RX;
-              slot_owner_q[seq_rx_cmd.slot] <= SLOT_RECEIVER;
-              job_q[j]                      <= '0;
-              job_q[j].tag                  <= seq_rx_cmd.tag;
-              job_q[j].slot                 <= seq_rx_cmd.slot;
-              job_q[j].lba                  <= seq_rx_cmd.lba[TAG_W-1:0];
-              job_q[j].seed                 <= seq_rx_cmd.seed;
-              job_q[j].target               <= seq_rx_profile.target;
-              job_q[j].llr_scale            <= seq_rx_profile.llr_scale;
-              job_q[j].rounds_max           <= seq_rx_profile.global_iters;
-              job_q[j].local_max            <= seq_rx_profile.local_iters;
-              job_q[j].mark                 <= MARK_NONE;
-              job_q[j].status               <= ST_OK;
-              job_q[j].expired              <= sector_pulse && (deadline == REMAIN_W'(1));
-              remain_q[j]                   <= deadline - REMAIN_W'(sector_pulse);
-              for (int k = 0; k < JOBS; k++) begin
-                older_q[j][k] <= 1'b0;
-                if (k != j) begin
-                  older_q[k][j] <= 1'b1;
-                end
-              end
-            end
-          end
-          JOB_RX: begin
-            if (mine_decide) begin
-              job_q[j].mark <= sync_sched_mark;
-            end
-            if (expire[j]) begin
-              job_q[j].expired <= 1'b1;
-            end
-            if (rx_end_event && (rx_end_job == JOB_W'(j))) begin
-              if (job_q[j].expired || expire[j]) begin
-                state_q[j] <= JOB_CPL;
-                job_q[j].status <= ST_DEADLINE;
-                slot_owner_q[own_slot] <= SLOT_FREE;
-              end else if (final_mark == MARK_NONE) begin
-                state_q[j] <= JOB_CPL;
-                job_q[j].status <= ST_SYNC_LOST;
-                slot_owner_q[own_slot] <= SLOT_FREE;
-              end else begin
-                state_q[j] <= JOB_WAIT_DEC;
-                slot_owner_q[own_slot] <= SLOT_HELD;
-              end
-            end
-          end
-          JOB_WAIT_DEC: begin
-            if (expire[j]) begin
-              state_q[j] <= JOB_CPL;
-              job_q[j].status <= ST_DEADLINE;
-              slot_owner_q[own_slot] <= SLOT_FREE;
-            end else if (dec_grant && (dec_pick == JOB_W'(j))) begin
-              state_q[j] <= dec_last ? JOB_LAST_LOAD : JOB_DEC;
-              slot_owner_q[own_slot] <= SLOT_DECODER;
-            end
-          end
-          JOB_DEC: begin
-            if (hard_first && mine_dec) begin
-              state_q[j] <= JOB_HARD;
-              job_q[j].rbuf <= bind_rbuf;
-              job_q[j].has_rbuf <= 1'b1;
-              slot_owner_q[own_slot] <= SLOT_FREE;
-            end else if (dec_done && mine_dec) begin
-              job_q[j].rounds <= job_q[j].rounds + 2'd1;
-              job_q[j].local_sum <= job_q[j].local_sum + 4'(ldpc_sched_iters);
-              if (expire[j]) begin
-                state_q[j] <= JOB_CPL;
-                job_q[j].status <= ST_DEADLINE;
-                slot_owner_q[own_slot] <= SLOT_FREE;
-              end else begin
-                state_q[j] <= JOB_WAIT_DET;
-                slot_owner_q[own_slot] <= SLOT_HELD;
-              end
-            end else if (expire[j]) begin
-              state_q[j] <= JOB_CPL;
-              job_q[j].status <= ST_DEADLINE;
-              slot_owner_q[own_slot] <= SLOT_FREE;
-            end
-          end
-          JOB_LAST_LOAD: begin
-            if (hard_first && mine_dec) begin
-              state_q[j] <= JOB_HARD;
-              job_q[j].rbuf <= bind_rbuf;
-              job_q[j].has_rbuf <= 1'b1;
-              slot_owner_q[own_slot] <= SLOT_FREE;
-            end else if (load_end && mine_dec) begin
-              state_q[j] <= JOB_LAST;
-              slot_owner_q[own_slot] <= SLOT_FREE;
-            end else if (expire[j]) begin
-              state_q[j] <= JOB_CPL;
-              job_q[j].status <= ST_DEADLINE;
-              slot_owner_q[own_slot] <= SLOT_FREE;
-            end
-          end
-          JOB_LAST: begin
-            if (hard_first && mine_dec) begin
-              state_q[j] <= JOB_HARD;
-              job_q[j].rbuf <= bind_rbuf;
-              job_q[j].has_rbuf <= 1'b1;
-            end else if (dec_done && mine_dec) begin
-              state_q[j] <= JOB_CPL;
-              job_q[j].status <= ST_DECODE_FAIL;
-              job_q[j].rounds <= job_q[j].rounds + 2'd1;
-              job_q[j].local_sum <= job_q[j].local_sum + 4'(ldpc_sched_iters);
-            end
-          end
-          JOB_HARD: begin
-            if (dec_done && mine_dec) begin
-              state_q[j] <= JOB_CHECK;
-              job_q[j].rounds <= job_q[j].rounds + 2'd1;
-              job_q[j].local_sum <= job_q[j].local_sum + 4'(ldpc_sched_iters);
-            end
-          end
-          JOB_WAIT_DET: begin
-            if (expire[j]) begin
-              state_q[j] <= JOB_CPL;
-              job_q[j].status <= ST_DEADLINE;
-              slot_owner_q[own_slot] <= SLOT_FREE;
-            end else if (det_grant && (det_pick == JOB_W'(j))) begin
-              state_q[j] <= JOB_DET;
-              slot_owner_q[own_slot] <= SLOT_PASS;
-            end
-          end
-          JOB_DET: begin
-            if (expire[j]) begin
-              state_q[j] <= JOB_CPL;
-              job_q[j].status <= ST_DEADLINE;
-              slot_owner_q[own_slot] <= SLOT_FREE;
-            end else if (det_done && det_live_q && (det_job_q == JOB_W'(j))) begin
-              state_q[j] <= JOB_WAIT_DEC;
-              slot_owner_q[own_slot] <= SLOT_HELD;
-            end
-          end
-          JOB_CHECK: begin
-            if (check_done && (check_job == JOB_W'(j))) begin
-              state_q[j] <= JOB_CPL;
-              job_q[j].status <= check_status;
-            end
-          end
-          JOB_CPL: begin
-            if (cpl_take && (cpl_job_q == JOB_W'(j))) begin
-              state_q[j] <= JOB_IDLE;
-            end
-          end
-          default: state_q[j] <= JOB_IDLE;
-        endcase
+  // Slot table
+  logic [SLOTS-1:0] slot_write;
+  logic [SLOTS-1:0][2:0] slot_next;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_write[s] = 1'b0;
+      slot_next[s]  = '0;
+      for (int j = 0; j < JOBS; j++) begin
+        if (owner_write[j] && owner_slot[j][s]) begin
+          slot_write[s] = 1'b1;
+          slot_next[s]  = slot_next[s] | owner_next[j];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_owner_q <= {SLOTS{SLOT_FREE}};
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (slot_write[s]) begin
+          slot_owner_q[s] <= slot_owner_e'(slot_next[s]);
+        end
       end
     end
   end

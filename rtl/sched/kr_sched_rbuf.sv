@@ -1,44 +1,45 @@
 // Six result buffers of a converged sector's hard decisions. A buffer is bound
-// at the first hard-decision beat of a round, checked when the round is done,
-// held after an OK completion until the sequencer has taken its data, and
-// freed at once when its completion carries a failed check.
+// at the first hard-decision beat of a round, each decoder writing through its
+// own path, checked when the round is done, held after an OK completion until
+// the sequencer has taken its data, and freed at once when its completion
+// carries a failed check.
 module kr_sched_rbuf
   import kr_pkg::*;
 #(
     parameter int unsigned DEC_CPC = 2,
     parameter int unsigned JOB_W   = 3
 ) (
-    input  logic                                                  clk,
-    input  logic                                                  rst_n,
-    // hard decisions of the decoder's round
-    input  logic                                                  dec_live,
-    input  logic    [                   JOB_W-1:0]                dec_job,
-    input  logic    [                  LFSR_W-1:0]                dec_seed,
-    input  logic    [                   TAG_W-1:0]                dec_tag,
-    input  logic                                                  ldpc_sched_done,
-    input  logic                                                  ldpc_sched_converged,
-    input  logic                                                  ldpc_sched_hd_valid,
-    input  logic    [                         7:0]                ldpc_sched_hd_circ,
-    input  logic    [                 DEC_CPC-1:0][CIRC_BITS-1:0] ldpc_sched_hd,
-    output logic                                                  sched_ldpc_hd_ready,
-    output logic    [                  RBUF_W-1:0]                bind_rbuf,
-    output logic    [$clog2(RESULT_BUFFERS+1)-1:0]                free_count,
+    input  logic                                                               clk,
+    input  logic                                                               rst_n,
+    // hard decisions of the decoders' rounds
+    input  logic    [                DECODERS-1:0]                             dec_live,
+    input  logic    [                DECODERS-1:0][  JOB_W-1:0]                dec_job,
+    input  logic    [                DECODERS-1:0][ LFSR_W-1:0]                dec_seed,
+    input  logic    [                DECODERS-1:0][  TAG_W-1:0]                dec_tag,
+    input  logic    [                DECODERS-1:0]                             ldpc_sched_done,
+    input  logic    [                DECODERS-1:0]                             ldpc_sched_converged,
+    input  logic    [                DECODERS-1:0]                             ldpc_sched_hd_valid,
+    input  logic    [                DECODERS-1:0][        7:0]                ldpc_sched_hd_circ,
+    input  logic    [                DECODERS-1:0][DEC_CPC-1:0][CIRC_BITS-1:0] ldpc_sched_hd,
+    output logic    [                DECODERS-1:0]                             sched_ldpc_hd_ready,
+    output logic    [                DECODERS-1:0][ RBUF_W-1:0]                bind_rbuf,
+    output logic    [$clog2(RESULT_BUFFERS+1)-1:0]                             free_count,
     // check results
-    output logic                                                  check_done,
-    output logic    [                   JOB_W-1:0]                check_job,
-    output status_e                                               check_status,
+    output logic                                                               check_done,
+    output logic    [                   JOB_W-1:0]                             check_job,
+    output status_e                                                            check_status,
     // completion taken
-    input  logic                                                  cpl_take,
-    input  logic                                                  cpl_has_rbuf,
-    input  logic                                                  cpl_ok,
-    input  logic    [                  RBUF_W-1:0]                cpl_rbuf,
+    input  logic                                                               cpl_take,
+    input  logic                                                               cpl_has_rbuf,
+    input  logic                                                               cpl_ok,
+    input  logic    [                  RBUF_W-1:0]                             cpl_rbuf,
     // data to the sequencer
-    input  logic                                                  seq_sched_data_req,
-    input  logic    [                  RBUF_W-1:0]                seq_sched_data_rbuf,
-    output logic                                                  sched_seq_data_valid,
-    input  logic                                                  seq_sched_data_ready,
-    output logic    [                  AXIS_W-1:0]                sched_seq_data,
-    output logic                                                  sched_seq_data_last
+    input  logic                                                               seq_sched_data_req,
+    input  logic    [                  RBUF_W-1:0]                             seq_sched_data_rbuf,
+    output logic                                                               sched_seq_data_valid,
+    input  logic                                                               seq_sched_data_ready,
+    output logic    [                  AXIS_W-1:0]                             sched_seq_data,
+    output logic                                                               sched_seq_data_last
 );
 
   localparam int unsigned WORDS = (PAYLOAD_CIRCS + 1) / 2;
@@ -67,16 +68,27 @@ module kr_sched_rbuf
     return (32'(rbuf) < RESULT_BUFFERS) ? rbuf : '0;
   endfunction
 
-  // Lowest free buffer and free count
+  // Free buffers for the two decoders and the next buffer to check.
+  // Decoder 0 binds the lowest free buffer and decoder 1 the highest, so two
+  // bindings in one cycle never meet on a buffer. Admission keeps a free buffer
+  // for every read in flight, and both decoders then hold a read in flight, so
+  // at least two buffers are free.
   logic [RBUF_W-1:0] lowest_free;
+  logic [RBUF_W-1:0] highest_free;
   logic [RBUF_W-1:0] lowest_filled;
   logic any_filled;
 
   always_comb begin
-    lowest_free = '0;
+    lowest_free  = '0;
+    highest_free = '0;
     for (int b = RESULT_BUFFERS - 1; b >= 0; b--) begin
       if (state_q[b] == BUF_FREE) begin
         lowest_free = RBUF_W'(b);
+      end
+    end
+    for (int b = 0; b < RESULT_BUFFERS; b++) begin
+      if (state_q[b] == BUF_FREE) begin
+        highest_free = RBUF_W'(b);
       end
     end
     lowest_filled = '0;
@@ -89,7 +101,12 @@ module kr_sched_rbuf
     end
   end
 
-  assign bind_rbuf = lowest_free;
+  if (DECODERS != 2) begin : g_decoders
+    $error("the result buffers bind from both ends for exactly two decoders");
+  end
+
+  assign bind_rbuf[0] = lowest_free;
+  assign bind_rbuf[1] = highest_free;
 
   logic [COUNT_W-1:0] free_sum;
 
@@ -108,60 +125,62 @@ module kr_sched_rbuf
     end
   end
 
-  // Hard-decision writer
-  logic filling_q;
-  logic [RBUF_W-1:0] fill_rbuf_q;
-  logic bind_now;
-  logic write_q;
-  logic [WORD_W-1:0] write_addr_q;
-  logic [WORD_BITS-1:0] write_data_q;
-  logic round_filled;
+  // Hard-decision writers, one for each decoder
+  logic [DECODERS-1:0] filling_q;
+  logic [DECODERS-1:0][RBUF_W-1:0] fill_rbuf_q;
+  logic [DECODERS-1:0] bind_now;
+  logic [DECODERS-1:0] write_q;
+  logic [DECODERS-1:0][WORD_W-1:0] write_addr_q;
+  logic [DECODERS-1:0][WORD_BITS-1:0] write_data_q;
+  logic [DECODERS-1:0] round_filled;
 
-  assign sched_ldpc_hd_ready = 1'b1;
-  assign bind_now = ldpc_sched_hd_valid && dec_live && !filling_q;
-  assign round_filled = ldpc_sched_done && ldpc_sched_converged && filling_q;
+  for (genvar d = 0; d < DECODERS; d++) begin : g_writer
+    assign sched_ldpc_hd_ready[d] = 1'b1;
+    assign bind_now[d] = ldpc_sched_hd_valid[d] && dec_live[d] && !filling_q[d];
+    assign round_filled[d] = ldpc_sched_done[d] && ldpc_sched_converged[d] && filling_q[d];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      filling_q   <= 1'b0;
-      fill_rbuf_q <= '0;
-      write_q     <= 1'b0;
-    end else begin
-      if (bind_now) begin
-        filling_q   <= 1'b1;
-        fill_rbuf_q <= lowest_free;
-      end else if (round_filled) begin
-        filling_q <= 1'b0;
-      end
-      write_q <= ldpc_sched_hd_valid && dec_live &&
-          ((DEC_CPC == 2) || ldpc_sched_hd_circ[0] ||
-           (ldpc_sched_hd_circ == 8'(PAYLOAD_CIRCS - 1)));
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (ldpc_sched_hd_valid) begin
-      write_addr_q <= WORD_W'(ldpc_sched_hd_circ >> 1);
-    end
-  end
-
-  // One circulant per beat is paired up before the write
-  if (DEC_CPC == 2) begin : g_pair
-    always_ff @(posedge clk) begin
-      if (ldpc_sched_hd_valid) begin
-        write_data_q <= ldpc_sched_hd;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        filling_q[d]   <= 1'b0;
+        fill_rbuf_q[d] <= '0;
+        write_q[d]     <= 1'b0;
+      end else begin
+        if (bind_now[d]) begin
+          filling_q[d]   <= 1'b1;
+          fill_rbuf_q[d] <= bind_rbuf[d];
+        end else if (round_filled[d]) begin
+          filling_q[d] <= 1'b0;
+        end
+        write_q[d] <= ldpc_sched_hd_valid[d] && dec_live[d] &&
+            ((DEC_CPC == 2) || ldpc_sched_hd_circ[d][0] ||
+             (ldpc_sched_hd_circ[d] == 8'(PAYLOAD_CIRCS - 1)));
       end
     end
-  end else begin : g_single
-    logic [CIRC_BITS-1:0] even_q;
 
     always_ff @(posedge clk) begin
-      if (ldpc_sched_hd_valid) begin
-        if (ldpc_sched_hd_circ[0]) begin
-          write_data_q <= {ldpc_sched_hd[0], even_q};
-        end else begin
-          write_data_q <= {CIRC_BITS'(0), ldpc_sched_hd[0]};
-          even_q <= ldpc_sched_hd[0];
+      if (ldpc_sched_hd_valid[d]) begin
+        write_addr_q[d] <= WORD_W'(ldpc_sched_hd_circ[d] >> 1);
+      end
+    end
+
+    // One circulant per beat is paired up before the write
+    if (DEC_CPC == 2) begin : g_pair
+      always_ff @(posedge clk) begin
+        if (ldpc_sched_hd_valid[d]) begin
+          write_data_q[d] <= ldpc_sched_hd[d];
+        end
+      end
+    end else begin : g_single
+      logic [CIRC_BITS-1:0] even_q;
+
+      always_ff @(posedge clk) begin
+        if (ldpc_sched_hd_valid[d]) begin
+          if (ldpc_sched_hd_circ[d][0]) begin
+            write_data_q[d] <= {ldpc_sched_hd[d][0], even_q};
+          end else begin
+            write_data_q[d] <= {CIRC_BITS'(0), ldpc_sched_hd[d][0]};
+            even_q <= ldpc_sched_hd[d][0];
+          end
         end
       end
     end
@@ -267,15 +286,30 @@ module kr_sched_rbuf
     logic ram_en;
     logic ram_we;
     logic [WORD_W-1:0] ram_addr;
+    logic [WORD_BITS-1:0] ram_wdata;
+    logic [DECODERS-1:0] writer;
+
+    // At most one writer fills a buffer
+    always_comb begin
+      for (int d = 0; d < DECODERS; d++) begin
+        writer[d] = write_q[d] && (fill_rbuf_q[d] == RBUF_W'(b)) && (state_q[b] == BUF_FILL);
+      end
+    end
 
     always_comb begin
-      ram_en   = 1'b0;
-      ram_we   = 1'b0;
-      ram_addr = '0;
-      if (write_q && (fill_rbuf_q == RBUF_W'(b)) && (state_q[b] == BUF_FILL)) begin
-        ram_en   = 1'b1;
-        ram_we   = 1'b1;
-        ram_addr = write_addr_q;
+      ram_en    = 1'b0;
+      ram_we    = 1'b0;
+      ram_addr  = '0;
+      ram_wdata = '0;
+      for (int d = 0; d < DECODERS; d++) begin
+        if (writer[d]) begin
+          ram_addr  = ram_addr | write_addr_q[d];
+          ram_wdata = ram_wdata | write_data_q[d];
+        end
+      end
+      if (writer != '0) begin
+        ram_en = 1'b1;
+        ram_we = 1'b1;
       end else if (check_ram_en && (check_rbuf_q == RBUF_W'(b))) begin
         ram_en   = 1'b1;
         ram_addr = check_ram_addr;
@@ -293,7 +327,7 @@ module kr_sched_rbuf
         .en   (ram_en),
         .we   (ram_we),
         .addr (ram_addr),
-        .wdata(write_data_q),
+        .wdata(ram_wdata),
         .rdata(ram_rdata[b])
     );
   end
@@ -309,16 +343,20 @@ module kr_sched_rbuf
       for (int b = 0; b < RESULT_BUFFERS; b++) begin
         unique case (state_q[b])
           BUF_FREE: begin
-            if (bind_now && (lowest_free == RBUF_W'(b))) begin
-              state_q[b] <= BUF_FILL;
-              job_q[b]   <= dec_job;
-              seed_q[b]  <= dec_seed;
-              tag_q[b]   <= dec_tag;
+            for (int d = 0; d < DECODERS; d++) begin
+              if (bind_now[d] && (bind_rbuf[d] == RBUF_W'(b))) begin
+                state_q[b] <= BUF_FILL;
+                job_q[b]   <= dec_job[d];
+                seed_q[b]  <= dec_seed[d];
+                tag_q[b]   <= dec_tag[d];
+              end
             end
           end
           BUF_FILL: begin
-            if (round_filled && (fill_rbuf_q == RBUF_W'(b))) begin
-              state_q[b] <= BUF_FILLED;
+            for (int d = 0; d < DECODERS; d++) begin
+              if (round_filled[d] && filling_q[d] && (fill_rbuf_q[d] == RBUF_W'(b))) begin
+                state_q[b] <= BUF_FILLED;
+              end
             end
           end
           BUF_FILLED: begin

@@ -3,5 +3,6 @@ rtl/sched/kr_sched_read.sv
 rtl/sched/kr_sched_check.sv
 rtl/sched/kr_sched_rbuf.sv
 rtl/sched/kr_sched_grant.sv
+rtl/sched/kr_sched_dec.sv
 rtl/sched/kr_sched_jobs.sv
 rtl/sched/kr_sched.sv

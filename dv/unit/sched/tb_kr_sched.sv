@@ -1,5 +1,5 @@
-// Bring-up testbench for the iteration scheduler, with behavioural stand-ins
-// for the sequencer, the receive path, the decoder and the global bank
+// Testbench of the iteration scheduler, with behavioural stand-ins for the
+// sequencer, the receive path, the two decoders and the global bank
 module tb_kr_sched;
   import kr_pkg::*;
 
@@ -13,7 +13,7 @@ module tb_kr_sched;
   localparam int unsigned LOAD_CYCLES = 100;
   localparam int unsigned EXPORT_CYCLES = 98;
   localparam int unsigned HD_BEATS = (PAYLOAD_CIRCS + 1) / 2;
-  localparam int unsigned WATCHDOG = 400_000;
+  localparam int unsigned WATCHDOG = 800_000;
   localparam int ABORT_NONE = 0;
   localparam int ABORT_PASS = 1;
   localparam int ABORT_ROUND = 2;
@@ -48,22 +48,22 @@ module tb_kr_sched;
   logic sched_ilv_gdet_start;
   logic [SLOT_W-1:0] sched_ilv_gdet_slot;
   logic sched_ilv_gdet_abort;
-  logic [SLOT_W-1:0] sched_ilv_ldpc_slot;
-  logic sched_ilv_ldpc_export;
+  logic [DECODERS-1:0][SLOT_W-1:0] sched_ilv_ldpc_slot;
+  logic [DECODERS-1:0] sched_ilv_ldpc_export;
   logic [TARGET_TAPS-1:0][TARGET_W-1:0] sched_gdet_target;
   logic [7:0] sched_gdet_llr_scale;
-  logic sched_ldpc_start;
-  logic [2:0] sched_ldpc_local_iters;
-  logic sched_ldpc_abort;
-  logic ldpc_sched_busy;
-  logic ldpc_ilv_load_req;
-  logic ldpc_sched_done;
-  logic ldpc_sched_converged;
-  logic [2:0] ldpc_sched_iters;
-  logic ldpc_sched_hd_valid;
-  logic [7:0] ldpc_sched_hd_circ;
-  logic [DEC_CPC-1:0][CIRC_BITS-1:0] ldpc_sched_hd;
-  logic sched_ldpc_hd_ready;
+  logic [DECODERS-1:0] sched_ldpc_start;
+  logic [DECODERS-1:0][2:0] sched_ldpc_local_iters;
+  logic [DECODERS-1:0] sched_ldpc_abort;
+  logic [DECODERS-1:0] ldpc_sched_busy;
+  logic [DECODERS-1:0] ldpc_ilv_load_req;
+  logic [DECODERS-1:0] ldpc_sched_done;
+  logic [DECODERS-1:0] ldpc_sched_converged;
+  logic [DECODERS-1:0][2:0] ldpc_sched_iters;
+  logic [DECODERS-1:0] ldpc_sched_hd_valid;
+  logic [DECODERS-1:0][7:0] ldpc_sched_hd_circ;
+  logic [DECODERS-1:0][DEC_CPC-1:0][CIRC_BITS-1:0] ldpc_sched_hd;
+  logic [DECODERS-1:0] sched_ldpc_hd_ready;
 
   kr_sched #(
       .LLR_W  (6),
@@ -238,6 +238,9 @@ module tb_kr_sched;
         (converge_round == expect_global ? 4 * (expect_global - 1) + 2 : 4 * expect_global);
     done_tag[tag] = 1'b0;
     rounds_run[tag] = 0;
+    round_start_cycle[tag].delete();
+    round_start_decoder[tag].delete();
+    round_end_cycle[tag].delete();
   endfunction
 
   // Receive path stand-in: framing decision and receive end at fixed delays
@@ -328,7 +331,7 @@ module tb_kr_sched;
     end
   end
 
-  // Decoder stand-in
+  // Decoder stand-ins, one for each decoder
   typedef enum int {
     D_IDLE,
     D_LOAD,
@@ -339,123 +342,150 @@ module tb_kr_sched;
     D_DRAIN
   } dec_phase_e;
 
-  dec_phase_e dec_phase;
-  int dec_left;
-  int dec_tag;
-  int dec_beat;
-  bit dec_converge;
-  bit dec_export_enable;
-  int load_end_cycle;
-  int load_end_slot;
+  dec_phase_e dec_phase[DECODERS];
+  int dec_left[DECODERS];
+  int dec_tag[DECODERS];
+  int dec_beat[DECODERS];
+  bit dec_converge[DECODERS];
+  bit dec_export_enable[DECODERS];
+  int load_end_cycle[DECODERS];
+  int load_end_slot[DECODERS];
+  int round_start_cycle[TAGS][$];
+  int round_start_decoder[TAGS][$];
+  int round_end_cycle[TAGS][$];
+  int rounds_by_decoder[DECODERS];
+  int exports_by_decoder[DECODERS];
+  int hard_by_decoder[DECODERS];
+  int hard_overlap;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dec_phase            <= D_IDLE;
-      ldpc_sched_busy      <= 1'b0;
-      ldpc_ilv_load_req    <= 1'b0;
-      ldpc_sched_done      <= 1'b0;
-      ldpc_sched_converged <= 1'b0;
-      ldpc_sched_iters     <= '0;
-      ldpc_sched_hd_valid  <= 1'b0;
-      load_end_cycle       <= -1;
-    end else begin
-      ldpc_sched_done     <= 1'b0;
-      ldpc_sched_hd_valid <= 1'b0;
-      if (sched_ldpc_abort && dec_phase != D_IDLE && dec_phase != D_DRAIN) begin
-        dec_phase         <= D_DRAIN;
-        dec_left          <= 12;
-        ldpc_ilv_load_req <= 1'b0;
-      end else begin
-        case (dec_phase)
-          D_IDLE: begin
-            if (sched_ldpc_start) begin
-              int tag;
-              tag = slot_tag[sched_ilv_ldpc_slot];
-              dec_tag <= tag;
-              rounds_run[tag] <= rounds_run[tag] + 1;
-              dec_converge <= (plan[tag].converge_round == rounds_run[tag] + 1);
-              dec_export_enable <= sched_ilv_ldpc_export;
-              ldpc_sched_busy <= 1'b1;
-              ldpc_ilv_load_req <= 1'b1;
-              dec_left <= LOAD_CYCLES;
-              dec_phase <= D_LOAD;
-              if (sched_ldpc_local_iters != plan[tag].local_iters)
-                fail("round limit is not the sector's");
-            end
-          end
-          D_LOAD: begin
-            if (dec_left == 1) begin
-              ldpc_ilv_load_req <= 1'b0;
-              load_end_cycle <= cycle;
-              load_end_slot <= sched_ilv_ldpc_slot;
-              dec_phase <= D_RUN;
-              dec_left <= plan[dec_tag].round_cycles - LOAD_CYCLES - EXPORT_CYCLES;
-            end else begin
-              dec_left <= dec_left - 1;
-            end
-          end
-          D_RUN: begin
-            if (dec_left <= 1) begin
-              dec_phase <= dec_converge ? D_HARD : D_EXPORT;
-              dec_beat  <= 0;
-              dec_left  <= EXPORT_CYCLES;
-            end else begin
-              dec_left <= dec_left - 1;
-            end
-          end
-          D_HARD: begin
-            ldpc_sched_hd_valid <= 1'b1;
-            ldpc_sched_hd_circ <= 8'(2 * dec_beat);
-            ldpc_sched_hd[0] <= codeword[dec_tag][CIRC_BITS*2*dec_beat+:CIRC_BITS];
-            ldpc_sched_hd[1] <= codeword[dec_tag][CIRC_BITS*(2*dec_beat+1)+:CIRC_BITS];
-            if (dec_beat == HD_BEATS - 1) begin
-              dec_phase <= D_DONE;
-              dec_left  <= 2;
-            end else begin
-              dec_beat <= dec_beat + 1;
-            end
-          end
-          D_EXPORT: begin
-            // The slot of a last round may already belong to a new reception
-            if (dec_left == EXPORT_CYCLES && dec_export_enable != sched_ilv_ldpc_export)
-              fail("export enable changed during the round");
-            if (dec_left == 1) begin
-              dec_phase <= D_DONE;
-              dec_left  <= 2;
-            end else begin
-              dec_left <= dec_left - 1;
-            end
-          end
-          D_DONE: begin
-            if (dec_left == 1) begin
-              ldpc_sched_done      <= 1'b1;
-              ldpc_sched_converged <= dec_converge;
-              ldpc_sched_iters     <= dec_converge ? 3'(plan[dec_tag].converge_iters) : 3'd4;
-              ldpc_sched_busy      <= 1'b0;
-              dec_phase            <= D_IDLE;
-            end else begin
-              dec_left <= dec_left - 1;
-            end
-          end
-          D_DRAIN: begin
-            if (dec_left == 1) begin
-              ldpc_sched_busy <= 1'b0;
-              dec_phase       <= D_IDLE;
-            end else begin
-              dec_left <= dec_left - 1;
-            end
-          end
-          default: dec_phase <= D_IDLE;
-        endcase
+      for (int d = 0; d < DECODERS; d++) begin
+        dec_phase[d]            <= D_IDLE;
+        ldpc_sched_busy[d]      <= 1'b0;
+        ldpc_ilv_load_req[d]    <= 1'b0;
+        ldpc_sched_done[d]      <= 1'b0;
+        ldpc_sched_converged[d] <= 1'b0;
+        ldpc_sched_iters[d]     <= '0;
+        ldpc_sched_hd_valid[d]  <= 1'b0;
+        load_end_cycle[d]       <= -1;
       end
+    end else begin
+      for (int d = 0; d < DECODERS; d++) begin
+        ldpc_sched_done[d]     <= 1'b0;
+        ldpc_sched_hd_valid[d] <= 1'b0;
+        if (sched_ldpc_abort[d] && dec_phase[d] != D_IDLE && dec_phase[d] != D_DRAIN) begin
+          dec_phase[d]         <= D_DRAIN;
+          dec_left[d]          <= 12;
+          ldpc_ilv_load_req[d] <= 1'b0;
+        end else begin
+          case (dec_phase[d])
+            D_IDLE: begin
+              if (sched_ldpc_start[d]) begin
+                int tag;
+                tag = slot_tag[sched_ilv_ldpc_slot[d]];
+                for (int e = 0; e < DECODERS; e++) begin
+                  if (e != d && dec_phase[e] inside {D_LOAD, D_RUN, D_EXPORT} && dec_tag[e] == tag)
+                    fail($sformatf("tag %0d started on decoder %0d while on decoder %0d", tag, d, e
+                         ));
+                end
+                dec_tag[d] <= tag;
+                rounds_run[tag] <= rounds_run[tag] + 1;
+                round_start_cycle[tag].push_back(cycle);
+                round_start_decoder[tag].push_back(d);
+                rounds_by_decoder[d] <= rounds_by_decoder[d] + 1;
+                if (sched_ilv_ldpc_export[d]) exports_by_decoder[d] <= exports_by_decoder[d] + 1;
+                dec_converge[d] <= (plan[tag].converge_round == rounds_run[tag] + 1);
+                dec_export_enable[d] <= sched_ilv_ldpc_export[d];
+                ldpc_sched_busy[d] <= 1'b1;
+                ldpc_ilv_load_req[d] <= 1'b1;
+                dec_left[d] <= LOAD_CYCLES;
+                dec_phase[d] <= D_LOAD;
+                if (sched_ldpc_local_iters[d] != plan[tag].local_iters)
+                  fail("round limit is not the sector's");
+              end
+            end
+            D_LOAD: begin
+              if (dec_left[d] == 1) begin
+                ldpc_ilv_load_req[d] <= 1'b0;
+                load_end_cycle[d] <= cycle;
+                load_end_slot[d] <= sched_ilv_ldpc_slot[d];
+                dec_phase[d] <= D_RUN;
+                dec_left[d] <= plan[dec_tag[d]].round_cycles - LOAD_CYCLES - EXPORT_CYCLES;
+              end else begin
+                dec_left[d] <= dec_left[d] - 1;
+              end
+            end
+            D_RUN: begin
+              if (dec_left[d] <= 1) begin
+                dec_phase[d] <= dec_converge[d] ? D_HARD : D_EXPORT;
+                dec_beat[d]  <= 0;
+                dec_left[d]  <= EXPORT_CYCLES;
+                if (dec_converge[d]) hard_by_decoder[d] <= hard_by_decoder[d] + 1;
+              end else begin
+                dec_left[d] <= dec_left[d] - 1;
+              end
+            end
+            D_HARD: begin
+              int beat;
+              beat = dec_beat[d];
+              ldpc_sched_hd_valid[d] <= 1'b1;
+              ldpc_sched_hd_circ[d] <= 8'(2 * beat);
+              ldpc_sched_hd[d][0] <= codeword[dec_tag[d]][CIRC_BITS*2*beat+:CIRC_BITS];
+              ldpc_sched_hd[d][1] <= codeword[dec_tag[d]][CIRC_BITS*(2*beat+1)+:CIRC_BITS];
+              if (beat == HD_BEATS - 1) begin
+                dec_phase[d] <= D_DONE;
+                dec_left[d]  <= 2;
+              end else begin
+                dec_beat[d] <= beat + 1;
+              end
+            end
+            D_EXPORT: begin
+              // The slot of a last round may already belong to a new reception
+              if (dec_left[d] == EXPORT_CYCLES && dec_export_enable[d] != sched_ilv_ldpc_export[d])
+                fail("export enable changed during the round");
+              if (dec_left[d] == 1) begin
+                dec_phase[d] <= D_DONE;
+                dec_left[d]  <= 2;
+              end else begin
+                dec_left[d] <= dec_left[d] - 1;
+              end
+            end
+            D_DONE: begin
+              if (dec_left[d] == 1) begin
+                ldpc_sched_done[d] <= 1'b1;
+                ldpc_sched_converged[d] <= dec_converge[d];
+                ldpc_sched_iters[d] <= dec_converge[d] ? 3'(plan[dec_tag[d]].converge_iters) : 3'd4;
+                ldpc_sched_busy[d] <= 1'b0;
+                round_end_cycle[dec_tag[d]].push_back(cycle);
+                dec_phase[d] <= D_IDLE;
+              end else begin
+                dec_left[d] <= dec_left[d] - 1;
+              end
+            end
+            D_DRAIN: begin
+              if (dec_left[d] == 1) begin
+                ldpc_sched_busy[d] <= 1'b0;
+                dec_phase[d]       <= D_IDLE;
+              end else begin
+                dec_left[d] <= dec_left[d] - 1;
+              end
+            end
+            default: dec_phase[d] <= D_IDLE;
+          endcase
+        end
+      end
+      if (ldpc_sched_hd_valid[0] && ldpc_sched_hd_valid[1]) hard_overlap <= hard_overlap + 1;
     end
   end
 
   // Slot release at the last load: two cycles after the load of a round
   // without export, the slot is no longer held
   always @(posedge clk) begin
-    if (load_end_cycle >= 0 && cycle == load_end_cycle + 2 && !dec_export_enable) begin
-      if (u_dut.u_jobs.slot_held[load_end_slot]) fail("slot still held after the last load");
+    for (int d = 0; d < DECODERS; d++) begin
+      if (load_end_cycle[d] >= 0 && cycle == load_end_cycle[d] + 2 && !dec_export_enable[d]) begin
+        if (u_dut.u_jobs.slot_held[load_end_slot[d]]) fail("slot still held after the last load");
+      end
     end
   end
 
@@ -553,19 +583,25 @@ module tb_kr_sched;
   // after that
   logic pulse_seen;
   logic pulse_q;
-  int   det_aborts;
-  int   dec_aborts;
-  int   aborts_while_streaming;
+  int det_aborts;
+  int dec_aborts;
+  int dec_aborts_by[DECODERS];
+  int aborts_while_streaming;
 
   always @(posedge clk) begin
     pulse_seen <= sector_pulse;
     pulse_q <= pulse_seen;
-    if (sched_ilv_gdet_abort || sched_ldpc_abort) begin
+    if (sched_ilv_gdet_abort || sched_ldpc_abort != '0) begin
       if (!pulse_q) fail("abort not two cycles after a sector pulse");
       if (sched_ilv_gdet_abort) det_aborts++;
-      if (sched_ldpc_abort) dec_aborts++;
+      for (int d = 0; d < DECODERS; d++) begin
+        if (sched_ldpc_abort[d]) begin
+          dec_aborts++;
+          dec_aborts_by[d]++;
+        end
+      end
       if (rx_seq_busy) aborts_while_streaming++;
-      $display("%0d: abort, pass %0b decoder %0b, reception open %0b", cycle, sched_ilv_gdet_abort,
+      $display("%0d: abort, pass %0b decoders %b, reception open %0b", cycle, sched_ilv_gdet_abort,
                sched_ldpc_abort, rx_seq_busy);
     end
   end
@@ -580,12 +616,13 @@ module tb_kr_sched;
   int own_pulse_cycle[TAGS];
   bit deadline_seen[TAGS];
   bit want_det_abort;
-  bit want_dec_abort;
+  logic [DECODERS-1:0] want_dec_abort;
   bit check_aborts;
 
   always @(posedge clk) begin
+    logic [DECODERS-1:0] want_rounds;
+    want_rounds = '0;
     want_det_abort <= 1'b0;
-    want_dec_abort <= 1'b0;
     if (pulse_seen) begin
       pulse_count <= pulse_count + 1;
       last_pulse_cycle <= cycle;
@@ -603,17 +640,21 @@ module tb_kr_sched;
           int last_round;
           bit pass_running;
           bit round_running;
+          logic [DECODERS-1:0] running_on;
           last_round = (plan[t].global_iters == 0) ? 3 : int'(plan[t].global_iters);
           pass_running = (det_left != 0 && det_tag == t) ||
               (sched_ilv_gdet_start && slot_tag[sched_ilv_gdet_slot] == t);
-          round_running = (dec_tag == t && dec_phase == D_LOAD) ||
-              (dec_tag == t && dec_phase inside {D_RUN, D_EXPORT, D_DONE} &&
-               rounds_run[t] < last_round) ||
-              (sched_ldpc_start && slot_tag[sched_ilv_ldpc_slot] == t);
+          for (int d = 0; d < DECODERS; d++) begin
+            running_on[d] = (dec_tag[d] == t && dec_phase[d] == D_LOAD) ||
+                (dec_tag[d] == t && dec_phase[d] inside {D_RUN, D_EXPORT, D_DONE} &&
+                 rounds_run[t] < last_round) ||
+                (sched_ldpc_start[d] && slot_tag[sched_ilv_ldpc_slot[d]] == t);
+          end
+          round_running = (running_on != '0);
           want = pass_running ? ABORT_PASS : (round_running ? ABORT_ROUND : ABORT_NONE);
           deadline_seen[t] <= 1'b1;
           if (pass_running) want_det_abort <= 1'b1;
-          if (round_running) want_dec_abort <= 1'b1;
+          want_rounds = want_rounds | running_on;
           $display("%0d: deadline pulse %0d of tag %0d, pass %0b round %0b (round %0d)", cycle,
                    pulse_count + 1, t, pass_running, round_running, rounds_run[t]);
           if (check_aborts && want != plan[t].expect_abort)
@@ -626,13 +667,14 @@ module tb_kr_sched;
         end
       end
     end
+    want_dec_abort <= want_rounds;
     if (check_aborts && pulse_q) begin
       if (sched_ilv_gdet_abort != want_det_abort)
         fail($sformatf(
              "pass abort %0b after a pulse, expected %0b", sched_ilv_gdet_abort, want_det_abort));
       if (sched_ldpc_abort != want_dec_abort)
         fail($sformatf(
-             "round abort %0b after a pulse, expected %0b", sched_ldpc_abort, want_dec_abort));
+             "round aborts %b after a pulse, expected %b", sched_ldpc_abort, want_dec_abort));
     end
   end
 
@@ -755,6 +797,93 @@ module tb_kr_sched;
     end
   endtask
 
+  // Two decoders: rounds in deadline order without preemption, one job on each
+  // decoder, hard decisions of both decoders in the same cycles, an abort and
+  // an export on each decoder
+  task automatic two_decoder_test();
+    int start_2;
+    int start_3;
+    int aborts_before;
+
+    // A and B hold both decoders with long first rounds. C and then D wait,
+    // and D's deadline is nearer, so D takes the first decoder that ends its
+    // round and C the next.
+    plan_sector(0, 1, 16000, 4600, ST_OK, 1);
+    plan_sector(1, 1, 16000, 4600, ST_OK, 1);
+    plan_sector(2, 1, 521, 4600, ST_OK, 1);
+    plan_sector(3, 1, 521, 4600, ST_OK, 1);
+    plan[0].deadline_pulses = 3'd7;
+    plan[1].deadline_pulses = 3'd7;
+    plan[2].deadline_pulses = 3'd7;
+    plan[3].deadline_pulses = 3'd3;
+    for (int t = 0; t <= 3; t++) make_sector(t, 48'h0000_0600_0000 + 48'(t));
+    aborts_before = dec_aborts;
+    for (int t = 0; t <= 3; t++) sector(t, 1'b1);
+    idle_pulses(4);
+    wait_all(0, 3);
+    for (int t = 0; t <= 3; t++) begin
+      if (round_start_cycle[t].size() != 1 || round_end_cycle[t].size() != 1)
+        fail($sformatf("tag %0d ran %0d rounds", t, round_start_cycle[t].size()));
+    end
+    if (errors == 0) begin
+      if (round_start_decoder[0][0] == round_start_decoder[1][0] ||
+          round_start_cycle[1][0] >= round_end_cycle[0][0])
+        fail("A and B did not run on the two decoders at once");
+      start_2 = round_start_cycle[2][0];
+      start_3 = round_start_cycle[3][0];
+      if (start_3 >= start_2) fail($sformatf("C started at %0d before D at %0d", start_2, start_3));
+      if (start_3 < round_end_cycle[0][0])
+        fail($sformatf("D started at %0d while A and B still ran", start_3));
+      if (dec_aborts != aborts_before) fail("a round was aborted while D waited");
+      $display("%0d: deadline order done, D from %0d, C from %0d, A ended %0d", cycle, start_3,
+               start_2, round_end_cycle[0][0]);
+    end
+
+    // E's round is one sector period longer than F's, so both decoders give
+    // hard decisions in the same cycles and bind two buffers at once
+    plan_sector(4, 1, PERIOD + 521, 4600, ST_OK, 1);
+    plan_sector(5, 1, 521, 4600, ST_OK, 1);
+    for (int t = 4; t <= 5; t++) make_sector(t, 48'h0000_0600_0100 + 48'(t));
+    hard_overlap = 0;
+    sector(4, 1'b1);
+    sector(5, 1'b1);
+    idle_pulses(3);
+    wait_all(4, 5);
+    if (hard_overlap < int'(HD_BEATS) - 2)
+      fail($sformatf("hard decisions of both decoders overlapped %0d cycles", hard_overlap));
+    $display("%0d: both decoders gave hard decisions together for %0d cycles", cycle, hard_overlap);
+
+    // G and H outlast their deadlines, one on each decoder. K then runs its
+    // only round for longer than a deadline, past its load, and reserves no
+    // pass, while J runs all its rounds and exports on the second decoder.
+    plan_sector(6, 1, 30000, 4600, ST_DEADLINE, 0);
+    plan_sector(7, 1, 30000, 4600, ST_DEADLINE, 0);
+    for (int t = 6; t <= 7; t++) make_sector(t, 48'h0000_0600_0200 + 48'(t));
+    sector(6, 1'b1);
+    sector(7, 1'b1);
+    idle_pulses(5);
+    wait_all(6, 7);
+    if (round_start_decoder[6].size() == 1 && round_start_decoder[7].size() == 1 &&
+        round_start_decoder[6][0] == round_start_decoder[7][0])
+      fail("G and H ran on the same decoder");
+    plan_sector(8, 0, 30000, 4600, ST_DECODE_FAIL, 1);
+    plan[8].global_iters = 2'd1;
+    plan_sector(9, 3, 1763, 4600, ST_OK, 3);
+    for (int t = 8; t <= 9; t++) make_sector(t, 48'h0000_0600_0300 + 48'(t));
+    sector(8, 1'b1);
+    sector(9, 1'b1);
+    idle_pulses(5);
+    wait_all(8, 9);
+
+    for (int d = 0; d < DECODERS; d++) begin
+      $display("decoder %0d: %0d rounds, %0d with export, %0d converged, %0d aborted", d,
+               rounds_by_decoder[d], exports_by_decoder[d], hard_by_decoder[d], dec_aborts_by[d]);
+      if (rounds_by_decoder[d] == 0 || exports_by_decoder[d] == 0 || hard_by_decoder[d] == 0 ||
+          dec_aborts_by[d] == 0)
+        fail($sformatf("decoder %0d missed a round, an export, hard decisions or an abort", d));
+    end
+  endtask
+
   task automatic wait_all(input int first, input int last);
     bit all;
     do begin
@@ -781,6 +910,11 @@ module tb_kr_sched;
     det_aborts = 0;
     dec_aborts = 0;
     aborts_while_streaming = 0;
+    hard_overlap = 0;
+    foreach (dec_aborts_by[d]) dec_aborts_by[d] = 0;
+    foreach (rounds_by_decoder[d]) rounds_by_decoder[d] = 0;
+    foreach (exports_by_decoder[d]) exports_by_decoder[d] = 0;
+    foreach (hard_by_decoder[d]) hard_by_decoder[d] = 0;
     pulse_count = 0;
     last_pulse_cycle = 0;
     foreach (slot_tag[s]) slot_tag[s] = 0;
@@ -888,6 +1022,8 @@ module tb_kr_sched;
     if (det_order.size() != 2 || det_order[0] != 8 || det_order[1] != 9)
       fail($sformatf("global bank order %p, expected A B", det_order));
     $display("%0d: reservation at the last pulse done, bank order %p", cycle, det_order);
+
+    two_decoder_test();
 
     if (det_aborts == 0 || dec_aborts == 0 || aborts_while_streaming == 0)
       fail($sformatf(
