@@ -4,35 +4,35 @@
 // its buffer is full. The forward, backward warm-up and backward recursions
 // run side by side in periods of 32 cycles, on blocks n-1, n and n-2 in period
 // n, and period 9 of a segment overlaps period 0 of the next. The backward
-// LLRs are packed into 16-lane words of one of two output buffers, which the
-// bank reads in stream order.
+// LLRs are packed into whole-block words of one of two output buffers, which
+// the bank reads in stream order.
 module kr_det_core
   import kr_pkg::*;
 #(
-    parameter  int unsigned LLR_W    = 6,
-    localparam int unsigned BEAT     = 2 * LANES,
-    localparam int unsigned SAMPLE_W = EQ_W + 1 + LLR_W,
-    localparam int unsigned ENTRY_W  = LLR_W + 1
+    parameter  int unsigned LLR_W       = 6,
+    localparam int unsigned BLOCK_WORDS = 4,
+    localparam int unsigned BLOCK_BITS  = BLOCK_WORDS * LANES,
+    localparam int unsigned SAMPLE_W    = EQ_W + 1 + LLR_W,
+    localparam int unsigned ENTRY_W     = LLR_W + 1
 ) (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
-    input  logic                                 bank_core_write_en,
-    input  logic                                 bank_core_write_slot,
-    input  logic [            3:0]               bank_core_write_block,
-    input  logic                                 bank_core_write_half,
-    input  logic                                 bank_core_write_close,
-    input  logic                                 bank_core_write_first,
-    input  logic                                 bank_core_write_last,
-    input  logic [TARGET_TAPS-1:0][TARGET_W-1:0] bank_core_write_target,
-    input  logic [            7:0]               bank_core_write_scale,
-    input  logic [       BEAT-1:0][SAMPLE_W-1:0] bank_core_write_data,
-    output logic [            1:0]               core_bank_writable,
-    input  logic                                 bank_core_read_en,
-    input  logic                                 bank_core_read_slot,
-    input  logic [            3:0]               bank_core_read_word,
-    input  logic                                 bank_core_release,
-    output logic [       BEAT-1:0][ ENTRY_W-1:0] core_bank_read_data,
-    output logic [            1:0][         3:0] core_bank_blocks_done
+    input  logic                                               clk,
+    input  logic                                               rst_n,
+    input  logic [BLOCK_WORDS-1:0]                             bank_core_write_en,
+    input  logic                                               bank_core_write_slot,
+    input  logic [BLOCK_WORDS-1:0][         3:0]               bank_core_write_block,
+    input  logic                                               bank_core_write_close,
+    input  logic                                               bank_core_write_first,
+    input  logic                                               bank_core_write_last,
+    input  logic [TARGET_TAPS-1:0][TARGET_W-1:0]               bank_core_write_target,
+    input  logic [            7:0]                             bank_core_write_scale,
+    input  logic [BLOCK_WORDS-1:0][   LANES-1:0][SAMPLE_W-1:0] bank_core_write_data,
+    output logic [            1:0]                             core_bank_writable,
+    input  logic                                               bank_core_read_en,
+    input  logic                                               bank_core_read_slot,
+    input  logic [            2:0]                             bank_core_read_block,
+    input  logic                                               bank_core_release,
+    output logic [ BLOCK_BITS-1:0][ ENTRY_W-1:0]               core_bank_read_data,
+    output logic [            1:0][         3:0]               core_bank_blocks_done
 );
 
   // Geometry
@@ -43,7 +43,7 @@ module kr_det_core
   localparam int unsigned STEP_W = 5;
   localparam int unsigned PERIOD_W = 4;
   localparam int unsigned POS_W = 10;
-  localparam int unsigned LANE_W = 4;
+  localparam int unsigned LANE_W = $clog2(LANES);
   localparam int unsigned SEGMENT_BITS = 256;
   localparam int unsigned RECORD_SEGMENTS = (RECORD_BITS + SEGMENT_BITS - 1) / SEGMENT_BITS;
   localparam int unsigned LAST_SEGMENT_BITS = RECORD_BITS - (RECORD_SEGMENTS - 1) * SEGMENT_BITS;
@@ -52,11 +52,11 @@ module kr_det_core
   localparam int unsigned BLOCK_COUNT_W = 4;
   localparam logic [BLOCK_COUNT_W-1:0] ALL_BLOCKS = 4'd10;
   localparam int unsigned BUFFER_BANKS = 3;
-  localparam int unsigned BUFFER_DEPTH = 16;
-  localparam int unsigned BUFFER_ADDR_W = 4;
+  localparam int unsigned BUFFER_DEPTH = 8;
+  localparam int unsigned BUFFER_ADDR_W = 3;
   localparam int unsigned ALPHA_DEPTH = 64;
   localparam int unsigned ALPHA_ADDR_W = 6;
-  localparam int unsigned OUT_DEPTH = 32;
+  localparam int unsigned OUT_DEPTH = 16;
 
   // Pipeline stages counted from the buffer read
   localparam int unsigned STAGE_SAMPLE = 2;
@@ -207,9 +207,14 @@ module kr_det_core
   end
 
   // Input slot states, block counts and segment information. The bank writes
-  // a slot's blocks in order from block -1, and a first segment has no block
-  // -1, so it counts as in with the first write. A closed slot counts every
-  // block, including those past the end of a record.
+  // a slot's words in order from block -1, so a block is in with its last
+  // word. A first segment has no block -1, so it counts as in with the first
+  // write. A closed slot counts every block, including those past the end of
+  // a record.
+  logic write_any;
+
+  assign write_any = |bank_core_write_en;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_state_q  <= {SLOT_FREE, SLOT_FREE};
@@ -218,7 +223,7 @@ module kr_det_core
       slot_info_q   <= '0;
     end else begin
       for (int k = 0; k < 2; k++) begin
-        if (bank_core_write_en && (bank_core_write_slot == k[0])) begin
+        if (write_any && (bank_core_write_slot == k[0])) begin
           if (slot_state_q[k] == SLOT_FREE) begin
             slot_info_q[k] <= '{
                 first: bank_core_write_first,
@@ -230,8 +235,8 @@ module kr_det_core
           slot_state_q[k] <= bank_core_write_close ? SLOT_CLOSED : SLOT_FILLING;
           if (bank_core_write_close) begin
             slot_blocks_q[k] <= ALL_BLOCKS;
-          end else if (bank_core_write_half) begin
-            slot_blocks_q[k] <= BLOCK_COUNT_W'(bank_core_write_block) + 1'b1;
+          end else if (bank_core_write_en[BLOCK_WORDS-1]) begin
+            slot_blocks_q[k] <= BLOCK_COUNT_W'(bank_core_write_block[BLOCK_WORDS-1]) + 1'b1;
           end else if ((slot_state_q[k] == SLOT_FREE) && bank_core_write_first) begin
             slot_blocks_q[k] <= BLOCK_COUNT_W'(1);
           end
@@ -351,15 +356,17 @@ module kr_det_core
     end
   end
 
-  // Segment buffers, three banks so that the three recursions never meet
+  // Segment buffers, three banks so that the three recursions never meet.
+  // Each bank is split into one RAM per word of a block, so that the bank can
+  // write up to four consecutive words of a segment in one cycle.
   localparam int unsigned RECURSIONS = 3;
 
-  step_t [  RECURSIONS-1:0]                                  read_step;
-  step_t [  RECURSIONS-1:0]                                  sample_step;
-  logic  [BUFFER_BANKS-1:0]                                  buffer_read_en;
-  logic  [BUFFER_BANKS-1:0][BUFFER_ADDR_W-1:0]               buffer_read_addr;
-  logic  [BUFFER_BANKS-1:0][         BEAT-1:0][SAMPLE_W-1:0] buffer_read_data;
-  logic  [  RECURSIONS-1:0][              1:0]               read_bank_q;
+  step_t [  RECURSIONS-1:0]                                             read_step;
+  step_t [  RECURSIONS-1:0]                                             sample_step;
+  logic  [BUFFER_BANKS-1:0]                                             buffer_read_en;
+  logic  [BUFFER_BANKS-1:0][BUFFER_ADDR_W-1:0]                          buffer_read_addr;
+  logic  [BUFFER_BANKS-1:0][  BLOCK_WORDS-1:0][LANES-1:0][SAMPLE_W-1:0] buffer_read_data;
+  logic  [  RECURSIONS-1:0][              1:0]                          read_bank_q;
 
   assign read_step   = {backward_step, warmup_step, forward_step};
   assign sample_step = {backward_pipe_q[1], warmup_pipe_q[1], forward_pipe_q[1]};
@@ -371,9 +378,8 @@ module kr_det_core
       logic [3:0] block_index;
       block_index = block_of(read_step[r].position);
       if (read_step[r].valid) begin
-        buffer_read_en[buffer_bank(block_index)] = 1'b1;
-        buffer_read_addr[buffer_bank(block_index)] = {read_step[r].slot, buffer_row(block_index),
-                                                      read_step[r].position[4]};
+        buffer_read_en[buffer_bank(block_index)]   = 1'b1;
+        buffer_read_addr[buffer_bank(block_index)] = {read_step[r].slot, buffer_row(block_index)};
       end
     end
   end
@@ -389,23 +395,25 @@ module kr_det_core
   end
 
   for (genvar k = 0; k < BUFFER_BANKS; k++) begin : g_buffer
-    logic write_here;
-    assign write_here = bank_core_write_en && (buffer_bank(bank_core_write_block) == k[1:0]);
+    for (genvar w = 0; w < BLOCK_WORDS; w++) begin : g_word
+      logic write_here;
+      assign write_here = bank_core_write_en[w] && (buffer_bank(
+          bank_core_write_block[w]
+      ) == k[1:0]);
 
-    kr_ram_1r1w #(
-        .WIDTH(BEAT * SAMPLE_W),
-        .DEPTH(BUFFER_DEPTH)
-    ) u_buffer (
-        .clk(clk),
-        .write_en(write_here),
-        .write_addr({
-          bank_core_write_slot, buffer_row(bank_core_write_block), bank_core_write_half
-        }),
-        .write_data(bank_core_write_data),
-        .read_en(buffer_read_en[k]),
-        .read_addr(buffer_read_addr[k]),
-        .read_data(buffer_read_data[k])
-    );
+      kr_ram_1r1w #(
+          .WIDTH(LANES * SAMPLE_W),
+          .DEPTH(BUFFER_DEPTH)
+      ) u_buffer (
+          .clk       (clk),
+          .write_en  (write_here),
+          .write_addr({bank_core_write_slot, buffer_row(bank_core_write_block[w])}),
+          .write_data(bank_core_write_data[w]),
+          .read_en   (buffer_read_en[k]),
+          .read_addr (buffer_read_addr[k]),
+          .read_data (buffer_read_data[k][w])
+      );
+    end
   end
 
   // Samples, masked outside the sector
@@ -419,8 +427,8 @@ module kr_det_core
 
   always_comb begin
     for (int r = 0; r < RECURSIONS; r++) begin
-      sample_read[r] =
-          buffer_read_data[bank_index(read_bank_q[r])][sample_step[r].position[LANE_W-1:0]];
+      sample_read[r] = buffer_read_data[bank_index(read_bank_q[r])][sample_step[r].position[4:3]][
+          sample_step[r].position[LANE_W-1:0]];
     end
   end
 
@@ -599,36 +607,36 @@ module kr_det_core
       .hard_q        (hard)
   );
 
-  // Output words, filled from lane 15 down to lane 0
+  // Output words of one block, filled from lane 31 down to lane 0
   // verilator lint_off UNUSEDSIGNAL
-  step_t                         out_step;
+  step_t                               out_step;
   // verilator lint_on UNUSEDSIGNAL
-  logic  [BEAT-2:0][ENTRY_W-1:0] word_q;
-  logic  [BEAT-1:0][ENTRY_W-1:0] word_full;
-  logic                          word_write;
-  logic                          block_done;
+  logic  [BLOCK_BITS-2:0][ENTRY_W-1:0] word_q;
+  logic  [BLOCK_BITS-1:0][ENTRY_W-1:0] word_full;
+  logic                                word_write;
+  logic                                block_done;
 
   assign out_step   = backward_pipe_q[STAGE_OUT];
   assign word_full  = {word_q, {hard, llr}};
-  assign word_write = out_step.valid && out_step.emit && (out_step.position[LANE_W-1:0] == '0);
   assign block_done = out_step.valid && (out_step.position[4:0] == '0);
+  assign word_write = block_done && out_step.emit;
 
   always_ff @(posedge clk) begin
     if (out_step.valid) begin
-      word_q <= word_full[BEAT-2:0];
+      word_q <= word_full[BLOCK_BITS-2:0];
     end
   end
 
   kr_ram_1r1w #(
-      .WIDTH(BEAT * ENTRY_W),
+      .WIDTH(BLOCK_BITS * ENTRY_W),
       .DEPTH(OUT_DEPTH)
   ) u_out (
       .clk       (clk),
       .write_en  (word_write),
-      .write_addr({out_step.slot, out_step.position[7:4]}),
+      .write_addr({out_step.slot, out_step.position[7:5]}),
       .write_data(word_full),
       .read_en   (bank_core_read_en),
-      .read_addr ({bank_core_read_slot, bank_core_read_word}),
+      .read_addr ({bank_core_read_slot, bank_core_read_block}),
       .read_data (core_bank_read_data)
   );
 
