@@ -11,3 +11,5 @@ dv/unit/det_exact/tb_det_exact_llr5.sv
 dv/unit/det_exact/tb_det_exact_llr7.sv
 dv/unit/det_exact/tb_det_exact_cores6.sv
 dv/unit/det_exact/tb_det_exact_cores12.sv
+dv/unit/det_exact/tb_det_exact_global.sv
+dv/unit/det_exact/tb_det_exact_global6.sv

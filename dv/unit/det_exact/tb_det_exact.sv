@@ -1,20 +1,27 @@
 // Detector bank against the bit-exact model, sample by sample, with throughput and lag
-module tb_det_exact #(
-    parameter int unsigned LLR_W     = 6,
-    parameter int unsigned DET_CORES = 10
-);
+module tb_det_exact
   import kr_pkg::*;
+#(
+    parameter int unsigned LLR_W     = 6,
+    parameter int unsigned DET_CORES = 10,
+    parameter int unsigned IO_LANES  = 2 * LANES
+);
 
-  localparam int unsigned BEAT = 2 * LANES;
-  localparam int unsigned RECORD_BEATS = RECORD_BITS / BEAT;
+  localparam int unsigned BEAT = IO_LANES;
+  localparam int unsigned BEAT_WORDS = BEAT / LANES;
+  localparam int unsigned RECORD_BEATS = (RECORD_BITS + BEAT - 1) / BEAT;
   localparam int unsigned SEGMENT_BITS = 256;
-  localparam int unsigned SEGMENT_BEATS = SEGMENT_BITS / BEAT;
   localparam int unsigned SEGMENTS = (RECORD_BITS + SEGMENT_BITS - 1) / SEGMENT_BITS;
+  localparam int unsigned LAST_SEGMENT_BITS = RECORD_BITS - (SEGMENTS - 1) * SEGMENT_BITS;
+  localparam int unsigned LAST_SEGMENT_BEATS = (LAST_SEGMENT_BITS + BEAT - 1) / BEAT;
   localparam int LMAX = 2 ** (LLR_W - 1) - 1;
 
-  // Case files, in the order of det_case.py
+  // Case files, in the order of det_case.py, in rows of 16 samples whatever
+  // the width of the ports
   localparam int unsigned CASES = 2;
-  localparam int unsigned CASE_BEATS = CASES * RECORD_BEATS;
+  localparam int unsigned ROW = 16;
+  localparam int unsigned RECORD_ROWS = RECORD_BITS / ROW;
+  localparam int unsigned CASE_ROWS = CASES * RECORD_ROWS;
   localparam int unsigned APRIORI_BITS = 5;
   localparam int unsigned EXPECT_BITS = 8;
   localparam int unsigned CFG_WORDS = 7;
@@ -40,9 +47,16 @@ module tb_det_exact #(
   // earlier segments of its core
   localparam int unsigned PASS_POSITION = (SEGMENTS - 2) % DET_CORES;
   localparam int unsigned PASS_ROUNDS = (SEGMENTS - 2) / DET_CORES;
-  localparam int unsigned PASS_FIXED = 348;
-  localparam int unsigned PASS_LIMIT = SEGMENT_BEATS * PASS_POSITION + CORE_CYCLES * PASS_ROUNDS +
-      PASS_FIXED;
+  localparam int unsigned PASS_FIXED = 338 + LAST_SEGMENT_BEATS;
+  localparam int unsigned PASS_LIMIT = (SEGMENT_BITS * PASS_POSITION + BEAT - 1) / BEAT +
+      CORE_CYCLES * PASS_ROUNDS + PASS_FIXED;
+
+  // Records back to back: the cores share the segments of a stream evenly,
+  // so a record takes SEGMENTS * 288 / DET_CORES cycles once they are busy.
+  // The figure is measured over STREAM_SECTORS - 1 records.
+  localparam int unsigned STREAM_SECTORS = 5;
+  localparam real STREAM_CYCLES = real'(SEGMENTS * CORE_CYCLES) / DET_CORES;
+  localparam real STREAM_LIMIT = STREAM_CYCLES * 1.01;
 
   // Run limits
   localparam int unsigned STALL_CYCLES = 20000;
@@ -77,7 +91,8 @@ module tb_det_exact #(
 
   kr_det #(
       .LLR_W    (LLR_W),
-      .DET_CORES(DET_CORES)
+      .DET_CORES(DET_CORES),
+      .IO_LANES (IO_LANES)
   ) dut (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -99,11 +114,11 @@ module tb_det_exact #(
   string case_names[CASES] = '{"awgn", "apriori"};
   string case_dir;
   logic [63:0] cfg_mem[CASES*CFG_WORDS];
-  logic [BEAT-1:0][EQ_W-1:0] sample_mem[CASE_BEATS];
-  logic [BEAT*APRIORI_BITS-1:0] apriori_mem[CASE_BEATS];
-  logic [BEAT-1:0][EXPECT_BITS-1:0] expect_mem[CASE_BEATS];
-  logic [BEAT-1:0] float_mem[CASE_BEATS];
-  logic [BEAT-1:0] erasure_mem[CASE_BEATS];
+  logic [ROW-1:0][EQ_W-1:0] sample_mem[CASE_ROWS];
+  logic [ROW*APRIORI_BITS-1:0] apriori_mem[CASE_ROWS];
+  logic [ROW-1:0][EXPECT_BITS-1:0] expect_mem[CASE_ROWS];
+  logic [ROW-1:0] float_mem[CASE_ROWS];
+  logic [ROW-1:0] erasure_mem[CASE_ROWS];
   logic [EXPECT_BITS-1:0] patch_map[int];
   logic [15:0] erasure_list[LIST_MAX];
   logic [23:0] patch_list[LIST_MAX];
@@ -159,8 +174,8 @@ module tb_det_exact #(
     int unsigned count;
     int unsigned index;
     string name;
-    first = case_id * RECORD_BEATS;
-    last  = first + RECORD_BEATS - 1;
+    first = case_id * RECORD_ROWS;
+    last  = first + RECORD_ROWS - 1;
 
     name  = case_file(case_id, "cfg");
     need_file(name);
@@ -181,9 +196,9 @@ module tb_det_exact #(
     need_file(name);
     $readmemh(name, float_mem, first, last);
 
-    for (int unsigned beat = first; beat <= last; beat++) begin
-      apriori_mem[beat] = '0;
-      erasure_mem[beat] = '0;
+    for (int unsigned row = first; row <= last; row++) begin
+      apriori_mem[row] = '0;
+      erasure_mem[row] = '0;
     end
     if (cfg_mem[case_id*CFG_WORDS+CFG_APRIORI] != 0) begin
       name = case_file(case_id, "apriori");
@@ -200,7 +215,7 @@ module tb_det_exact #(
       for (int unsigned i = 0; i < count; i++) begin
         index = int'(erasure_list[i]);
         if (index >= RECORD_BITS) $fatal(1, "%s: bad erasure index", name);
-        erasure_mem[first+index/BEAT][index%BEAT] = 1'b1;
+        erasure_mem[first+index/ROW][index%ROW] = 1'b1;
       end
     end
 
@@ -223,23 +238,32 @@ module tb_det_exact #(
     end
   endtask
 
-  // A-priori port value: stored -16 is the most negative code of the width
-  function automatic logic [BEAT-1:0][LLR_W-1:0] apriori_port(logic [BEAT*APRIORI_BITS-1:0] stored);
-    logic [BEAT-1:0][LLR_W-1:0] port;
+  // Port values of one record bit. A-priori -16 as stored is the most
+  // negative code of the width.
+  function automatic logic [EQ_W-1:0] case_sample(int case_id, int unsigned index);
+    return sample_mem[case_id*RECORD_ROWS+index/ROW][index%ROW];
+  endfunction
+
+  function automatic logic case_erasure(int case_id, int unsigned index);
+    return erasure_mem[case_id*RECORD_ROWS+index/ROW][index%ROW];
+  endfunction
+
+  function automatic logic case_float_hard(int case_id, int unsigned index);
+    return float_mem[case_id*RECORD_ROWS+index/ROW][index%ROW];
+  endfunction
+
+  function automatic logic [LLR_W-1:0] case_apriori(int case_id, int unsigned index);
     logic signed [APRIORI_BITS-1:0] value;
-    for (int lane = 0; lane < BEAT; lane++) begin
-      value = stored[lane*APRIORI_BITS+:APRIORI_BITS];
-      if (value == -(2 ** (APRIORI_BITS - 1))) port[lane] = {1'b1, {(LLR_W - 1) {1'b0}}};
-      else port[lane] = LLR_W'(value);
-    end
-    return port;
+    value = apriori_mem[case_id*RECORD_ROWS+index/ROW][(index%ROW)*APRIORI_BITS+:APRIORI_BITS];
+    if (value == -(2 ** (APRIORI_BITS - 1))) return {1'b1, {(LLR_W - 1) {1'b0}}};
+    return LLR_W'(value);
   endfunction
 
   function automatic logic [EXPECT_BITS-1:0] expected_output(int case_id, int unsigned index);
     int key;
     key = case_id * PATCH_KEY_STRIDE + int'(index);
     if (patch_map.exists(key)) return patch_map[key];
-    return expect_mem[case_id*RECORD_BEATS+index/BEAT][index%BEAT];
+    return expect_mem[case_id*RECORD_ROWS+index/ROW][index%ROW];
   endfunction
 
   // Two generators, one for each process, so that a seed gives the same
@@ -280,17 +304,26 @@ module tb_det_exact #(
     return bits;
   endfunction
 
+  function automatic logic [255:0] random_wide();
+    logic [255:0] bits;
+    bits[127:0]   = random_bits();
+    bits[255:128] = random_bits();
+    return bits;
+  endfunction
+
   task automatic drive_idle();
     logic [127:0] noise;
+    logic [255:0] wide;
     in_valid <= 1'b0;
     noise = random_bits();
     start <= noise[0];
     target <= noise[1+:TARGET_TAPS*TARGET_W];
     llr_scale <= noise[64+:8];
     in_erasure <= noise[96+:BEAT];
-    in_sample <= random_bits();
-    noise = random_bits();
-    in_apriori <= noise[BEAT*LLR_W-1:0];
+    wide = random_wide();
+    in_sample <= wide[BEAT*EQ_W-1:0];
+    wide = random_wide();
+    in_apriori <= wide[BEAT*LLR_W-1:0];
   endtask
   // verilator lint_on UNUSEDSIGNAL
 
@@ -300,7 +333,32 @@ module tb_det_exact #(
     @(negedge clk);
   endtask
 
+  // Lanes past the end of the record carry the padding of the specification,
+  // or random values where the beat is sent with noise, which the bank must
+  // ignore as well
   // verilator lint_off UNUSEDSIGNAL
+  task automatic drive_beat(int case_id, int unsigned beat, bit noise_padding);
+    logic [127:0] noise;
+    int unsigned index;
+    noise = random_bits();
+    for (int lane = 0; lane < BEAT; lane++) begin
+      index = beat * BEAT + lane;
+      if (index < RECORD_BITS) begin
+        in_sample[lane]  <= case_sample(case_id, index);
+        in_erasure[lane] <= case_erasure(case_id, index);
+        in_apriori[lane] <= case_apriori(case_id, index);
+      end else if (noise_padding) begin
+        in_sample[lane]  <= noise[lane%16*8+:8];
+        in_erasure[lane] <= noise[lane];
+        in_apriori[lane] <= noise[lane%16*8+:LLR_W];
+      end else begin
+        in_sample[lane]  <= '0;
+        in_erasure[lane] <= 1'b1;
+        in_apriori[lane] <= '0;
+      end
+    end
+  endtask
+
   task automatic send_sector(int case_id, send_mode_e mode);
     int unsigned sector;
     logic [127:0] noise;
@@ -316,7 +374,7 @@ module tb_det_exact #(
         while (drive_random() % 100 >= valid_pct) idle_cycle();
         if (drive_random() % 100 < gap_pct) repeat (gap_cycles) idle_cycle();
       end else if (mode == SEND_MEDIA && beat != 0) begin
-        idle_cycle();
+        repeat (BEAT_WORDS - 1) idle_cycle();
       end
       in_valid <= 1'b1;
       start <= (beat == 0);
@@ -328,9 +386,7 @@ module tb_det_exact #(
         target    <= noise[TARGET_TAPS*TARGET_W-1:0];
         llr_scale <= noise[64+:8];
       end
-      in_sample  <= sample_mem[case_id*RECORD_BEATS+beat];
-      in_erasure <= erasure_mem[case_id*RECORD_BEATS+beat];
-      in_apriori <= apriori_port(apriori_mem[case_id*RECORD_BEATS+beat]);
+      drive_beat(case_id, beat, mode == SEND_RANDOM);
       waited = 0;
       do begin
         @(negedge clk);
@@ -412,13 +468,20 @@ module tb_det_exact #(
     end
     case_id = sector_case[sector];
     for (int lane = 0; lane < BEAT; lane++) begin
+      if (beat * BEAT + lane >= RECORD_BITS) begin
+        if (out_llr[lane] !== '0 || out_hard[lane] !== 1'b0) begin
+          protocol_errors++;
+          $error("sector %0d: padding lane %0d of the last beat is not zero", sector, lane);
+        end
+        continue;
+      end
       expected = expected_output(case_id, beat * BEAT + lane);
       expected_hard = expected[EXPECT_BITS-1];
       expected_llr = int'($signed(expected[EXPECT_BITS-2:0]));
       if (expected_llr > LMAX) expected_llr = LMAX;
       if (expected_llr < -LMAX) expected_llr = -LMAX;
       seen_llr   = int'($signed(out_llr[lane]));
-      float_hard = float_mem[case_id*RECORD_BEATS+beat][lane];
+      float_hard = case_float_hard(case_id, beat * BEAT + lane);
       compared++;
       case_compared[case_id]++;
       if (out_hard[lane] === float_hard) begin
@@ -455,6 +518,7 @@ module tb_det_exact #(
   // verilator lint_off UNUSEDSIGNAL
   int unsigned full_sector;
   int unsigned media_sector;
+  int unsigned stream_sector;
   // verilator lint_on UNUSEDSIGNAL
   int unsigned first_segment;
   int unsigned segment_span;
@@ -463,6 +527,7 @@ module tb_det_exact #(
   int unsigned lag_full;
   int unsigned pass_cycles;
   int unsigned lag_media;
+  real stream_cycles;
   int unsigned failures;
 
   initial begin
@@ -502,14 +567,16 @@ module tb_det_exact #(
     // Long input gaps, which hold the cores between periods
     void'($value$plusargs("gap_pct=%d", gap_pct));
     void'($value$plusargs("gap_cycles=%d", gap_cycles));
-    if (sectors < 1 || sectors + 2 > MAX_SECTORS) $fatal(1, "+sectors out of range");
+    if (sectors < 1 || sectors + 2 + STREAM_SECTORS > MAX_SECTORS) begin
+      $fatal(1, "+sectors out of range");
+    end
     for (int case_id = 0; case_id < CASES; case_id++) load_case(case_id);
 
     // Throughput window: same core at both ends, after the cores have filled
     first_segment = 2 * DET_CORES;
     segment_span  = ((SEGMENTS - 2 - first_segment) / DET_CORES) * DET_CORES;
-    mark_beat[0]  = first_segment * SEGMENT_BEATS;
-    mark_beat[1]  = (first_segment + segment_span) * SEGMENT_BEATS;
+    mark_beat[0]  = first_segment * SEGMENT_BITS / BEAT;
+    mark_beat[1]  = (first_segment + segment_span) * SEGMENT_BITS / BEAT;
 
     drive_idle();
     repeat (5) @(negedge clk);
@@ -537,6 +604,13 @@ module tb_det_exact #(
     drive_idle();
     wait_drain("media rate");
 
+    // Records back to back, input always valid
+    repeat (20) @(negedge clk);
+    stream_sector = sectors_sent;
+    for (int sector = 0; sector < STREAM_SECTORS; sector++) send_sector(sector % CASES, SEND_FULL);
+    drive_idle();
+    wait_drain("stream");
+
     // Nothing more may come out
     repeat (QUIET_CYCLES) @(posedge clk);
 
@@ -546,9 +620,11 @@ module tb_det_exact #(
     lag_full = int'(out_cycle[full_sector] - in_cycle[full_sector]);
     pass_cycles = int'(out_cycle[full_sector] - first_in_cycle[full_sector]);
     lag_media = int'(out_cycle[media_sector] - in_cycle[media_sector]);
+    stream_cycles = real'(out_cycle[stream_sector+STREAM_SECTORS-1] - out_cycle[stream_sector+1]) /
+        (STREAM_SECTORS - 2);
 
-    $display("det_exact LLR_W=%0d DET_CORES=%0d: %0d sectors, %0d samples compared", LLR_W,
-             DET_CORES, sectors_sent, compared);
+    $display("det_exact LLR_W=%0d DET_CORES=%0d IO_LANES=%0d: %0d sectors, %0d samples compared",
+             LLR_W, DET_CORES, IO_LANES, sectors_sent, compared);
     for (int case_id = 0; case_id < CASES; case_id++) begin
       $display(
           "  case %s: %0d samples, %0d mismatches, %0d hard decisions as the float model (%.3f%%)",
@@ -568,6 +644,8 @@ module tb_det_exact #(
     $display("  lag of the last LLR after the last input beat: %0d cycles at 8 samples per cycle",
              lag_media);
     $display("  (limit %0d), %0d cycles with the input always valid", LAG_LIMIT, lag_full);
+    $display("  stream: %.1f cycles per record back to back over %0d records (limit %.1f)",
+             stream_cycles, STREAM_SECTORS - 2, STREAM_LIMIT);
 
     if (compared != sectors_sent * RECORD_BITS) begin
       failures++;
@@ -588,6 +666,10 @@ module tb_det_exact #(
     if (pass_cycles > PASS_LIMIT) begin
       failures++;
       $error("pass length %0d cycles, above %0d", pass_cycles, PASS_LIMIT);
+    end
+    if (stream_cycles > STREAM_LIMIT) begin
+      failures++;
+      $error("%.1f cycles per record back to back, above %.1f", stream_cycles, STREAM_LIMIT);
     end
     if (DET_CORES >= CORES_AT_MEDIA_RATE && lag_media > LAG_LIMIT) begin
       failures++;
