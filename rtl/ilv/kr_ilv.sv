@@ -1,8 +1,9 @@
 // Interleave buffer: four sector slots with samples in stream order and LLRs
 // in circulant words. The front end writes the receiving slot, the inline bank
 // reads it behind the writer, and framed LLRs pass erasure injection and a
-// forward transposer into the words. The decoder loads and exports whole
-// circulants, and a global pass rewrites the words through two transposers.
+// forward transposer into the words. Each of the two decoders loads and
+// exports whole circulants of its own slot, and a global pass rewrites the
+// words through two transposers at 24 lanes a cycle.
 module kr_ilv
   import kr_pkg::*;
   import kr_ilv_pkg::*;
@@ -10,85 +11,76 @@ module kr_ilv
     parameter int unsigned LLR_W   = 6,
     parameter int unsigned DEC_CPC = 2
 ) (
-    input  logic                                                 clk,
-    input  logic                                                 rst_n,
+    input  logic                                                              clk,
+    input  logic                                                              rst_n,
     // slot ownership from the scheduler
-    input  logic                                                 sched_ilv_rx_start,
-    input  logic  [        SLOT_W-1:0]                           sched_ilv_rx_slot,
-    input  logic                                                 sched_ilv_gdet_start,
-    input  logic  [        SLOT_W-1:0]                           sched_ilv_gdet_slot,
-    input  logic                                                 sched_ilv_gdet_abort,
-    input  logic  [        SLOT_W-1:0]                           sched_ilv_ldpc_slot,
-    input  logic                                                 sched_ilv_ldpc_export,
-    output logic                                                 ilv_sched_rx_done,
-    output logic                                                 ilv_sched_gdet_done,
+    input  logic                                                              sched_ilv_rx_start,
+    input  logic  [        SLOT_W-1:0]                                        sched_ilv_rx_slot,
+    input  logic                                                              sched_ilv_gdet_start,
+    input  logic  [        SLOT_W-1:0]                                        sched_ilv_gdet_slot,
+    input  logic                                                              sched_ilv_gdet_abort,
+    input  logic  [      DECODERS-1:0][ SLOT_W-1:0]                           sched_ilv_ldpc_slot,
+    input  logic  [      DECODERS-1:0]                                        sched_ilv_ldpc_export,
+    output logic                                                              ilv_sched_rx_done,
+    output logic                                                              ilv_sched_gdet_done,
     // equalized samples from the front end
-    input  logic                                                 fe_eq_valid,
-    input  logic  [         LANES-1:0][     EQ_W-1:0]            fe_eq_sample,
-    input  logic  [         LANES-1:0]                           fe_eq_erasure,
+    input  logic                                                              fe_eq_valid,
+    input  logic  [         LANES-1:0][   EQ_W-1:0]                           fe_eq_sample,
+    input  logic  [         LANES-1:0]                                        fe_eq_erasure,
     // inline detector bank
-    output logic                                                 ilv_idet_valid,
-    input  logic                                                 ilv_idet_ready,
-    output logic                                                 ilv_idet_start,
-    output logic  [DETECTOR_LANES-1:0][     EQ_W-1:0]            ilv_idet_sample,
-    output logic  [DETECTOR_LANES-1:0]                           ilv_idet_erasure,
+    output logic                                                              ilv_idet_valid,
+    input  logic                                                              ilv_idet_ready,
+    output logic                                                              ilv_idet_start,
+    output logic  [DETECTOR_LANES-1:0][   EQ_W-1:0]                           ilv_idet_sample,
+    output logic  [DETECTOR_LANES-1:0]                                        ilv_idet_erasure,
     // framed LLRs in media order
-    input  logic                                                 sync_ilv_valid,
-    output logic                                                 sync_ilv_ready,
-    input  logic  [         LANES-1:0][    LLR_W-1:0]            sync_ilv_llr,
+    input  logic                                                              sync_ilv_valid,
+    output logic                                                              sync_ilv_ready,
+    input  logic  [         LANES-1:0][  LLR_W-1:0]                           sync_ilv_llr,
     // verilator lint_off UNUSEDSIGNAL
     // The index only feeds the checker, the unit counts beats itself
-    input  logic  [      STREAM_W-1:0]                           sync_ilv_index,
+    input  logic  [      STREAM_W-1:0]                                        sync_ilv_index,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                                                 sync_ilv_frame_valid,
-    input  mark_e                                                sync_ilv_frame_mark,
-    input  logic  [      STREAM_W-1:0]                           sync_ilv_frame_start,
+    input  logic                                                              sync_ilv_frame_valid,
+    input  mark_e                                                             sync_ilv_frame_mark,
+    input  logic  [      STREAM_W-1:0]                                        sync_ilv_frame_start,
     // global detector bank
-    output logic                                                 ilv_gdet_valid,
-    input  logic                                                 ilv_gdet_ready,
-    output logic                                                 ilv_gdet_start,
-    output logic  [DETECTOR_LANES-1:0][     EQ_W-1:0]            ilv_gdet_sample,
-    output logic  [DETECTOR_LANES-1:0]                           ilv_gdet_erasure,
-    output logic  [DETECTOR_LANES-1:0][    LLR_W-1:0]            ilv_gdet_apriori,
-    input  logic                                                 gdet_ilv_valid,
-    output logic                                                 gdet_ilv_ready,
-    input  logic  [DETECTOR_LANES-1:0][    LLR_W-1:0]            gdet_ilv_llr,
-    // decoder load and export
-    input  logic                                                 ldpc_ilv_load_req,
-    output logic                                                 ilv_ldpc_load_valid,
-    output logic  [        CIRC_W-1:0]                           ilv_ldpc_load_circ,
-    output logic  [       DEC_CPC-1:0][CIRC_BITS-1:0][LLR_W-1:0] ilv_ldpc_load_llr,
-    input  logic                                                 ldpc_ilv_export_valid,
-    output logic                                                 ilv_ldpc_export_ready,
-    input  logic  [        CIRC_W-1:0]                           ldpc_ilv_export_circ,
-    input  logic  [       DEC_CPC-1:0][CIRC_BITS-1:0][LLR_W-1:0] ldpc_ilv_export_llr
+    output logic                                                              ilv_gdet_valid,
+    input  logic                                                              ilv_gdet_ready,
+    output logic                                                              ilv_gdet_start,
+    output logic  [  GLOBAL_LANES-1:0][   EQ_W-1:0]                           ilv_gdet_sample,
+    output logic  [  GLOBAL_LANES-1:0]                                        ilv_gdet_erasure,
+    output logic  [  GLOBAL_LANES-1:0][  LLR_W-1:0]                           ilv_gdet_apriori,
+    input  logic                                                              gdet_ilv_valid,
+    output logic                                                              gdet_ilv_ready,
+    input  logic  [  GLOBAL_LANES-1:0][  LLR_W-1:0]                           gdet_ilv_llr,
+    // decoder loads and exports
+    input  logic  [      DECODERS-1:0]                                        ldpc_ilv_load_req,
+    output logic  [      DECODERS-1:0]                                        ilv_ldpc_load_valid,
+    output logic  [      DECODERS-1:0][ CIRC_W-1:0]                           ilv_ldpc_load_circ,
+    output logic  [      DECODERS-1:0][DEC_CPC-1:0][CIRC_BITS-1:0][LLR_W-1:0] ilv_ldpc_load_llr,
+    input  logic  [      DECODERS-1:0]                                        ldpc_ilv_export_valid,
+    output logic  [      DECODERS-1:0]                                        ilv_ldpc_export_ready,
+    input  logic  [      DECODERS-1:0][ CIRC_W-1:0]                           ldpc_ilv_export_circ,
+    input  logic  [      DECODERS-1:0][DEC_CPC-1:0][CIRC_BITS-1:0][LLR_W-1:0] ldpc_ilv_export_llr
 );
 
-  localparam int unsigned WORDS = SAMPLE_WORDS;
-  localparam int unsigned PAIRS = SAMPLE_PAIRS;
-  localparam int unsigned GROUP = GROUP_ENTRIES;
-  localparam int unsigned LLR_ADDR_W = $clog2(CODE_CIRCS / 2);
-  localparam int unsigned LOAD_BEATS = CODE_CIRCS / DEC_CPC;
-  localparam int unsigned LANE_W = $clog2(LANES);
   localparam int unsigned RX_ENTRIES = 4;
   localparam int unsigned RX_INDEX_W = $clog2(RX_ENTRIES);
   localparam int unsigned READ_FIFO_DEPTH = 4;
   localparam int unsigned READ_PTR_W = $clog2(READ_FIFO_DEPTH);
   localparam int unsigned READ_COUNT_W = $clog2(READ_FIFO_DEPTH + 1);
-  localparam int unsigned BLOCK0_BEATS = BLOCK0_BITS / LANES;
 
   typedef logic [LLR_WORD_LANES-1:0][LLR_W-1:0] llr_word_t;
-
   // Reception queue pointers carry a wrap bit above the entry index
   typedef logic [RX_INDEX_W:0] rx_pointer_t;
-
   typedef struct packed {
     logic                                        first;
     logic [DETECTOR_LANES-1:0][EQ_W-1:0] sample;
     logic [DETECTOR_LANES-1:0]                   erasure;
   } read_beat_t;
 
-  // Two-cycle cadence for word transfers
+  // Cycle parity, which keeps the global pass's slot reads and writes apart
   logic cycle_phase_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -102,9 +94,11 @@ module kr_ilv
   // Slot memories
   logic [SLOTS-1:0] slot_sample_write_en;
   logic [SLOTS-1:0] slot_sample_read_en;
-  logic [SLOTS-1:0][SAMPLE_PAIR_W-1:0] slot_sample_read_pair;
   logic [SLOTS-1:0][DETECTOR_LANES-1:0][EQ_W-1:0] slot_sample_read_sample;
   logic [SLOTS-1:0][DETECTOR_LANES-1:0] slot_sample_read_erasure;
+  logic [SLOTS-1:0] slot_wide_read_en;
+  logic [SLOTS-1:0][GLOBAL_LANES-1:0][EQ_W-1:0] slot_wide_read_sample;
+  logic [SLOTS-1:0][GLOBAL_LANES-1:0] slot_wide_read_erasure;
   logic [SLOTS-1:0] slot_map_read_en;
   logic [SLOTS-1:0][DETECTOR_LANES-1:0] slot_map_read_flags;
   logic [SLOTS-1:0][LLR_BANKS-1:0] slot_llr_en;
@@ -113,6 +107,8 @@ module kr_ilv
   llr_word_t [SLOTS-1:0][LLR_BANKS-1:0] slot_llr_wdata;
   llr_word_t [SLOTS-1:0][LLR_BANKS-1:0] slot_llr_rdata;
   logic [SAMPLE_WORD_W-1:0] writer_word_q;
+  logic [SAMPLE_PAIR_W-1:0] reader_pair_q;
+  logic [SAMPLE_WORD_W-1:0] gdet_sample_word;
   logic [SAMPLE_WORD_W-1:0] map_read_word;
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
@@ -125,9 +121,13 @@ module kr_ilv
         .sample_write_sample (fe_eq_sample),
         .sample_write_erasure(fe_eq_erasure),
         .sample_read_en      (slot_sample_read_en[s]),
-        .sample_read_pair    (slot_sample_read_pair[s]),
+        .sample_read_pair    (reader_pair_q),
         .sample_read_sample  (slot_sample_read_sample[s]),
         .sample_read_erasure (slot_sample_read_erasure[s]),
+        .wide_read_en        (slot_wide_read_en[s]),
+        .wide_read_word      (gdet_sample_word),
+        .wide_read_sample    (slot_wide_read_sample[s]),
+        .wide_read_erasure   (slot_wide_read_erasure[s]),
         .map_read_en         (slot_map_read_en[s]),
         .map_read_word       (map_read_word),
         .map_read_flags      (slot_map_read_flags[s]),
@@ -203,7 +203,7 @@ module kr_ilv
       writer_word_q <= '0;
       writer_q      <= '0;
     end else if (write_en) begin
-      if (writer_word_q == SAMPLE_WORD_W'(WORDS - 1)) begin
+      if (writer_word_q == SAMPLE_WORD_W'(SAMPLE_WORDS - 1)) begin
         writer_word_q <= '0;
         writer_q      <= writer_q + 1'b1;
       end else begin
@@ -213,7 +213,6 @@ module kr_ilv
   end
 
   // Inline reader
-  logic [SAMPLE_PAIR_W-1:0] reader_pair_q;
   logic reader_available;
   logic reader_conflict;
   logic reader_issue;
@@ -245,7 +244,7 @@ module kr_ilv
     end else begin
       reader_issue_q <= reader_issue;
       if (reader_issue) begin
-        if (reader_pair_q == SAMPLE_PAIR_W'(PAIRS - 1)) begin
+        if (reader_pair_q == SAMPLE_PAIR_W'(SAMPLE_PAIRS - 1)) begin
           reader_pair_q <= '0;
           reader_q      <= reader_q + 1'b1;
         end else begin
@@ -357,12 +356,13 @@ module kr_ilv
       .clk        (clk),
       .rst_n      (rst_n),
       .cycle_phase(cycle_phase_q),
-      .fast       (1'b1),
       .in_valid   (sync_ilv_valid && framed_open),
       .in_ready   (rx_fwd_ready),
       .in_group   (framed_group_q),
       .in_local   (framed_local_q),
       .in_mask    ('1),
+      .in_straddle(1'b0),
+      .in_complete(framed_local_q == LOCAL_W'(GROUP_ENTRIES - LANES)),
       .in_llr     (sync_ilv_llr),
       .in_erase_s1(framed_erase_s1),
       .word_valid (rx_word_valid),
@@ -387,7 +387,7 @@ module kr_ilv
     end else begin
       if (framed_take) begin
         framed_beat_q <= framed_beat_step;
-        if (framed_local_q == LOCAL_W'(GROUP - LANES)) begin
+        if (framed_local_q == LOCAL_W'(GROUP_ENTRIES - LANES)) begin
           framed_local_q <= '0;
           framed_group_q <= framed_group_q + 1'b1;
         end else begin
@@ -406,77 +406,84 @@ module kr_ilv
     end
   end
 
-  // Decoder load
-  logic [CIRC_W-1:0] load_count_q;
-  logic load_issue;
-  logic load_issue_q;
-  logic load_valid_q;
-  logic [CIRC_W-1:0] load_circ_q;
-  logic [SLOT_W-1:0] load_slot_q;
-  logic [CIRC_W-1:0] load_circ;
+  // Decoder loads and exports, one engine per decoder. A decoder reads its
+  // slot only while its load request is high and writes it only on an
+  // accepted export beat.
+  localparam int unsigned LOAD_BEATS = CODE_CIRCS / DEC_CPC;
 
-  assign load_issue = ldpc_ilv_load_req && (load_count_q < CIRC_W'(LOAD_BEATS));
-  assign load_circ  = (DEC_CPC == 2) ? {load_count_q[CIRC_W-2:0], 1'b0} : load_count_q;
+  logic [DECODERS-1:0] load_issue;
+  logic [DECODERS-1:0][CIRC_W-1:0] load_circ;
+  logic [DECODERS-1:0] export_write_q;
+  logic [DECODERS-1:0][CIRC_W-1:0] export_circ_q;
+  logic [DECODERS-1:0][DEC_CPC-1:0][CIRC_BITS-1:0][LLR_W-1:0] export_llr_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      load_count_q <= '0;
-      load_issue_q <= 1'b0;
-      load_valid_q <= 1'b0;
-    end else begin
-      load_issue_q <= load_issue;
-      load_valid_q <= load_issue_q && ldpc_ilv_load_req;
-      if (!ldpc_ilv_load_req) begin
+  for (genvar d = 0; d < DECODERS; d++) begin : g_decoder
+    logic [CIRC_W-1:0] load_count_q;
+    logic load_issue_q;
+    logic load_valid_q;
+    logic [CIRC_W-1:0] load_circ_q;
+    logic [SLOT_W-1:0] load_slot_q;
+
+    assign load_issue[d] = ldpc_ilv_load_req[d] && (load_count_q < CIRC_W'(LOAD_BEATS));
+    assign load_circ[d]  = (DEC_CPC == 2) ? {load_count_q[CIRC_W-2:0], 1'b0} : load_count_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
         load_count_q <= '0;
-      end else if (load_issue) begin
-        load_count_q <= load_count_q + 1'b1;
+        load_issue_q <= 1'b0;
+        load_valid_q <= 1'b0;
+      end else begin
+        load_issue_q <= load_issue[d];
+        load_valid_q <= load_issue_q && ldpc_ilv_load_req[d];
+        if (!ldpc_ilv_load_req[d]) begin
+          load_count_q <= '0;
+        end else if (load_issue[d]) begin
+          load_count_q <= load_count_q + 1'b1;
+        end
       end
     end
-  end
 
-  // An aborted round drops its request at any cycle, and the decoder takes no
-  // beat outside it, so beats still in flight are dropped with the request
-  assign ilv_ldpc_load_valid = load_valid_q && ldpc_ilv_load_req;
+    // An aborted round drops its request at any cycle, and the decoder takes
+    // no beat outside it, so beats still in flight are dropped with the request
+    assign ilv_ldpc_load_valid[d] = load_valid_q && ldpc_ilv_load_req[d];
 
-  always_ff @(posedge clk) begin
-    if (load_issue) begin
-      load_circ_q <= load_circ;
-      load_slot_q <= sched_ilv_ldpc_slot;
-    end
-    if (load_issue_q) begin
-      ilv_ldpc_load_circ <= load_circ_q;
-      for (int d = 0; d < DEC_CPC; d++) begin
-        for (int b = 0; b < LLR_BLOCKS; b++) begin
-          logic [LLR_BANK_W-1:0] bank;
-          bank = LLR_BANK_W'(2 * b) + LLR_BANK_W'(load_circ_q[0] ^ 1'(d));
-          for (int i = 0; i < LLR_WORD_LANES; i++) begin
-            ilv_ldpc_load_llr[d][LLR_WORD_LANES*b+i] <= slot_llr_rdata[load_slot_q][bank][i];
+    always_ff @(posedge clk) begin
+      if (load_issue[d]) begin
+        load_circ_q <= load_circ[d];
+        load_slot_q <= sched_ilv_ldpc_slot[d];
+      end
+      if (load_issue_q) begin
+        ilv_ldpc_load_circ[d] <= load_circ_q;
+        for (int e = 0; e < DEC_CPC; e++) begin
+          for (int b = 0; b < LLR_BLOCKS; b++) begin
+            logic [LLR_BANK_W-1:0] bank;
+            bank = word_bank(load_circ_q ^ CIRC_W'(e), BLOCK_W'(b));
+            for (int i = 0; i < LLR_WORD_LANES; i++) begin
+              ilv_ldpc_load_llr[d][e][LLR_WORD_LANES*b+i] <= slot_llr_rdata[load_slot_q][bank][i];
+            end
           end
         end
       end
     end
-  end
 
-  // Decoder export, written the cycle after it is accepted. A last round has
-  // already given its slot away, so its beats are taken and dropped.
-  logic export_write_q;
-  logic [CIRC_W-1:0] export_circ_q;
-  logic [DEC_CPC-1:0][CIRC_BITS-1:0][LLR_W-1:0] export_llr_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      export_write_q        <= 1'b0;
-      ilv_ldpc_export_ready <= 1'b0;
-    end else begin
-      ilv_ldpc_export_ready <= 1'b1;
-      export_write_q <= ldpc_ilv_export_valid && ilv_ldpc_export_ready && sched_ilv_ldpc_export;
+    // Export, written the cycle after it is accepted. A last round has
+    // already given its slot away, so its beats are taken and dropped.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        export_write_q[d]        <= 1'b0;
+        ilv_ldpc_export_ready[d] <= 1'b0;
+      end else begin
+        ilv_ldpc_export_ready[d] <= 1'b1;
+        export_write_q[d] <= ldpc_ilv_export_valid[d] && ilv_ldpc_export_ready[d] &&
+            sched_ilv_ldpc_export[d];
+      end
     end
-  end
 
-  always_ff @(posedge clk) begin
-    if (ldpc_ilv_export_valid && ilv_ldpc_export_ready) begin
-      export_circ_q <= ldpc_ilv_export_circ;
-      export_llr_q  <= ldpc_ilv_export_llr;
+    always_ff @(posedge clk) begin
+      if (ldpc_ilv_export_valid[d] && ilv_ldpc_export_ready[d]) begin
+        export_circ_q[d] <= ldpc_ilv_export_circ[d];
+        export_llr_q[d]  <= ldpc_ilv_export_llr[d];
+      end
     end
   end
 
@@ -485,7 +492,6 @@ module kr_ilv
   logic gdet_owns;
   logic [SLOT_W-1:0] gdet_slot_q;
   logic gdet_sample_req;
-  logic [SAMPLE_PAIR_W-1:0] gdet_sample_pair;
   logic gdet_word_read_req;
   logic [CIRC_W-1:0] gdet_word_read_circ;
   logic [BLOCK_W-1:0] gdet_word_read_block;
@@ -508,7 +514,7 @@ module kr_ilv
   end
 
   always_ff @(posedge clk) begin
-    gdet_read_bank_q      <= {gdet_word_read_block, gdet_word_read_circ[0]};
+    gdet_read_bank_q      <= word_bank(gdet_word_read_circ, gdet_word_read_block);
     gdet_word_read_data_q <= slot_llr_rdata[gdet_slot_q][gdet_read_bank_q];
   end
 
@@ -525,9 +531,9 @@ module kr_ilv
       .owns_slot       (gdet_owns),
       .done            (ilv_sched_gdet_done),
       .sample_req      (gdet_sample_req),
-      .sample_pair     (gdet_sample_pair),
-      .sample_data     (slot_sample_read_sample[gdet_slot_q]),
-      .sample_erasure  (slot_sample_read_erasure[gdet_slot_q]),
+      .sample_word     (gdet_sample_word),
+      .sample_data     (slot_wide_read_sample[gdet_slot_q]),
+      .sample_erasure  (slot_wide_read_erasure[gdet_slot_q]),
       .word_read_req   (gdet_word_read_req),
       .word_read_circ  (gdet_word_read_circ),
       .word_read_block (gdet_word_read_block),
@@ -547,55 +553,89 @@ module kr_ilv
       .gdet_ilv_llr    (gdet_ilv_llr)
   );
 
-  // Slot ports
+  // Sample and map ports. The writer and the inline reader share a slot only
+  // on different bank pairs, and a global pass reads a slot with neither.
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       slot_sample_write_en[s] = write_en && (writer_slot == SLOT_W'(s));
-      if (reader_issue && (reader_slot == SLOT_W'(s))) begin
-        slot_sample_read_en[s]   = 1'b1;
-        slot_sample_read_pair[s] = reader_pair_q;
-      end else begin
-        slot_sample_read_en[s]   = gdet_sample_req && (gdet_slot_q == SLOT_W'(s));
-        slot_sample_read_pair[s] = gdet_sample_pair;
-      end
+      slot_sample_read_en[s] = reader_issue && (reader_slot == SLOT_W'(s));
+      slot_wide_read_en[s] = gdet_sample_req && (gdet_slot_q == SLOT_W'(s));
       slot_map_read_en[s] = framed_take && (frame_slot == SLOT_W'(s));
+    end
+  end
 
+  // LLR bank requests of every client. A slot has one owner, so at most one
+  // client asks for a bank, and the global pass keeps its reads and writes on
+  // different circulant parities.
+  localparam int unsigned CLIENT_RX = 0;
+  localparam int unsigned CLIENT_PASS_READ = 1;
+  localparam int unsigned CLIENT_PASS_WRITE = 2;
+  localparam int unsigned CLIENT_LOAD = 3;
+  localparam int unsigned CLIENT_EXPORT = CLIENT_LOAD + DECODERS;
+  localparam int unsigned CLIENTS = CLIENT_EXPORT + DECODERS;
+
+  logic [CLIENTS-1:0][SLOTS-1:0][LLR_BANKS-1:0] llr_request;
+
+  always_comb begin
+    llr_request = '0;
+    for (int s = 0; s < SLOTS; s++) begin
       for (int k = 0; k < LLR_BANKS; k++) begin
-        logic [LLR_BANK_W-1:0] bank;
-        bank = LLR_BANK_W'(k);
+        llr_request[CLIENT_RX][s][k] = rx_word_valid && (llr_slot == SLOT_W'(s)) &&
+            (word_bank(rx_word_circ, rx_word_block) == LLR_BANK_W'(k));
+        llr_request[CLIENT_PASS_READ][s][k] = gdet_word_read_req && gdet_owns &&
+            (gdet_slot_q == SLOT_W'(s)) &&
+            (word_bank(gdet_word_read_circ, gdet_word_read_block) == LLR_BANK_W'(k));
+        llr_request[CLIENT_PASS_WRITE][s][k] = gdet_word_write_valid &&
+            (gdet_slot_q == SLOT_W'(s)) &&
+            (word_bank(gdet_word_write_circ, gdet_word_write_block) == LLR_BANK_W'(k));
+        for (int d = 0; d < DECODERS; d++) begin
+          llr_request[CLIENT_LOAD+d][s][k] = load_issue[d] &&
+              (sched_ilv_ldpc_slot[d] == SLOT_W'(s)) &&
+              ((DEC_CPC == 2) || (1'(k) == load_circ[d][0]));
+          llr_request[CLIENT_EXPORT+d][s][k] = export_write_q[d] &&
+              (sched_ilv_ldpc_slot[d] == SLOT_W'(s)) &&
+              ((DEC_CPC == 2) || (1'(k) == export_circ_q[d][0]));
+        end
+      end
+    end
+  end
+
+  // LLR ports, each bank routed to the client that asks for it
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      for (int k = 0; k < LLR_BANKS; k++) begin
         slot_llr_en[s][k]    = 1'b0;
         slot_llr_we[s][k]    = 1'b0;
         slot_llr_addr[s][k]  = '0;
         slot_llr_wdata[s][k] = '0;
-        if (rx_word_valid && (llr_slot == SLOT_W'(s)) &&
-            ({rx_word_block, rx_word_circ[0]} == bank)) begin
+        if (llr_request[CLIENT_RX][s][k]) begin
           slot_llr_en[s][k]    = 1'b1;
           slot_llr_we[s][k]    = 1'b1;
-          slot_llr_addr[s][k]  = LLR_ADDR_W'(rx_word_circ >> 1);
+          slot_llr_addr[s][k]  = word_address(rx_word_circ);
           slot_llr_wdata[s][k] = rx_word_llr;
-        end else if (load_issue && (sched_ilv_ldpc_slot == SLOT_W'(s)) &&
-                     ((DEC_CPC == 2) || (bank[0] == load_circ[0]))) begin
+        end else if (llr_request[CLIENT_PASS_READ][s][k]) begin
           slot_llr_en[s][k]   = 1'b1;
-          slot_llr_addr[s][k] = LLR_ADDR_W'(load_circ >> 1);
-        end else if (export_write_q && (sched_ilv_ldpc_slot == SLOT_W'(s)) &&
-                     ((DEC_CPC == 2) || (bank[0] == export_circ_q[0]))) begin
-          slot_llr_en[s][k]   = 1'b1;
-          slot_llr_we[s][k]   = 1'b1;
-          slot_llr_addr[s][k] = LLR_ADDR_W'(export_circ_q >> 1);
-          for (int i = 0; i < LLR_WORD_LANES; i++) begin
-            slot_llr_wdata[s][k][i] =
-                export_llr_q[(DEC_CPC==2)?32'(bank[0]^export_circ_q[0]):0][LLR_WORD_LANES*(k/2)+i];
-          end
-        end else if (gdet_word_read_req && gdet_owns && (gdet_slot_q == SLOT_W'(s)) &&
-                     ({gdet_word_read_block, gdet_word_read_circ[0]} == bank)) begin
-          slot_llr_en[s][k]   = 1'b1;
-          slot_llr_addr[s][k] = LLR_ADDR_W'(gdet_word_read_circ >> 1);
-        end else if (gdet_word_write_valid && (gdet_slot_q == SLOT_W'(s)) &&
-                     ({gdet_word_write_block, gdet_word_write_circ[0]} == bank)) begin
+          slot_llr_addr[s][k] = word_address(gdet_word_read_circ);
+        end else if (llr_request[CLIENT_PASS_WRITE][s][k]) begin
           slot_llr_en[s][k]    = 1'b1;
           slot_llr_we[s][k]    = 1'b1;
-          slot_llr_addr[s][k]  = LLR_ADDR_W'(gdet_word_write_circ >> 1);
+          slot_llr_addr[s][k]  = word_address(gdet_word_write_circ);
           slot_llr_wdata[s][k] = gdet_word_write_llr;
+        end
+        for (int d = 0; d < DECODERS; d++) begin
+          if (llr_request[CLIENT_LOAD+d][s][k]) begin
+            slot_llr_en[s][k]   = 1'b1;
+            slot_llr_addr[s][k] = word_address(load_circ[d]);
+          end
+          if (llr_request[CLIENT_EXPORT+d][s][k]) begin
+            slot_llr_en[s][k]   = 1'b1;
+            slot_llr_we[s][k]   = 1'b1;
+            slot_llr_addr[s][k] = word_address(export_circ_q[d]);
+            for (int i = 0; i < LLR_WORD_LANES; i++) begin
+              slot_llr_wdata[s][k][i] = export_llr_q[d][(DEC_CPC==2)?32'(1'(k)^export_circ_q[d][0]):0]
+                  [LLR_WORD_LANES*(k/2)+i];
+            end
+          end
         end
       end
     end

@@ -1,7 +1,8 @@
 // Checker binding for the interleave buffer
 bind kr_ilv kr_ilv_checker #(
     .DEC_CPC   (DEC_CPC),
-    .RX_ENTRIES(RX_ENTRIES)
+    .RX_ENTRIES(RX_ENTRIES),
+    .CLIENTS   (CLIENTS)
 ) u_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -29,10 +30,14 @@ bind kr_ilv kr_ilv_checker #(
     .reader_same_slot(writer_slot == reader_slot),
     .writer_en(write_en),
     .reader_bank_pair(reader_pair_q[0]),
-    .transpose_media_en({
-      u_gdet.u_fwd.u_transpose.media_bank_en,
-      u_gdet.u_rev.u_transpose.media_bank_en,
-      u_rx_fwd.u_transpose.media_bank_en
+    .sample_read(slot_sample_read_en),
+    .wide_read(slot_wide_read_en),
+    .sample_write(slot_sample_write_en),
+    .llr_request(llr_request),
+    .transpose_media_hit({
+      u_gdet.u_fwd.u_transpose.media_hit,
+      u_gdet.u_rev.u_transpose.media_hit,
+      u_rx_fwd.u_transpose.media_hit
     }),
     .transpose_word_en({
       u_gdet.u_fwd.u_transpose.word_bank_en,

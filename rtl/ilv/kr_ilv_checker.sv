@@ -3,10 +3,11 @@ module kr_ilv_checker
   import kr_pkg::*;
   import kr_ilv_pkg::*;
 #(
-    parameter  int unsigned DEC_CPC    = 2,
-    parameter  int unsigned RX_ENTRIES = 4,
+    parameter  int unsigned DEC_CPC     = 2,
+    parameter  int unsigned RX_ENTRIES  = 4,
     parameter  int unsigned TRANSPOSERS = 3,
-    localparam int unsigned RX_INDEX_W = $clog2(RX_ENTRIES)
+    parameter  int unsigned CLIENTS     = 7,
+    localparam int unsigned RX_INDEX_W  = $clog2(RX_ENTRIES)
 ) (
     input logic                                                               clk,
     input logic                                                               rst_n,
@@ -17,11 +18,11 @@ module kr_ilv_checker
     input logic [       SLOT_W-1:0]                                           sched_ilv_gdet_slot,
     input logic                                                               gdet_owns,
     input logic [       SLOT_W-1:0]                                           gdet_slot,
-    input logic [       SLOT_W-1:0]                                           sched_ilv_ldpc_slot,
-    input logic                                                               ldpc_ilv_load_req,
-    input logic                                                               ldpc_ilv_export_valid,
-    input logic                                                               sched_ilv_ldpc_export,
-    input logic                                                               ilv_ldpc_load_valid,
+    input logic [     DECODERS-1:0][         SLOT_W-1:0]                      sched_ilv_ldpc_slot,
+    input logic [     DECODERS-1:0]                                           ldpc_ilv_load_req,
+    input logic [     DECODERS-1:0]                                           ldpc_ilv_export_valid,
+    input logic [     DECODERS-1:0]                                           sched_ilv_ldpc_export,
+    input logic [     DECODERS-1:0]                                           ilv_ldpc_load_valid,
     input logic                                                               sync_ilv_valid,
     input logic                                                               sync_ilv_ready,
     input logic [     STREAM_W-1:0]                                           sync_ilv_index,
@@ -34,7 +35,11 @@ module kr_ilv_checker
     input logic                                                               reader_same_slot,
     input logic                                                               writer_en,
     input logic                                                               reader_bank_pair,
-    input logic [  TRANSPOSERS-1:0][         HALVES-1:0][TRANSPOSE_BANKS-1:0] transpose_media_en,
+    input logic [        SLOTS-1:0]                                           sample_read,
+    input logic [        SLOTS-1:0]                                           wide_read,
+    input logic [        SLOTS-1:0]                                           sample_write,
+    input logic [      CLIENTS-1:0][          SLOTS-1:0][      LLR_BANKS-1:0] llr_request,
+    input logic [  TRANSPOSERS-1:0][         HALVES-1:0][TRANSPOSE_BANKS-1:0] transpose_media_hit,
     input logic [  TRANSPOSERS-1:0][TRANSPOSE_BANKS-1:0]                      transpose_word_en,
     input logic [  TRANSPOSERS-1:0]                                           transpose_word_half
 );
@@ -44,13 +49,22 @@ module kr_ilv_checker
 
   localparam int unsigned LANE_W = $clog2(LANES);
   localparam int unsigned LOAD_BEATS = CODE_CIRCS / DEC_CPC;
-  localparam int unsigned OWNERS_MAX = RX_ENTRIES + 2;
+  localparam int unsigned OWNERS_MAX = RX_ENTRIES + 1 + DECODERS;
   localparam int unsigned OWNER_COUNT_W = $clog2(OWNERS_MAX + 1);
 
-  logic ldpc_uses;
+  logic [DECODERS-1:0] ldpc_uses;
+  logic [SLOTS-1:0] ldpc_owned;
   logic [RX_ENTRIES-1:0] rx_open;
   logic [SLOTS-1:0] rx_owned;
   logic [SLOTS-1:0][OWNER_COUNT_W-1:0] slot_owners;
+
+  function automatic logic [CLIENTS-1:0] llr_request_of(int slot, int bank);
+    logic [CLIENTS-1:0] clients;
+    for (int c = 0; c < int'(CLIENTS); c++) begin
+      clients[c] = llr_request[c][slot][bank];
+    end
+    return clients;
+  endfunction
 
   // Slots of open receptions
   always_comb begin
@@ -64,9 +78,18 @@ module kr_ilv_checker
     end
   end
 
-  assign ldpc_uses = ldpc_ilv_load_req || (ldpc_ilv_export_valid && sched_ilv_ldpc_export);
+  // A decoder counts as an owner while it loads or exports
+  always_comb begin
+    ldpc_owned = '0;
+    for (int d = 0; d < int'(DECODERS); d++) begin
+      ldpc_uses[d] = ldpc_ilv_load_req[d] || (ldpc_ilv_export_valid[d] && sched_ilv_ldpc_export[d]);
+      if (ldpc_uses[d]) begin
+        ldpc_owned[sched_ilv_ldpc_slot[d]] = 1'b1;
+      end
+    end
+  end
 
-  // Owners of each slot: every open reception, the global pass and the decoder
+  // Owners of each slot: every open reception, the global pass and the decoders
   always_comb begin
     slot_owners = '0;
     for (int e = 0; e < int'(RX_ENTRIES); e++) begin
@@ -77,8 +100,10 @@ module kr_ilv_checker
     if (gdet_owns) begin
       slot_owners[gdet_slot] += 1'b1;
     end
-    if (ldpc_uses) begin
-      slot_owners[sched_ilv_ldpc_slot] += 1'b1;
+    for (int d = 0; d < int'(DECODERS); d++) begin
+      if (ldpc_uses[d]) begin
+        slot_owners[sched_ilv_ldpc_slot[d]] += 1'b1;
+      end
     end
   end
 
@@ -92,18 +117,24 @@ module kr_ilv_checker
   rx_start_free :
   assert property (@(posedge clk) disable iff (!rst_n)
       sched_ilv_rx_start |-> !rx_owned[sched_ilv_rx_slot] &&
-      !(gdet_owns && (gdet_slot == sched_ilv_rx_slot)) &&
-      !(ldpc_uses && (sched_ilv_ldpc_slot == sched_ilv_rx_slot)));
+      !(gdet_owns && (gdet_slot == sched_ilv_rx_slot)) && !ldpc_owned[sched_ilv_rx_slot]);
 
   gdet_start_free :
   assert property (@(posedge clk) disable iff (!rst_n)
       sched_ilv_gdet_start |-> !rx_owned[sched_ilv_gdet_slot] &&
-      !(ldpc_uses && (sched_ilv_ldpc_slot == sched_ilv_gdet_slot)));
+      !ldpc_owned[sched_ilv_gdet_slot]);
 
-  ldpc_not_rx :
+  for (genvar d = 0; d < int'(DECODERS); d++) begin : g_decoder
+    ldpc_not_rx :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ldpc_uses[d] |-> !rx_owned[sched_ilv_ldpc_slot[d]] &&
+        !(gdet_owns && (gdet_slot == sched_ilv_ldpc_slot[d])));
+  end
+
+  // The two decoders never name one slot while both are active
+  decoders_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ldpc_uses |-> !rx_owned[sched_ilv_ldpc_slot] &&
-      !(gdet_owns && (gdet_slot == sched_ilv_ldpc_slot)));
+      (ldpc_uses[0] && ldpc_uses[1]) |-> (sched_ilv_ldpc_slot[0] != sched_ilv_ldpc_slot[1]));
 
   gdet_not_rx :
   assert property (@(posedge clk) disable iff (!rst_n) gdet_owns |-> !rx_owned[gdet_slot]);
@@ -119,6 +150,20 @@ module kr_ilv_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       (reader_issue && reader_same_slot && writer_en) |-> (writer_bank_pair != reader_bank_pair));
 
+  // Slot banks. At most one client asks for an LLR bank in a cycle, which
+  // also covers the global pass's reads and writes of one slot at 24 lanes.
+  for (genvar s = 0; s < int'(SLOTS); s++) begin : g_slot_bank
+    for (genvar k = 0; k < int'(LLR_BANKS); k++) begin : g_llr
+      llr_bank :
+      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(llr_request_of(s, k)))
+      else $error("slot %0d LLR bank %0d: clients %b", s, k, $sampled(llr_request_of(s, k)));
+    end
+
+    sample_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wide_read[s] |-> !sample_read[s] && !sample_write[s]);
+  end
+
   // The two sides of a transposer never meet in a bank, because the media
   // side would win it and the word access would be lost
   for (genvar t = 0; t < int'(TRANSPOSERS); t++) begin : g_transpose
@@ -126,40 +171,42 @@ module kr_ilv_checker
       transpose_bank :
       assert property (@(posedge clk) disable iff (!rst_n)
           (transpose_word_half[t] == 1'(h)) |->
-          ((transpose_media_en[t][h] & transpose_word_en[t]) == '0))
+          ((transpose_media_hit[t][h] & transpose_word_en[t]) == '0))
       else
         $error(
             "transposer %0d: both sides in half %0d, banks %b",
             t,
             h,
             $sampled(
-                transpose_media_en[t][h] & transpose_word_en[t]
+                transpose_media_hit[t][h] & transpose_word_en[t]
             )
         );
     end
   end
 
-  // A load sends exactly its beats
-  logic [CIRC_W:0] load_beats_q;
-  logic load_req_q;
+  // A load sends no more than its beats
+  for (genvar d = 0; d < int'(DECODERS); d++) begin : g_load
+    logic [CIRC_W:0] load_beats_q;
+    logic load_req_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      load_beats_q <= '0;
-      load_req_q   <= 1'b0;
-    end else begin
-      load_req_q <= ldpc_ilv_load_req;
-      if (ldpc_ilv_load_req && !load_req_q) begin
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
         load_beats_q <= '0;
-      end else if (ilv_ldpc_load_valid) begin
-        load_beats_q <= load_beats_q + 1'b1;
+        load_req_q   <= 1'b0;
+      end else begin
+        load_req_q <= ldpc_ilv_load_req[d];
+        if (ldpc_ilv_load_req[d] && !load_req_q) begin
+          load_beats_q <= '0;
+        end else if (ilv_ldpc_load_valid[d]) begin
+          load_beats_q <= load_beats_q + 1'b1;
+        end
       end
     end
-  end
 
-  load_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ilv_ldpc_load_valid |-> (load_beats_q < (CIRC_W + 1)'(LOAD_BEATS)));
+    load_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ilv_ldpc_load_valid[d] |-> (load_beats_q < (CIRC_W + 1)'(LOAD_BEATS)));
+  end
 
   rx_done_open :
   assert property (@(posedge clk) disable iff (!rst_n) ilv_sched_rx_done |-> (rx_owned != '0));

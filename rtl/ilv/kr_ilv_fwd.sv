@@ -1,21 +1,23 @@
 // Forward transposer: media-order LLR beats in, whole LLR words out.
 // A beat is accepted when the halves of its lanes take its group, passes a
 // two-stage pipe where the caller's erasure flags zero lanes, and is written on
-// the media side. A full half is drained column by column and becomes free for
-// group g + 2. The drain reads one word per cycle when fast is high, and
-// otherwise one per two cycles, in the cycles where cycle_phase is high.
+// the media side. A full half is drained at one circulant per cycle, with an
+// idle cycle on the shortened circulant, and becomes free for group g + 2.
+// With LOCKED set a drain starts only in a cycle that puts circulant 0 on
+// FIRST_PHASE, so the word writes keep to a fixed circulant parity.
 module kr_ilv_fwd
   import kr_pkg::*;
   import kr_code_pkg::*;
   import kr_ilv_pkg::*;
 #(
     parameter int unsigned LLR_W       = 6,
-    parameter int unsigned MEDIA_LANES = 8
+    parameter int unsigned MEDIA_LANES = LANES,
+    parameter bit          LOCKED      = 1'b0,
+    parameter bit          FIRST_PHASE = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
     input logic cycle_phase,
-    input logic fast,
 
     // media-order beats
     input  logic                                     in_valid,
@@ -23,6 +25,8 @@ module kr_ilv_fwd
     input  logic        [    GROUP_W-1:0]            in_group,
     input  logic signed [    LOCAL_W-1:0]            in_local,
     input  logic        [MEDIA_LANES-1:0]            in_mask,
+    input  logic                                     in_straddle,
+    input  logic                                     in_complete,
     input  logic        [MEDIA_LANES-1:0][LLR_W-1:0] in_llr,
     input  logic        [MEDIA_LANES-1:0]            in_erase_s1,
 
@@ -35,8 +39,7 @@ module kr_ilv_fwd
     output logic                                 idle
 );
 
-  localparam int unsigned GROUP = GROUP_ENTRIES;
-  localparam logic [CIRC_W-1:0] LAST_COLUMN = CIRC_W'(MEDIA_CIRCS - 1);
+  localparam logic [CIRC_W-1:0] LAST_CIRC = CIRC_W'(CODE_CIRCS - 1);
   localparam logic [GROUP_W-1:0] LAST_GROUP = GROUP_W'(GROUPS - 1);
 
   // Half state
@@ -52,8 +55,6 @@ module kr_ilv_fwd
   logic [MEDIA_LANES-1:0][LLR_W-1:0] llr_s1_q, llr_s2_q;
   logic complete_s1_q, complete_s2_q;
 
-  logic straddle;
-  logic complete;
   logic in_take;
   logic half_now;
   logic half_next;
@@ -61,23 +62,9 @@ module kr_ilv_fwd
   assign half_now = in_group[0];
   assign half_next = !in_group[0];
   assign in_ready = rst_n && (half_group_q[half_now] == in_group) && !half_full_q[half_now] &&
-      (!straddle || ((half_group_q[half_next] == GROUP_W'(in_group + 1'b1)) &&
+      (!in_straddle || ((half_group_q[half_next] == GROUP_W'(in_group + 1'b1)) &&
       !half_full_q[half_next]));
   assign in_take = in_valid && in_ready;
-
-  // Lanes past the group, and entry 4679, which completes it
-  always_comb begin
-    complete = 1'b0;
-    straddle = 1'b0;
-    for (int i = 0; i < MEDIA_LANES; i++) begin
-      if (in_mask[i] && (in_local + LOCAL_W'(i) >= $signed(LOCAL_W'(GROUP)))) begin
-        straddle = 1'b1;
-      end
-      if (in_mask[i] && (in_local + LOCAL_W'(i) == $signed(LOCAL_W'(GROUP - 1)))) begin
-        complete = 1'b1;
-      end
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -95,7 +82,7 @@ module kr_ilv_fwd
       local_s1_q    <= in_local;
       mask_s1_q     <= in_mask;
       llr_s1_q      <= in_llr;
-      complete_s1_q <= complete;
+      complete_s1_q <= in_complete;
     end
     if (valid_s1_q) begin
       half_s2_q     <= half_s1_q;
@@ -110,7 +97,7 @@ module kr_ilv_fwd
 
   // Drain
   logic drain_active_q;
-  logic [CIRC_W-1:0] drain_column_q;
+  logic [CIRC_W-1:0] drain_circ_q;
   logic [GROUP_W-1:0] drain_group_q;
   logic drain_half;
   logic drain_start;
@@ -119,25 +106,25 @@ module kr_ilv_fwd
 
   assign drain_half = drain_group_q[0];
   assign drain_start = !drain_active_q && half_full_q[drain_half] &&
-      (half_group_q[drain_half] == drain_group_q);
-  assign drain_issue = drain_active_q && (fast || cycle_phase);
-  assign drain_end = drain_issue && (drain_column_q == LAST_COLUMN);
+      (half_group_q[drain_half] == drain_group_q) && (!LOCKED || (cycle_phase != FIRST_PHASE));
+  assign drain_issue = drain_active_q && (drain_circ_q != CIRC_W'(SHORT_CIRC));
+  assign drain_end = drain_active_q && (drain_circ_q == LAST_CIRC);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drain_active_q <= 1'b0;
-      drain_column_q <= '0;
+      drain_circ_q   <= '0;
       drain_group_q  <= '0;
     end else begin
       if (drain_start) begin
         drain_active_q <= 1'b1;
-        drain_column_q <= '0;
-      end else if (drain_issue) begin
+        drain_circ_q   <= '0;
+      end else if (drain_active_q) begin
         if (drain_end) begin
           drain_active_q <= 1'b0;
           drain_group_q  <= drain_group_q + 1'b1;
         end else begin
-          drain_column_q <= drain_column_q + 1'b1;
+          drain_circ_q <= drain_circ_q + 1'b1;
         end
       end
     end
@@ -161,6 +148,9 @@ module kr_ilv_fwd
   // Storage
   logic [LLR_WORD_LANES-1:0][LLR_W-1:0] word_rdata;
   logic [MEDIA_LANES-1:0][LLR_W-1:0] media_rdata_unused;
+  logic [CIRC_W-1:0] drain_column;
+
+  assign drain_column = (drain_circ_q < CIRC_W'(SHORT_CIRC)) ? drain_circ_q : drain_circ_q - 1'b1;
 
   kr_ilv_transpose #(
       .LLR_W      (LLR_W),
@@ -171,6 +161,7 @@ module kr_ilv_fwd
       .media_en   (valid_s2_q),
       .media_we   (1'b1),
       .media_half (half_s2_q),
+      .media_open ({HALVES{valid_s2_q}}),
       .media_local(local_s2_q),
       .media_mask (mask_s2_q),
       .media_wdata(llr_s2_q),
@@ -178,22 +169,22 @@ module kr_ilv_fwd
       .word_en    (drain_issue),
       .word_we    (1'b0),
       .word_half  (drain_half),
-      .word_column(drain_column_q),
+      .word_column(drain_column),
       .word_wdata ('0),
       .word_rdata (word_rdata)
   );
 
-  // Words leave with their column and group, which travel beside the read
+  // Words leave with their circulant and group, which travel beside the read
   logic [TRANSPOSE_LATENCY-1:0] read_q;
-  logic [TRANSPOSE_LATENCY-1:0][CIRC_W-1:0] read_column_q;
+  logic [TRANSPOSE_LATENCY-1:0][CIRC_W-1:0] read_circ_q;
   logic [TRANSPOSE_LATENCY-1:0][GROUP_W-1:0] read_group_q;
   logic read_done;
-  logic [CIRC_W-1:0] read_column;
+  logic [CIRC_W-1:0] read_circ;
   logic [GROUP_W-1:0] read_group;
 
-  assign read_done   = read_q[TRANSPOSE_LATENCY-1];
-  assign read_column = read_column_q[TRANSPOSE_LATENCY-1];
-  assign read_group  = read_group_q[TRANSPOSE_LATENCY-1];
+  assign read_done  = read_q[TRANSPOSE_LATENCY-1];
+  assign read_circ  = read_circ_q[TRANSPOSE_LATENCY-1];
+  assign read_group = read_group_q[TRANSPOSE_LATENCY-1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -207,21 +198,19 @@ module kr_ilv_fwd
 
   always_ff @(posedge clk) begin
     if (drain_issue) begin
-      read_column_q[0] <= drain_column_q;
-      read_group_q[0]  <= drain_group_q;
+      read_circ_q[0]  <= drain_circ_q;
+      read_group_q[0] <= drain_group_q;
     end
     for (int stage = 1; stage < int'(TRANSPOSE_LATENCY); stage++) begin
       if (read_q[stage-1]) begin
-        read_column_q[stage] <= read_column_q[stage-1];
-        read_group_q[stage]  <= read_group_q[stage-1];
+        read_circ_q[stage]  <= read_circ_q[stage-1];
+        read_group_q[stage] <= read_group_q[stage-1];
       end
     end
     if (read_done) begin
-      logic [CIRC_W-1:0] circ;
-      circ = (read_column < CIRC_W'(SHORT_CIRC)) ? read_column : read_column + 1'b1;
-      word_circ  <= circ;
-      word_block <= read_group + ILV_SKEW[circ];
-      word_last  <= (read_column == LAST_COLUMN) && (read_group == LAST_GROUP);
+      word_circ  <= read_circ;
+      word_block <= read_group + ILV_SKEW[read_circ];
+      word_last  <= (read_circ == LAST_CIRC) && (read_group == LAST_GROUP);
       word_llr   <= word_rdata;
     end
   end

@@ -1,9 +1,11 @@
 // Global pass: streams a slot's samples with the slot's LLRs as a-priori input
 // to the global bank, and writes the bank's new channel LLRs back into the
 // slot. The a-priori LLRs come out of the reverse transposer and the new LLRs
-// go through a forward transposer. After an abort the pass stops touching the
-// slot but still feeds and drains the bank to the end of the sector, because
-// the bank counts beats from reset.
+// go through a forward transposer. The reverse fill reads even circulants in
+// even cycles and the forward drain writes them in odd cycles, so the two
+// never meet in a slot bank. After an abort the pass stops touching the slot
+// but still feeds and drains the bank to the end of the sector, because the
+// bank counts beats from reset.
 module kr_ilv_gdet
   import kr_pkg::*;
   import kr_ilv_pkg::*;
@@ -23,10 +25,10 @@ module kr_ilv_gdet
     output logic                done,
 
     // slot samples, data one cycle after the request
-    output logic                                sample_req,
-    output logic [ SAMPLE_PAIR_W-1:0]           sample_pair,
-    input  logic [DETECTOR_LANES-1:0][EQ_W-1:0] sample_data,
-    input  logic [DETECTOR_LANES-1:0]           sample_erasure,
+    output logic                               sample_req,
+    output logic [SAMPLE_WORD_W-1:0]           sample_word,
+    input  logic [ GLOBAL_LANES-1:0][EQ_W-1:0] sample_data,
+    input  logic [ GLOBAL_LANES-1:0]           sample_erasure,
 
     // slot LLR words
     output logic                                 word_read_req,
@@ -39,18 +41,20 @@ module kr_ilv_gdet
     output logic [LLR_WORD_LANES-1:0][LLR_W-1:0] word_write_llr,
 
     // global bank
-    output logic                                 ilv_gdet_valid,
-    input  logic                                 ilv_gdet_ready,
-    output logic                                 ilv_gdet_start,
-    output logic [DETECTOR_LANES-1:0][ EQ_W-1:0] ilv_gdet_sample,
-    output logic [DETECTOR_LANES-1:0]            ilv_gdet_erasure,
-    output logic [DETECTOR_LANES-1:0][LLR_W-1:0] ilv_gdet_apriori,
-    input  logic                                 gdet_ilv_valid,
-    output logic                                 gdet_ilv_ready,
-    input  logic [DETECTOR_LANES-1:0][LLR_W-1:0] gdet_ilv_llr
+    output logic                               ilv_gdet_valid,
+    input  logic                               ilv_gdet_ready,
+    output logic                               ilv_gdet_start,
+    output logic [GLOBAL_LANES-1:0][ EQ_W-1:0] ilv_gdet_sample,
+    output logic [GLOBAL_LANES-1:0]            ilv_gdet_erasure,
+    output logic [GLOBAL_LANES-1:0][LLR_W-1:0] ilv_gdet_apriori,
+    input  logic                               gdet_ilv_valid,
+    output logic                               gdet_ilv_ready,
+    input  logic [GLOBAL_LANES-1:0][LLR_W-1:0] gdet_ilv_llr
 );
 
-  localparam int unsigned MEDIA_LANES = DETECTOR_LANES;
+  localparam int unsigned MEDIA_LANES = GLOBAL_LANES;
+  // Lanes of the last beat that lie past the record
+  localparam int unsigned PAD_FIRST = LANES * (SAMPLE_WORDS - GLOBAL_WORDS * (GLOBAL_BEATS - 1));
   localparam int unsigned ASSEMBLY_STAGES = TRANSPOSE_LATENCY;
   // A beat holds its entry from the issue until it is popped, so the queue
   // needs two entries more than the assembly stages to pass a beat per cycle
@@ -73,7 +77,7 @@ module kr_ilv_gdet
   logic pass_open_q;
 
   // Input side position
-  logic [SAMPLE_PAIR_W-1:0] in_beat;
+  logic [SAMPLE_WORD_W-1:0] in_word;
   logic in_first;
   logic in_last;
   logic [GROUP_W-1:0] in_group;
@@ -81,6 +85,8 @@ module kr_ilv_gdet
   logic [MEDIA_LANES-1:0] in_data_mask;
   logic [MEDIA_LANES-1:0] in_mark_mask;
   logic [MEDIA_LANES-1:0] in_mark_bit;
+  logic in_straddle;
+  logic in_group_end;
   logic issue;
   logic rev_ready;
   logic [MEDIA_LANES-1:0][LLR_W-1:0] rev_llr;
@@ -106,49 +112,53 @@ module kr_ilv_gdet
       .restart    (start),
       .data_start (data_start),
       .advance    (issue),
-      .beat       (in_beat),
+      .word       (in_word),
       .beat_first (in_first),
       .beat_last  (in_last),
       .group      (in_group),
       .local_index(in_local),
       .data_mask  (in_data_mask),
       .mark_mask  (in_mark_mask),
-      .mark_bit   (in_mark_bit)
+      .mark_bit   (in_mark_bit),
+      .straddle   (in_straddle),
+      .group_end  (in_group_end)
   );
 
-  // Fill and drain rates
-  logic rev_fill_done;
-  logic fwd_started_q;
+  // Reverse transposer, slot reads of circulant 0 in even cycles
+  logic rev_fill_done_unused;
 
   kr_ilv_rev #(
-      .LLR_W(LLR_W)
+      .LLR_W      (LLR_W),
+      .FIRST_PHASE(1'b0)
   ) u_rev (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .cycle_phase(cycle_phase),
-      .fast       (!fwd_started_q),
-      .restart    (start),
-      .fill_done  (rev_fill_done),
-      .word_req   (word_read_req),
-      .word_circ  (word_read_circ),
-      .word_block (word_read_block),
-      .word_data  (word_read_data),
-      .media_valid(issue && !aborted_q && (in_data_mask != '0)),
-      .media_ready(rev_ready),
-      .media_group(in_group),
-      .media_local(in_local),
-      .media_mask (in_data_mask),
-      .media_llr  (rev_llr)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cycle_phase    (cycle_phase),
+      .restart        (start),
+      .fill_done      (rev_fill_done_unused),
+      .word_req       (word_read_req),
+      .word_circ      (word_read_circ),
+      .word_block     (word_read_block),
+      .word_data      (word_read_data),
+      .media_valid    (issue && !aborted_q && (in_data_mask != '0)),
+      .media_ready    (rev_ready),
+      .media_group    (in_group),
+      .media_local    (in_local),
+      .media_mask     (in_data_mask),
+      .media_straddle (in_straddle),
+      .media_group_end(in_group_end),
+      .media_llr      (rev_llr)
   );
 
   assign sample_req  = issue && !aborted_q;
-  assign sample_pair = in_beat;
+  assign sample_word = in_word;
 
   // Beat assembly. The samples come one cycle after the issue and the
   // a-priori LLRs TRANSPOSE_LATENCY cycles after it, so the lane flags and the
   // samples wait beside them.
   typedef struct packed {
     logic                   first;
+    logic                   last;
     logic                   aborted;
     logic [MEDIA_LANES-1:0] data_mask;
     logic [MEDIA_LANES-1:0] mark_mask;
@@ -178,6 +188,7 @@ module kr_ilv_gdet
     if (issue) begin
       lanes_q[0] <= '{
           first: in_first,
+          last: in_last,
           aborted: aborted_q,
           data_mask: in_data_mask,
           mark_mask: in_mark_mask,
@@ -204,10 +215,15 @@ module kr_ilv_gdet
   assign fifo_push = assembly_valid_q[ASSEMBLY_STAGES-1];
 
   always_comb begin
-    push_beat.first   = push_lanes.first;
-    push_beat.sample  = push_lanes.aborted ? '0 : push_samples.sample;
-    push_beat.erasure = push_lanes.aborted ? '1 : push_samples.erasure;
+    push_beat.first = push_lanes.first;
     for (int i = 0; i < MEDIA_LANES; i++) begin
+      if (push_lanes.aborted || (push_lanes.last && (i >= PAD_FIRST))) begin
+        push_beat.sample[i]  = '0;
+        push_beat.erasure[i] = 1'b1;
+      end else begin
+        push_beat.sample[i]  = push_samples.sample[i];
+        push_beat.erasure[i] = push_samples.erasure[i];
+      end
       if (push_lanes.aborted) begin
         push_beat.apriori[i] = '0;
       end else if (push_lanes.data_mask[i]) begin
@@ -256,7 +272,7 @@ module kr_ilv_gdet
   end
 
   // Output side position
-  logic [SAMPLE_PAIR_W-1:0] out_beat_unused;
+  logic [SAMPLE_WORD_W-1:0] out_word_unused;
   logic out_first_unused;
   logic out_last;
   logic [GROUP_W-1:0] out_group;
@@ -264,25 +280,13 @@ module kr_ilv_gdet
   logic [MEDIA_LANES-1:0] out_data_mask;
   logic [MEDIA_LANES-1:0] out_mark_mask_unused;
   logic [MEDIA_LANES-1:0] out_mark_bit_unused;
+  logic out_straddle;
+  logic out_group_end;
   logic out_take;
   logic fwd_ready;
   logic fwd_word_valid;
   logic fwd_word_last;
   logic fwd_idle_unused;
-
-  // The reverse fill and the forward drain share the slot's LLR banks. The
-  // fill runs every cycle until the bank's first output beat, and the drain
-  // every cycle once the fill has read all groups, and otherwise they keep to
-  // the even and odd cycles.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fwd_started_q <= 1'b0;
-    end else if (start) begin
-      fwd_started_q <= 1'b0;
-    end else if (out_take) begin
-      fwd_started_q <= 1'b1;
-    end
-  end
 
   assign gdet_ilv_ready = drain_active_q && ((out_data_mask == '0) || fwd_ready);
   assign out_take = gdet_ilv_valid && gdet_ilv_ready;
@@ -293,29 +297,37 @@ module kr_ilv_gdet
       .restart    (start),
       .data_start (data_start),
       .advance    (out_take),
-      .beat       (out_beat_unused),
+      .word       (out_word_unused),
       .beat_first (out_first_unused),
       .beat_last  (out_last),
       .group      (out_group),
       .local_index(out_local),
       .data_mask  (out_data_mask),
       .mark_mask  (out_mark_mask_unused),
-      .mark_bit   (out_mark_bit_unused)
+      .mark_bit   (out_mark_bit_unused),
+      .straddle   (out_straddle),
+      .group_end  (out_group_end)
   );
 
+  // Forward transposer. Its slot writes follow the drain by a fixed four
+  // cycles, so circulant 0 is drained in odd cycles to be written in odd
+  // cycles, away from the reverse fill's reads.
   kr_ilv_fwd #(
       .LLR_W      (LLR_W),
-      .MEDIA_LANES(MEDIA_LANES)
+      .MEDIA_LANES(MEDIA_LANES),
+      .LOCKED     (1'b1),
+      .FIRST_PHASE(1'b1)
   ) u_fwd (
       .clk        (clk),
       .rst_n      (rst_n),
       .cycle_phase(cycle_phase),
-      .fast       (rev_fill_done),
       .in_valid   (gdet_ilv_valid && drain_active_q && (out_data_mask != '0)),
       .in_ready   (fwd_ready),
       .in_group   (out_group),
       .in_local   (out_local),
       .in_mask    (out_data_mask),
+      .in_straddle(out_straddle),
+      .in_complete(out_group_end),
       .in_llr     (gdet_ilv_llr),
       .in_erase_s1('0),
       .word_valid (fwd_word_valid),

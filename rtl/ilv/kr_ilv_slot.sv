@@ -3,9 +3,7 @@ module kr_ilv_slot
   import kr_pkg::*;
   import kr_ilv_pkg::*;
 #(
-    parameter  int unsigned LLR_W      = 6,
-    localparam int unsigned LLR_DEPTH  = CODE_CIRCS / 2,
-    localparam int unsigned LLR_ADDR_W = $clog2(LLR_DEPTH)
+    parameter int unsigned LLR_W = 6
 ) (
     input logic clk,
 
@@ -15,11 +13,17 @@ module kr_ilv_slot
     input logic [        LANES-1:0][EQ_W-1:0] sample_write_sample,
     input logic [        LANES-1:0]           sample_write_erasure,
 
-    // detector beat m from words 2m and 2m + 1
+    // inline beat m from words 2m and 2m + 1
     input  logic                                sample_read_en,
     input  logic [ SAMPLE_PAIR_W-1:0]           sample_read_pair,
     output logic [DETECTOR_LANES-1:0][EQ_W-1:0] sample_read_sample,
     output logic [DETECTOR_LANES-1:0]           sample_read_erasure,
+
+    // global beat of words w to w + 2
+    input  logic                               wide_read_en,
+    input  logic [SAMPLE_WORD_W-1:0]           wide_read_word,
+    output logic [ GLOBAL_LANES-1:0][EQ_W-1:0] wide_read_sample,
+    output logic [ GLOBAL_LANES-1:0]           wide_read_erasure,
 
     // flags of words w and w + 1
     input  logic                      map_read_en,
@@ -34,14 +38,6 @@ module kr_ilv_slot
     output logic [LLR_BANKS-1:0][LLR_WORD_LANES-1:0][LLR_W-1:0] llr_rdata
 );
 
-  localparam int unsigned WORDS = SAMPLE_WORDS;
-  localparam int unsigned SAMPLE_BANKS = 4;
-  localparam int unsigned SAMPLE_BANK_W = $clog2(SAMPLE_BANKS);
-  localparam int unsigned MAP_BANKS = 2;
-  localparam int unsigned SAMPLE_DEPTH = (WORDS + SAMPLE_BANKS - 1) / SAMPLE_BANKS;
-  localparam int unsigned SAMPLE_ADDR_W = $clog2(SAMPLE_DEPTH);
-  localparam int unsigned MAP_DEPTH = (WORDS + 1) / 2;
-  localparam int unsigned MAP_ADDR_W = $clog2(MAP_DEPTH);
   localparam int unsigned WORD_W = LANES * (EQ_W + 1);
 
   typedef struct packed {
@@ -49,25 +45,28 @@ module kr_ilv_slot
     logic [LANES-1:0][EQ_W-1:0] sample;
   } sample_word_t;
 
-  // Sample banks, the writer wins its bank
   sample_word_t [SAMPLE_BANKS-1:0] bank_rdata;
   logic [SAMPLE_BANKS-1:0] bank_en;
   logic [SAMPLE_BANKS-1:0] bank_we;
   logic [SAMPLE_BANKS-1:0][SAMPLE_ADDR_W-1:0] bank_addr;
+  logic [SAMPLE_BANKS-1:0] wide_en;
+  logic [SAMPLE_BANKS-1:0][SAMPLE_ADDR_W-1:0] wide_addr;
   sample_word_t write_word;
+  logic read_upper_q;
 
-  assign write_word = '{erasure: sample_write_erasure, sample : sample_write_sample};
-
+  // Sample banks, the writer wins its bank
   always_comb begin
     for (int k = 0; k < SAMPLE_BANKS; k++) begin
-      if (sample_write_en && (sample_write_word[SAMPLE_BANK_W-1:0] == SAMPLE_BANK_W'(k))) begin
+      bank_we[k] = sample_write_en && (sample_bank(sample_write_word) == SAMPLE_BANK_W'(k));
+      if (bank_we[k]) begin
         bank_en[k]   = 1'b1;
-        bank_we[k]   = 1'b1;
-        bank_addr[k] = SAMPLE_ADDR_W'(sample_write_word >> SAMPLE_BANK_W);
-      end else begin
-        bank_en[k]   = sample_read_en && (sample_read_pair[0] == 1'(k / 2));
-        bank_we[k]   = 1'b0;
+        bank_addr[k] = sample_address(sample_write_word);
+      end else if (sample_read_en) begin
+        bank_en[k]   = (sample_read_pair[0] == 1'(k / 2));
         bank_addr[k] = SAMPLE_ADDR_W'(sample_read_pair >> 1);
+      end else begin
+        bank_en[k]   = wide_en[k];
+        bank_addr[k] = wide_addr[k];
       end
     end
   end
@@ -86,8 +85,9 @@ module kr_ilv_slot
     );
   end
 
-  logic read_upper_q;
+  assign write_word = '{erasure: sample_write_erasure, sample : sample_write_sample};
 
+  // Inline read data
   always_ff @(posedge clk) begin
     if (sample_read_en) begin
       read_upper_q <= sample_read_pair[0];
@@ -101,6 +101,39 @@ module kr_ilv_slot
     high = read_upper_q ? bank_rdata[3] : bank_rdata[1];
     sample_read_sample = {high.sample, low.sample};
     sample_read_erasure = {high.erasure, low.erasure};
+  end
+
+  // Global reads touch three banks. Bank k holds word w + ((k - w) mod 4),
+  // one row further down when k is below w mod 4, and the bank just before w
+  // is idle. Past the record's end the bank stays idle too.
+  logic [SAMPLE_ADDR_W-1:0] wide_base;
+  logic [SAMPLE_BANK_W-1:0] wide_first;
+  logic [SAMPLE_BANK_W-1:0] wide_first_q;
+
+  assign wide_base  = sample_address(wide_read_word);
+  assign wide_first = sample_bank(wide_read_word);
+
+  always_comb begin
+    for (int k = 0; k < SAMPLE_BANKS; k++) begin
+      wide_addr[k] = wide_base + SAMPLE_ADDR_W'(SAMPLE_BANK_W'(k) < wide_first);
+      wide_en[k] = wide_read_en && (SAMPLE_BANK_W'(k) != SAMPLE_BANK_W'(wide_first - 1'b1)) &&
+          (wide_addr[k] < SAMPLE_ADDR_W'(SAMPLE_DEPTH));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wide_read_en) begin
+      wide_first_q <= wide_first;
+    end
+  end
+
+  always_comb begin
+    for (int j = 0; j < GLOBAL_WORDS; j++) begin
+      sample_word_t word;
+      word = bank_rdata[SAMPLE_BANK_W'(wide_first_q+SAMPLE_BANK_W'(j))];
+      wide_read_sample[LANES*j+:LANES] = word.sample;
+      wide_read_erasure[LANES*j+:LANES] = word.erasure;
+    end
   end
 
   // Erasure map

@@ -4,13 +4,15 @@
 // bank, and the word side moves the 24 rows of one column in one cycle, again
 // one per bank because 195 is 3 modulo 32 and 3 is odd. Bank ports and read
 // data are registered, so a read returns its data TRANSPOSE_LATENCY cycles
-// after the access and a write lands one cycle after it.
+// after the access and a write lands one cycle after it. A bank's address
+// port is steered by media_open and the registered position of the media
+// side, not by media_en, which keeps the handshake off the address path.
 module kr_ilv_transpose
   import kr_pkg::*;
   import kr_ilv_pkg::*;
 #(
     parameter int unsigned LLR_W       = 6,
-    parameter int unsigned MEDIA_LANES = 16
+    parameter int unsigned MEDIA_LANES = GLOBAL_LANES
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,6 +21,7 @@ module kr_ilv_transpose
     input  logic                                     media_en,
     input  logic                                     media_we,
     input  logic                                     media_half,
+    input  logic        [     HALVES-1:0]            media_open,
     input  logic signed [    LOCAL_W-1:0]            media_local,
     input  logic        [MEDIA_LANES-1:0]            media_mask,
     input  logic        [MEDIA_LANES-1:0][LLR_W-1:0] media_wdata,
@@ -34,19 +37,18 @@ module kr_ilv_transpose
 );
 
   localparam int unsigned BANKS = TRANSPOSE_BANKS;
-  localparam int unsigned BANK_W = $clog2(BANKS);
+  localparam int unsigned BANK_W = TRANSPOSE_BANK_W;
   localparam int unsigned GROUP = GROUP_ENTRIES;
-  localparam int unsigned DEPTH = (GROUP + BANKS - 1) / BANKS;
-  localparam int unsigned ADDR_W = $clog2(DEPTH);
+  localparam int unsigned DEPTH = TRANSPOSE_DEPTH;
+  localparam int unsigned ADDR_W = TRANSPOSE_ADDR_W;
   localparam int unsigned ROW_W = $clog2(LLR_WORD_LANES);
-  localparam int unsigned ENTRY_W = $clog2(GROUP);
   localparam int unsigned COLUMN_STEP = MEDIA_CIRCS % BANKS;
-  localparam int unsigned ROW_STEP = 11;  // inverse of COLUMN_STEP modulo BANKS
   localparam int unsigned SELECT_STAGES = TRANSPOSE_LATENCY - 1;
 
   typedef logic [BANKS-1:0][ADDR_W-1:0] bank_addr_t;
 
   bank_addr_t media_addr[HALVES];
+  logic [HALVES-1:0][BANKS-1:0] media_hit;
   logic [HALVES-1:0][BANKS-1:0] media_bank_en;
   logic [HALVES-1:0][BANKS-1:0][LLR_W-1:0] media_bank_wdata;
   bank_addr_t word_addr;
@@ -78,23 +80,23 @@ module kr_ilv_transpose
         logic signed [LOCAL_W-1:0] entry;
         lane = BANK_W'(k) - base[BANK_W-1:0];
         entry = base + LOCAL_W'(lane);
-        media_addr[h][k] = ADDR_W'(entry >>> BANK_W);
-        media_bank_en[h][k] = media_en && media_mask_wide[lane] && (entry >= 0) &&
+        media_addr[h][k] = transpose_address(ENTRY_W'(entry));
+        media_hit[h][k] = media_open[h] && media_mask_wide[lane] && (entry >= 0) &&
             (entry < $signed(LOCAL_W'(GROUP)));
+        media_bank_en[h][k] = media_en && media_hit[h][k];
         media_bank_wdata[h][k] = media_wdata_wide[lane];
       end
     end
   end
 
-  // Word side: bank k holds row 11*(k - p) mod 32, and the 8 banks whose row
-  // would be 24 or more are idle
+  // Word side: the 8 banks whose row would be 24 or more are idle
   always_comb begin
     for (int k = 0; k < BANKS; k++) begin
       logic [ BANK_W-1:0] row;
       logic [ENTRY_W-1:0] entry;
-      row = BANK_W'(BANK_W'(ROW_STEP) * (BANK_W'(k) - word_column[BANK_W-1:0]));
+      row = transpose_row(BANK_W'(k), word_column);
       entry = ENTRY_W'(row) * ENTRY_W'(MEDIA_CIRCS) + ENTRY_W'(word_column);
-      word_addr[k] = ADDR_W'(entry >> BANK_W);
+      word_addr[k] = transpose_address(entry);
       word_bank_en[k] = word_en && (row < BANK_W'(LLR_WORD_LANES));
       word_bank_wdata[k] = word_wdata[(row<BANK_W'(LLR_WORD_LANES))?ROW_W'(row) : ROW_W'(0)];
     end
@@ -104,8 +106,8 @@ module kr_ilv_transpose
   always_comb begin
     for (int h = 0; h < HALVES; h++) begin
       for (int k = 0; k < BANKS; k++) begin
-        if (media_bank_en[h][k]) begin
-          bank_en[h][k]    = 1'b1;
+        if (media_hit[h][k]) begin
+          bank_en[h][k]    = media_bank_en[h][k];
           bank_we[h][k]    = media_we;
           bank_addr[h][k]  = media_addr[h][k];
           bank_wdata[h][k] = media_bank_wdata[h][k];

@@ -1,4 +1,4 @@
-// Bring-up testbench for the interleave buffer
+// Unit testbench for the interleave buffer
 module tb_kr_ilv;
   import kr_pkg::*;
   import kr_code_pkg::*;
@@ -8,9 +8,14 @@ module tb_kr_ilv;
   localparam int LMAX = (1 << (LLR_W - 1)) - 1;
   localparam int unsigned WORDS = RECORD_WORDS;
   localparam int unsigned PAIRS = WORDS / 2;
+  localparam int unsigned GLOBAL_BEATS = (WORDS + 2) / 3;
   localparam int unsigned LOAD_BEATS = CODE_CIRCS / DEC_CPC;
   localparam int DATA_START = BLOCK0_START + READ_LEAD_MAX_BITS + SM1_SEARCH_BITS;
-  localparam int SLOT = 2;
+  // The global bank's cores take 256 LLRs every 288 cycles each, 64/3 a
+  // cycle with 24 cores, and return each beat this many cycles after its input
+  localparam int CORE_CREDIT = 64;
+  localparam int BEAT_COST = 3 * GLOBAL_LANES;
+  localparam int BANK_LATENCY = 320;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -21,8 +26,8 @@ module tb_kr_ilv;
   logic sched_ilv_gdet_start = 1'b0;
   logic [SLOT_W-1:0] sched_ilv_gdet_slot = '0;
   logic sched_ilv_gdet_abort = 1'b0;
-  logic [SLOT_W-1:0] sched_ilv_ldpc_slot = '0;
-  logic sched_ilv_ldpc_export = 1'b1;
+  logic [DECODERS-1:0][SLOT_W-1:0] sched_ilv_ldpc_slot = '0;
+  logic [DECODERS-1:0] sched_ilv_ldpc_export = '1;
   logic ilv_sched_rx_done, ilv_sched_gdet_done;
   logic fe_eq_valid = 1'b0;
   logic [LANES-1:0][EQ_W-1:0] fe_eq_sample = '0;
@@ -40,20 +45,20 @@ module tb_kr_ilv;
   logic [15:0] sync_ilv_frame_start = '0;
   logic ilv_gdet_valid, ilv_gdet_start;
   logic ilv_gdet_ready = 1'b0;
-  logic [2*LANES-1:0][EQ_W-1:0] ilv_gdet_sample;
-  logic [2*LANES-1:0] ilv_gdet_erasure;
-  logic [2*LANES-1:0][LLR_W-1:0] ilv_gdet_apriori;
+  logic [GLOBAL_LANES-1:0][EQ_W-1:0] ilv_gdet_sample;
+  logic [GLOBAL_LANES-1:0] ilv_gdet_erasure;
+  logic [GLOBAL_LANES-1:0][LLR_W-1:0] ilv_gdet_apriori;
   logic gdet_ilv_valid = 1'b0;
   logic gdet_ilv_ready;
-  logic [2*LANES-1:0][LLR_W-1:0] gdet_ilv_llr = '0;
-  logic ldpc_ilv_load_req = 1'b0;
-  logic ilv_ldpc_load_valid;
-  logic [7:0] ilv_ldpc_load_circ;
-  logic [DEC_CPC-1:0][CIRC_BITS-1:0][LLR_W-1:0] ilv_ldpc_load_llr;
-  logic ldpc_ilv_export_valid = 1'b0;
-  logic ilv_ldpc_export_ready;
-  logic [7:0] ldpc_ilv_export_circ = '0;
-  logic [DEC_CPC-1:0][CIRC_BITS-1:0][LLR_W-1:0] ldpc_ilv_export_llr = '0;
+  logic [GLOBAL_LANES-1:0][LLR_W-1:0] gdet_ilv_llr = '0;
+  logic [DECODERS-1:0] ldpc_ilv_load_req = '0;
+  logic [DECODERS-1:0] ilv_ldpc_load_valid;
+  logic [DECODERS-1:0][7:0] ilv_ldpc_load_circ;
+  logic [DECODERS-1:0][DEC_CPC-1:0][CIRC_BITS-1:0][LLR_W-1:0] ilv_ldpc_load_llr;
+  logic [DECODERS-1:0] ldpc_ilv_export_valid = '0;
+  logic [DECODERS-1:0] ilv_ldpc_export_ready;
+  logic [DECODERS-1:0][7:0] ldpc_ilv_export_circ = '0;
+  logic [DECODERS-1:0][DEC_CPC-1:0][CIRC_BITS-1:0][LLR_W-1:0] ldpc_ilv_export_llr = '0;
 
   kr_ilv #(
       .LLR_W  (LLR_W),
@@ -63,14 +68,20 @@ module tb_kr_ilv;
   );
 
   int errors = 0;
-  int gdet_in_beats = 0;
-  int gdet_out_beats = 0;
   int cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
 
+  // Global bank model state
+  int gdet_in_beats = 0;
+  int gdet_out_beats = 0;
+  int gdet_apriori_wrong = 0;
+  bit gdet_running = 1'b0;
+  bit gdet_paced = 1'b0;
+  int gdet_pass = 0;
+
   // Cycle watchdog
   initial begin
-    repeat (200000) @(posedge clk);
+    repeat (400000) @(posedge clk);
     $error("watchdog: test did not finish, global pass at %0d beats in and %0d out", gdet_in_beats,
            gdet_out_beats);
     $finish;
@@ -98,15 +109,17 @@ module tb_kr_ilv;
     return ((d * 7 + (d >> 4)) % 53) - 26;
   endfunction
 
-  function automatic int export_of(int c, int o);
-    return ((c * 5 + o * 3) % 59) - 29;
+  // Decoder extrinsic, different for each decoder and round
+  function automatic int export_of(int tag, int c, int o);
+    return ((c * (5 + 2 * tag) + o * 3 + 7 * tag) % 59) - 29;
   endfunction
 
-  function automatic int global_of(int n);
-    return ((n * 3 + 11) % 57) - 28;
+  function automatic int global_of(int pass, int n);
+    return ((n * 3 + 11 + 5 * pass) % 57) - 28;
   endfunction
 
-  // Media index to (circulant, offset) from the sector format
+  // Media index to (circulant, offset), from the sector format's interleave
+  // and the package's skew table
   function automatic void place(input int d, output int c, output int o);
     int r, p;
     r = d / 195;
@@ -119,9 +132,9 @@ module tb_kr_ilv;
     return int'($signed(value));
   endfunction
 
-  // Expected slot contents, by circulant and offset
-  int expect_llr  [CODE_CIRCS][CIRC_BITS];
-  bit expect_known[CODE_CIRCS][CIRC_BITS];
+  // Expected slot contents, by slot, circulant and offset
+  int expect_llr  [SLOTS][CODE_CIRCS][CIRC_BITS];
+  bit expect_known[SLOTS][CODE_CIRCS][CIRC_BITS];
 
   // Front end: one word per cycle, never stalls. Every port gets one
   // nonblocking write per time step, because Verilator keeps only the first
@@ -199,24 +212,28 @@ module tb_kr_ilv;
     sync_ilv_valid <= 1'b0;
   endtask
 
-  // Expected framed contents of a sector, with erasure injection
-  task automatic expect_framed(bit next_sector);
-    int c, o;
-    for (int k = 0; k < CODE_CIRCS; k++) begin
-      for (int b = 0; b < CIRC_BITS; b++) begin
-        expect_known[k][b] = 1'b0;
+  task automatic forget(int slot);
+    for (int c = 0; c < CODE_CIRCS; c++) begin
+      for (int o = 0; o < CIRC_BITS; o++) begin
+        expect_known[slot][c][o] = 1'b0;
       end
-    end
-    for (int d = 0; d < MEDIA_BITS; d++) begin
-      place(d, c, o);
-      expect_llr[c][o] = erased(stream_of(d)) ?
-          0 : (next_sector ? framed_next_of(d) : framed_of(d));
-      expect_known[c][o] = 1'b1;
     end
   endtask
 
-  // Decoder load, checked against the expected slot contents
-  task automatic load_and_check(string what);
+  // Expected framed contents of a sector, with erasure injection
+  task automatic expect_framed(int slot, bit next_sector);
+    int c, o;
+    forget(slot);
+    for (int d = 0; d < MEDIA_BITS; d++) begin
+      place(d, c, o);
+      expect_llr[slot][c][o] = erased(stream_of(d)) ?
+          0 : (next_sector ? framed_next_of(d) : framed_of(d));
+      expect_known[slot][c][o] = 1'b1;
+    end
+  endtask
+
+  // Decoder load of one slot, checked against the expected contents
+  task automatic load_and_check(string what, int decoder, int slot);
     int beats;
     int wrong;
     bit [LOAD_BEATS-1:0] seen;
@@ -224,12 +241,14 @@ module tb_kr_ilv;
     wrong = 0;
     seen  = '0;
     @(posedge clk);
-    ldpc_ilv_load_req <= 1'b1;
+    sched_ilv_ldpc_slot[decoder] <= SLOT_W'(slot);
+    @(posedge clk);
+    ldpc_ilv_load_req[decoder] <= 1'b1;
     while (beats < LOAD_BEATS) begin
       @(posedge clk);
-      if (ilv_ldpc_load_valid) begin
+      if (ilv_ldpc_load_valid[decoder]) begin
         int c0;
-        c0 = int'(ilv_ldpc_load_circ);
+        c0 = int'(ilv_ldpc_load_circ[decoder]);
         if (seen[c0/DEC_CPC]) begin
           $error("%s: load beat %0d twice", what, c0);
           errors++;
@@ -237,12 +256,12 @@ module tb_kr_ilv;
         seen[c0/DEC_CPC] = 1'b1;
         for (int e = 0; e < DEC_CPC; e++) begin
           for (int o = 0; o < CIRC_BITS; o++) begin
-            if (expect_known[c0+e][o] && (sext(
-                    ilv_ldpc_load_llr[e][o]
-                ) != expect_llr[c0+e][o])) begin
+            if (expect_known[slot][c0+e][o] && (sext(
+                    ilv_ldpc_load_llr[decoder][e][o]
+                ) != expect_llr[slot][c0+e][o])) begin
               if (wrong < 10) begin
                 $error("%s: LLR (%0d, %0d) is %0d, expected %0d", what, c0 + e, o, sext(
-                       ilv_ldpc_load_llr[e][o]), expect_llr[c0+e][o]);
+                       ilv_ldpc_load_llr[decoder][e][o]), expect_llr[slot][c0+e][o]);
               end
               wrong++;
             end
@@ -251,51 +270,72 @@ module tb_kr_ilv;
         beats++;
       end
     end
-    ldpc_ilv_load_req <= 1'b0;
+    ldpc_ilv_load_req[decoder] <= 1'b0;
     repeat (4) begin
       @(posedge clk);
-      if (ilv_ldpc_load_valid) begin
+      if (ilv_ldpc_load_valid[decoder]) begin
         $error("%s: load beat after the last one", what);
         errors++;
       end
     end
     errors += wrong;
-    $display("%s: %0d load beats, %0d wrong LLRs", what, beats, wrong);
+    $display("%s: decoder %0d, slot %0d, %0d load beats, %0d wrong LLRs", what, decoder, slot,
+             beats, wrong);
   endtask
 
-  task automatic export_all();
+  // Decoder export of one slot. A round that has already given its slot away
+  // (write off) has its beats taken and dropped.
+  task automatic export_all(int decoder, int slot, int tag, bit write);
+    @(posedge clk);
+    sched_ilv_ldpc_slot[decoder]   <= SLOT_W'(slot);
+    sched_ilv_ldpc_export[decoder] <= write;
     for (int k = 0; k < LOAD_BEATS; k++) begin
       logic [DEC_CPC-1:0][CIRC_BITS-1:0][LLR_W-1:0] beat;
       for (int e = 0; e < DEC_CPC; e++) begin
         for (int o = 0; o < CIRC_BITS; o++) begin
-          beat[e][o] = LLR_W'(export_of(k * DEC_CPC + e, o));
-          expect_llr[k*DEC_CPC+e][o] = export_of(k * DEC_CPC + e, o);
-          expect_known[k*DEC_CPC+e][o] = 1'b1;
+          beat[e][o] = LLR_W'(export_of(tag, k * DEC_CPC + e, o));
+          if (write) begin
+            expect_llr[slot][k*DEC_CPC+e][o]   = export_of(tag, k * DEC_CPC + e, o);
+            expect_known[slot][k*DEC_CPC+e][o] = 1'b1;
+          end
         end
       end
-      ldpc_ilv_export_valid <= 1'b1;
-      ldpc_ilv_export_circ  <= 8'(k * DEC_CPC);
-      ldpc_ilv_export_llr   <= beat;
+      ldpc_ilv_export_valid[decoder] <= 1'b1;
+      ldpc_ilv_export_circ[decoder]  <= 8'(k * DEC_CPC);
+      ldpc_ilv_export_llr[decoder]   <= beat;
       @(posedge clk);
-      while (!ilv_ldpc_export_ready) @(posedge clk);
+      while (!ilv_ldpc_export_ready[decoder]) @(posedge clk);
+      if ($urandom_range(0, 3) == 0) begin
+        ldpc_ilv_export_valid[decoder] <= 1'b0;
+        @(posedge clk);
+      end
     end
-    ldpc_ilv_export_valid <= 1'b0;
+    ldpc_ilv_export_valid[decoder] <= 1'b0;
+    @(posedge clk);
+    sched_ilv_ldpc_export[decoder] <= 1'b1;
   endtask
 
-  // Global bank model: checks a-priori input, answers with new LLRs behind it
-
-
-  int gdet_apriori_wrong = 0;
-  bit gdet_running = 1'b0;
+  // Global bank model: checks the a-priori input and answers each beat with
+  // new LLRs. In paced mode it takes beats at the cores' rate and returns
+  // each one BANK_LATENCY cycles after its input, otherwise it stalls at
+  // random and answers 40 beats behind.
   localparam int LAG = 40;
+  int gdet_slot_tag;
+  int in_take_cycle [GLOBAL_BEATS];
+  int credit = 0;
+  int pass_start;
+  int first_data_in;
+  int last_in;
+  int last_out;
+  int starved;
 
-  function automatic int apriori_of(int n);
+  function automatic int apriori_of(int slot, int n);
     int rel, d, c, o;
     rel = n - DATA_START;
     if ((rel >= 0 && rel < 1152) || (rel >= 1176 && rel < 1176 + 36288)) begin
       d = (rel < 1152) ? rel : rel - 24;
       place(d, c, o);
-      return export_of(c, o);
+      return expect_llr[slot][c][o];
     end
     if (rel >= -24 && rel < 0) return SYNC_MARK1[-1-rel] ? -LMAX : LMAX;
     if (rel >= 1152 && rel < 1176) return SYNC_MARK2[1175-rel] ? -LMAX : LMAX;
@@ -303,26 +343,51 @@ module tb_kr_ilv;
   endfunction
 
   always @(posedge clk) begin
-    ilv_gdet_ready <= gdet_running && ($urandom_range(0, 2) != 0);
+    bit want;
+    if (gdet_paced) begin
+      credit = (credit < 2 * BEAT_COST) ? credit + CORE_CREDIT : credit;
+      want   = gdet_running && (credit >= BEAT_COST);
+    end else begin
+      want = gdet_running && ($urandom_range(0, 2) != 0);
+    end
+    ilv_gdet_ready <= want;
+    if (ilv_gdet_ready && !ilv_gdet_valid && gdet_running && (first_data_in >= 0) &&
+        (gdet_in_beats < GLOBAL_BEATS)) begin
+      starved++;
+    end
     if (ilv_gdet_valid && ilv_gdet_ready) begin
+      if (gdet_paced) begin
+        credit -= BEAT_COST;
+      end
       if (ilv_gdet_start != (gdet_in_beats == 0)) begin
         $error("global start flag wrong at beat %0d", gdet_in_beats);
         errors++;
       end
-      for (int i = 0; i < 2 * LANES; i++) begin
+      for (int i = 0; i < GLOBAL_LANES; i++) begin
         int n;
-        n = 16 * gdet_in_beats + i;
-        if ((ilv_gdet_sample[i] !== sample_of(n)) || (ilv_gdet_erasure[i] !== erased(n))) begin
+        logic [EQ_W-1:0] sample;
+        logic flag;
+        n = GLOBAL_LANES * gdet_in_beats + i;
+        sample = (n < 8 * WORDS) ? sample_of(n) : '0;
+        flag = (n < 8 * WORDS) ? erased(n) : 1'b1;
+        if ((ilv_gdet_sample[i] !== sample) || (ilv_gdet_erasure[i] !== flag)) begin
           $error("global sample %0d wrong", n);
           errors++;
         end
-        if (sext(ilv_gdet_apriori[i]) != apriori_of(n)) begin
+        if (sext(ilv_gdet_apriori[i]) != apriori_of(gdet_slot_tag, n)) begin
           if (gdet_apriori_wrong < 10) begin
             $error("a-priori of stream bit %0d is %0d, expected %0d", n, sext(ilv_gdet_apriori[i]),
-                   apriori_of(n));
+                   apriori_of(gdet_slot_tag, n));
           end
           gdet_apriori_wrong++;
         end
+      end
+      if ((first_data_in < 0) && (GLOBAL_LANES * (gdet_in_beats + 1) > DATA_START)) begin
+        first_data_in = cycle;
+      end
+      in_take_cycle[gdet_in_beats] = cycle;
+      if (gdet_in_beats == GLOBAL_BEATS - 1) begin
+        last_in = cycle;
       end
       gdet_in_beats++;
     end
@@ -332,35 +397,85 @@ module tb_kr_ilv;
   // the beat number does not depend on the order in which the simulator
   // runs the two processes at an edge
   always @(posedge clk) begin
-    logic send;
+    bit send;
+    int m;
     if (gdet_ilv_valid && gdet_ilv_ready) begin
+      if (gdet_out_beats == GLOBAL_BEATS - 1) begin
+        last_out = cycle;
+      end
       gdet_out_beats++;
     end
-    send = gdet_running && (gdet_out_beats < PAIRS) &&
-        ((gdet_in_beats > gdet_out_beats + LAG) || (gdet_in_beats == PAIRS)) &&
-        ($urandom_range(0, 3) != 0);
+    m = gdet_out_beats;
+    if (gdet_paced) begin
+      send = gdet_running && (m < gdet_in_beats) && (cycle >= in_take_cycle[m] + BANK_LATENCY);
+    end else begin
+      send = gdet_running && (m < GLOBAL_BEATS) &&
+          ((gdet_in_beats > m + LAG) || (gdet_in_beats == GLOBAL_BEATS)) &&
+          ($urandom_range(0, 3) != 0);
+    end
     if (!(gdet_ilv_valid && !gdet_ilv_ready)) begin
-      int m;
-      logic [2*LANES-1:0][LLR_W-1:0] beat;
-      m = gdet_out_beats;
-      for (int i = 0; i < 2 * LANES; i++) begin
-        beat[i] = LLR_W'(global_of(16 * m + i));
+      logic [GLOBAL_LANES-1:0][LLR_W-1:0] beat;
+      for (int i = 0; i < GLOBAL_LANES; i++) begin
+        // The bank's lanes past the record are 0
+        beat[i] = (GLOBAL_LANES * m + i < 8 * WORDS) ?
+            LLR_W'(global_of(gdet_pass, GLOBAL_LANES * m + i)) : '0;
       end
-      gdet_ilv_valid <= send && (m < PAIRS) &&
-          ((gdet_in_beats > m + LAG) || (gdet_in_beats == PAIRS));
-      gdet_ilv_llr <= beat;
+      gdet_ilv_valid <= send;
+      gdet_ilv_llr   <= beat;
     end
   end
 
-  initial begin
+  // One global pass over a slot, checked, with the slot's new contents
+  task automatic global_pass(int slot, int pass, bit paced);
     int c, o;
+    int done_cycle;
+    gdet_in_beats = 0;
+    gdet_out_beats = 0;
+    gdet_apriori_wrong = 0;
+    gdet_slot_tag = slot;
+    gdet_pass = pass;
+    gdet_paced = paced;
+    credit = 0;
+    first_data_in = -1;
+    starved = 0;
+    @(posedge clk);
+    sched_ilv_gdet_slot  <= SLOT_W'(slot);
+    sched_ilv_gdet_start <= 1'b1;
+    gdet_running = 1'b1;
+    pass_start   = cycle + 1;
+    @(posedge clk);
+    sched_ilv_gdet_start <= 1'b0;
+    while (!ilv_sched_gdet_done) @(posedge clk);
+    done_cycle   = cycle;
+    gdet_running = 1'b0;
+    $display("global pass %0d on slot %0d: %0d beats in, %0d out, %0d wrong a-priori LLRs", pass,
+             slot, gdet_in_beats, gdet_out_beats, gdet_apriori_wrong);
+    if ((gdet_in_beats != GLOBAL_BEATS) || (gdet_out_beats != GLOBAL_BEATS)) begin
+      $error("global pass took %0d beats in and %0d out, expected %0d", gdet_in_beats,
+             gdet_out_beats, GLOBAL_BEATS);
+      errors++;
+    end
+    if (paced) begin
+      $display(
+          "global pass %0d cycles: start to first data beat %0d, first data beat to last input %0d (%0d cycles without input), last output to done %0d, start to done %0d",
+          pass, first_data_in - pass_start, last_in - first_data_in, starved,
+          done_cycle - last_out, done_cycle - pass_start);
+    end
+    errors += gdet_apriori_wrong;
+    for (int d = 0; d < MEDIA_BITS; d++) begin
+      place(d, c, o);
+      expect_llr[slot][c][o] = global_of(pass, stream_of(d));
+    end
+  endtask
+
+  initial begin
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
 
     // Reception
     sched_ilv_rx_start <= 1'b1;
-    sched_ilv_rx_slot  <= SLOT_W'(SLOT);
+    sched_ilv_rx_slot  <= SLOT_W'(2);
     @(posedge clk);
     sched_ilv_rx_start <= 1'b0;
     fork
@@ -377,32 +492,49 @@ module tb_kr_ilv;
       errors++;
     end
 
-    // Placement and erasure injection
-    expect_framed(1'b0);
-    sched_ilv_ldpc_slot <= SLOT_W'(SLOT);
-    load_and_check("framed");
+    // Placement and erasure injection, seen by both decoders
+    expect_framed(2, 1'b0);
+    load_and_check("framed", 0, 2);
+    load_and_check("framed", 1, 2);
 
     // Export and read back
-    export_all();
+    export_all(0, 2, 1, 1'b1);
     repeat (3) @(posedge clk);
-    load_and_check("export");
+    load_and_check("export", 1, 2);
 
-    // Global pass
-    sched_ilv_gdet_slot  <= SLOT_W'(SLOT);
-    sched_ilv_gdet_start <= 1'b1;
-    gdet_running = 1'b1;
-    @(posedge clk);
-    sched_ilv_gdet_start <= 1'b0;
-    while (!ilv_sched_gdet_done) @(posedge clk);
-    gdet_running = 1'b0;
-    $display("gdet_done at cycle %0d, %0d beats in, %0d out, %0d wrong a-priori LLRs", cycle,
-             gdet_in_beats, gdet_out_beats, gdet_apriori_wrong);
-    errors += gdet_apriori_wrong;
-    for (int d = 0; d < MEDIA_BITS; d++) begin
-      place(d, c, o);
-      expect_llr[c][o] = global_of(stream_of(d));
-    end
-    load_and_check("global");
+    // A global pass while decoder 1 exports into and loads another slot, and
+    // a last-round export that must not write
+    forget(3);
+    fork
+      global_pass(2, 1, 1'b0);
+      begin
+        repeat (300) @(posedge clk);
+        export_all(1, 3, 2, 1'b1);
+        export_all(0, 3, 5, 1'b0);
+        load_and_check("export beside a pass", 1, 3);
+      end
+    join
+    load_and_check("global", 0, 2);
+
+    // Both decoders at once: exports into two slots, then loads of both
+    fork
+      export_all(0, 2, 3, 1'b1);
+      export_all(1, 3, 4, 1'b1);
+    join
+    fork
+      load_and_check("two exports", 0, 3);
+      load_and_check("two exports", 1, 2);
+    join
+
+    // The global pass at the cores' rate, with a decoder loading beside it
+    fork
+      global_pass(2, 2, 1'b1);
+      begin
+        repeat (500) @(posedge clk);
+        load_and_check("load beside a pass", 0, 3);
+      end
+    join
+    load_and_check("paced global", 1, 2);
 
     // Two receptions at full rate. The second sector's framed beats follow
     // the first sector's last beat while its last group still drains, and
@@ -450,12 +582,12 @@ module tb_kr_ilv;
         $error("second sector waited %0d cycles for the first to end", second_start - first_end);
         errors++;
       end
-      expect_framed(1'b0);
-      sched_ilv_ldpc_slot <= SLOT_W'(0);
-      load_and_check("first of two");
-      expect_framed(1'b1);
-      sched_ilv_ldpc_slot <= SLOT_W'(1);
-      load_and_check("second of two");
+      expect_framed(0, 1'b0);
+      expect_framed(1, 1'b1);
+      fork
+        load_and_check("first of two", 0, 0);
+        load_and_check("second of two", 1, 1);
+      join
     end
 
     if (errors == 0) begin
