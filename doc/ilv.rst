@@ -5,19 +5,21 @@ The interleave buffer ``kr_ilv`` holds four sector slots. A slot contains the
 sector's equalized samples with their erasure flags in stream order and its
 LLRs in circulant order. Each slot has its own memories, so two units that
 work on different slots never contend for a port. The buffer connects the
-front end, both detector bank instances, the framer and the decoder:
+front end, both detector bank instances, the framer and the two decoders:
 
 * the front end writes the receiving slot's samples in real time, and the
   inline detector bank reads them back in stream order behind the writer;
 * framed LLRs from the framer pass erasure injection and a forward transposer
   into the slot's LLR words;
-* the decoder loads and exports whole circulants;
+* each decoder loads and exports whole circulants of its own slot;
 * a global pass feeds the global detector bank with the slot's samples and
   the exported extrinsic LLRs (through a reverse transposer), and writes the
-  bank's new channel LLRs back (through a second forward transposer).
+  bank's new channel LLRs back (through a second forward transposer), 24
+  lanes a beat.
 
 The scheduler decides which slot each of these works on. A slot has exactly
-one owner at a time: the receiver, the decoder or the global pass.
+one owner at a time: the receiver, one of the two decoders or the global
+pass, and every slot memory port is routed to that owner.
 
 Stream bits and media indices
 -----------------------------
@@ -26,7 +28,10 @@ Sample ``n`` of a slot is stream bit ``n`` of the detector bank specification
 (section Stream). A reception holds one read record of 37,792 samples, 4,724
 front-end words of 8 or 2,362 detector beats of 16. That is the 37,712-bit
 sector at the largest read-gate lead of 64 bits, with 16 bits to spare for a
-sector that the framer finds late in its window. The framer reports the stream bit ``D0`` of
+sector that the framer finds late in its window. The global bank takes the
+same record as 1,575 beats of three words. Its last beat holds words 4,722
+and 4,723 in lanes 0 to 15 and padding in lanes 16 to 23 (sample 0, erasure
+flag set, a-priori LLR 0). The framer reports the stream bit ``D0`` of
 media data index 0 (sync-mark detector and framer specification, section Mark
 search). Media data index ``d`` then sits at stream bit
 
@@ -60,7 +65,8 @@ Port                        Dir  Width                    Description
 ``sched_ilv_rx_start``      in   1                        One-cycle pulse, reception of a sector into ``sched_ilv_rx_slot`` opens
 ``sched_ilv_rx_slot``       in   2                        Receiving slot, valid with ``sched_ilv_rx_start``
 ``ilv_sched_rx_done``       out  1                        One-cycle pulse, reception of the oldest open sector has ended
-``sched_ilv_ldpc_slot``     in   2                        Slot of the decoder's round
+``sched_ilv_ldpc_slot``     in   2 x 2                    Slot of each decoder's round
+``sched_ilv_ldpc_export``   in   2                        Each decoder's export writes its slot (low for a last round)
 ``sched_ilv_gdet_start``    in   1                        One-cycle pulse, a global pass over ``sched_ilv_gdet_slot`` starts
 ``sched_ilv_gdet_slot``     in   2                        Slot of the global pass, valid with ``sched_ilv_gdet_start``
 ``sched_ilv_gdet_abort``    in   1                        New. One-cycle pulse, the running global pass gives up its slot
@@ -83,24 +89,27 @@ Port                        Dir  Width                    Description
 ``ilv_gdet_valid``          out  1                        Global bank input beat valid
 ``ilv_gdet_ready``          in   1                        Global bank input beat accepted
 ``ilv_gdet_start``          out  1                        New. First beat of a sector, for the bank's ``start``
-``ilv_gdet_sample``         out  16 x 8                   Samples
-``ilv_gdet_erasure``        out  16                       Erasure flags
-``ilv_gdet_apriori``        out  16 x LLR_W               A-priori LLRs
+``ilv_gdet_sample``         out  24 x 8                   Samples
+``ilv_gdet_erasure``        out  24                       Erasure flags
+``ilv_gdet_apriori``        out  24 x LLR_W               A-priori LLRs
 ``gdet_ilv_valid``          in   1                        Global bank output beat valid
 ``gdet_ilv_ready``          out  1                        Global bank output beat accepted
-``gdet_ilv_llr``            in   16 x LLR_W               New channel LLRs in stream order
-``ldpc_ilv_load_req``       in   1                        Decoder load window
-``ilv_ldpc_load_valid``     out  1                        Load beat valid
-``ilv_ldpc_load_circ``      out  8                        Load beat index
-``ilv_ldpc_load_llr``       out  DEC_CPC x 192 x LLR_W    Channel LLRs
-``ldpc_ilv_export_valid``   in   1                        Extrinsic beat valid
-``ilv_ldpc_export_ready``   out  1                        Extrinsic beat accepted
-``ldpc_ilv_export_circ``    in   8                        Extrinsic beat index
-``ldpc_ilv_export_llr``     in   DEC_CPC x 192 x LLR_W    Extrinsic LLRs
+``gdet_ilv_llr``            in   24 x LLR_W               New channel LLRs in stream order
+``ldpc_ilv_load_req``       in   2                        Load window of each decoder
+``ilv_ldpc_load_valid``     out  2                        Load beat valid
+``ilv_ldpc_load_circ``      out  2 x 8                    Load beat index
+``ilv_ldpc_load_llr``       out  2 x DEC_CPC x 192 x      Channel LLRs
+                                 LLR_W
+``ldpc_ilv_export_valid``   in   2                        Extrinsic beat valid
+``ilv_ldpc_export_ready``   out  2                        Extrinsic beat accepted
+``ldpc_ilv_export_circ``    in   2 x 8                    Extrinsic beat index
+``ldpc_ilv_export_llr``     in   2 x DEC_CPC x 192 x      Extrinsic LLRs
+                                 LLR_W
 ==========================  ===  =======================  ==============================================================
 
 ``LLR_W`` (5 to 7, default 6) and ``DEC_CPC`` (1 or 2, default 2) are the
-parameters.
+parameters. The leading dimension of the decoder ports is ``DECODERS`` (2),
+and the global bank's is ``GLOBAL_LANES`` (24), both package constants.
 
 Scheduler contract
 ------------------
@@ -125,10 +134,16 @@ for every start:
 The slot belongs to the receiver from the start to the cycle of
 ``ilv_sched_rx_done``.
 
-The decoder owns ``sched_ilv_ldpc_slot`` for a whole round. The scheduler sets
-it before ``sched_ldpc_start`` and holds it until ``ldpc_sched_done``, or until
-the cycle after ``sched_ldpc_abort``. The buffer reads that slot only while
-``ldpc_ilv_load_req`` is high and writes it only on an accepted export beat.
+Decoder ``k`` owns ``sched_ilv_ldpc_slot[k]`` for a whole round. The
+scheduler sets it before that decoder's ``sched_ldpc_start`` and holds it
+until its ``ldpc_sched_done``, or until the cycle after its
+``sched_ldpc_abort``. The buffer reads that slot only while
+``ldpc_ilv_load_req[k]`` is high and writes it only on an accepted export
+beat of decoder ``k`` with ``sched_ilv_ldpc_export[k]`` high. The two
+decoders never name one slot while both are loading or exporting, and
+neither names a slot of the receiver or of the global pass while it does.
+The two decoders are otherwise independent: both can load, both can export,
+or one can load while the other exports, in the same cycle.
 
 ``sched_ilv_gdet_start`` opens a global pass over ``sched_ilv_gdet_slot``,
 only while no pass is running. The pass owns the slot until the cycle of
@@ -147,14 +162,21 @@ one front-end word of 8 samples and 8 flags (72 bits). Front-end word ``w`` is
 at address ``w div 4`` in bank ``w mod 4``. The writer writes one word per
 valid cycle and always wins its bank, so the front end never stalls.
 
-A reader takes a detector beat of 16 samples, words ``2m`` and ``2m + 1``,
-from banks 0 and 1 or banks 2 and 3 in one cycle. The inline reader never
+The inline reader takes a detector beat of 16 samples, words ``2m`` and
+``2m + 1``, from banks 0 and 1 or banks 2 and 3 in one cycle. The inline reader never
 reads a word that has not been written, and it waits while the writer uses one
 of its two banks in the same slot. The writer moves to the other bank pair
 every two cycles, so the reader still gets one beat per two cycles while it
 follows closely, which is the writer's rate, and one beat per cycle while it
-catches up. The global pass reads a slot with no writer and never waits on
-the banks.
+catches up.
+
+The global pass reads a slot with no writer and never waits on the banks.
+Its beat ``m`` is words ``3m`` to ``3m + 2``, which always lie in three
+different banks. Bank ``k`` reads word ``3m + ((k - 3m) mod 4)``, at
+address ``3m div 4`` or one above it when ``k < 3m mod 4``, and the fourth
+bank is idle. For example beat 1 (words 3, 4 and 5) reads bank 3 at address
+0 and banks 0 and 1 at address 1. Word 4,724 of the last beat does not
+exist, so its bank stays idle and the lanes are padded.
 
 A second copy of the erasure flags, the erasure map, serves erasure
 injection. It has two banks of 2,362 bytes per slot (``kr_ram_1r1w``), word
@@ -184,7 +206,9 @@ never written by a detector pass. The decoder ignores their load data.
 Decoder load and export
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-While ``ldpc_ilv_load_req`` is high the buffer issues one read per cycle, beat
+Each decoder has its own load and export path, and the two paths work at the
+same time on their two slots. The text below describes one of them. While
+``ldpc_ilv_load_req`` is high the buffer issues one read per cycle, beat
 indices in ascending order, until ``196 / DEC_CPC`` beats are issued. With
 ``DEC_CPC = 2`` beat ``k`` reads address ``k`` in all 16 banks and carries
 circulants ``2k`` and ``2k + 1``. With ``DEC_CPC = 1`` beat ``k`` reads
@@ -206,7 +230,7 @@ A transposer holds two groups (two halves of 32 banks of 147 words of
 p``) is at address ``l div 32`` in bank ``l mod 32`` of half ``g mod 2``. It has
 two sides:
 
-* The media side moves up to 16 consecutive entries per cycle. Consecutive
+* The media side moves up to 24 consecutive entries per cycle. Consecutive
   entries are in different banks, so each bank sees one access. A beat that
   crosses into the next group touches the other half for its tail, in banks
   that the first part does not use.
@@ -222,22 +246,33 @@ The bank ports and the read data are registered. Both sides pass the same
 port register, so a write lands one cycle after it is made, a read returns
 its data three cycles after it is made, and two accesses to one bank reach it
 in the order in which they were made. The half hand-overs above therefore
-need no extra wait.
+need no extra wait. A bank's address is steered to the media side whenever
+the media side's registered position hits that bank in a half that it may
+use (a full half for the reverse transposer, the half of a valid write for
+the forward one). The handshake then only gates the enable, which keeps it
+off the address path.
 
-A group takes 195 cycles on the word side at one word per cycle. The first
-group of a pass and the last group of a pass or a reception wait for the
-word side, so we keep the same total storage in 32 narrow banks rather than
-16 wider ones, which would take two cycles per word and add about 195 cycles
-to each of those waits.
+The word side walks circulants 0 to 195 of a group at one per cycle. The
+step of circulant 171 is idle, because the shortened circulant has no media
+column, so a group takes 196 cycles. The first group of a pass and the last
+group of a pass or a reception wait for the word side, so we keep 32 narrow
+banks rather than 16 wider ones, which would take two cycles per word and
+add about 195 cycles to each of those waits.
 
 In a global pass the reverse transposer reads the slot and the forward
-transposer writes it, through the same LLR banks. The reverse fill reads a
-word every cycle until the bank's first output beat, and then only in even
-cycles. The forward drain writes in odd cycles until the reverse fill has read
-all eight groups, and then every cycle. The two never meet in a bank, which
-matters because the slot port gives a read priority over a write in the same
-bank. The inline forward transposer is the only writer of the receiving
-slot's LLR banks and drains a word every cycle.
+transposer writes it, through the same LLR banks, each at one word per
+cycle. They are kept apart by circulant parity. The reverse fill reads
+circulant ``c`` only in a cycle whose parity is ``c mod 2``, and the forward
+drain writes circulant ``c`` only in a cycle of the other parity. Both walk
+their circulants in consecutive cycles, so each starts a group only in a
+cycle of the right parity (a wait of at most one cycle), and the idle step
+of circulant 171 keeps the walk in step across the jump from 170 to 172.
+Since word ``(c, b)`` lies in bank ``(b, c mod 2)``, a read and a write in
+the same cycle are always in different banks. The forward drain's slot write
+follows its transposer read by four cycles, an even number, so the drain
+starts circulant 0 in an odd cycle to write it in an odd cycle. The inline
+forward transposer is the only writer of the receiving slot's LLR banks and
+needs no parity.
 
 Inline path
 ~~~~~~~~~~~
@@ -267,8 +302,8 @@ sector with the earlier two-cycle drain).
 Global pass
 ~~~~~~~~~~~
 
-The pass reads the slot's samples in 2,362 beats of 16 and sends each beat
-with 16 a-priori LLRs. The a-priori LLR of stream bit ``n`` is:
+The pass reads the slot's samples in 1,575 beats of 24 and sends each beat
+with 24 a-priori LLRs. The a-priori LLR of stream bit ``n`` is:
 
 =============================================  ==============================================
 Stream bit ``n``                               A-priori LLR
@@ -289,12 +324,17 @@ side fills a half with group ``g`` (195 word reads), then its media side hands
 out entries as the beats need them. A beat is sent only when every half that
 its data lanes need holds the right group. After the media side has read entry
 4679 of a group, the half takes group ``g + 2``. A beat holds no data from both
-data blocks, because SM2 is longer than a beat.
+data blocks, because that would take 26 lanes across SM2.
+
+The lane masks of a beat, and whether its data crosses into the next group
+or ends the current one, are registered in the position tracker one beat
+ahead, so every handshake of the pass starts from flops.
 
 The global bank's output goes through the second forward transposer in the
-same way as the inline path, except that beats are 16 wide, unaligned and may
-cross a group boundary. Lanes outside the data are dropped. The bank's
-output is not erasure-injected again.
+same way as the inline path, except that beats are 24 wide, unaligned and may
+cross a group boundary. Lanes outside the data, including the padding lanes
+of the last beat, are dropped. The bank's output is not erasure-injected
+again.
 
 Read before overwrite
 ~~~~~~~~~~~~~~~~~~~~~
@@ -319,23 +359,87 @@ Framed beat accepted to its transposer write           4
 Transposer read to its data                            3
 Last framed beat accepted to ``ilv_sched_rx_done``     up to about 200 (group 7 drain)
 Receive start to ``ilv_sched_rx_done``, full rate      5,281 to 5,418 (10 cores)
-Global pass, ``sched_ilv_gdet_start`` to               4,878 (10 cores)
-``ilv_sched_gdet_done``
 ``ldpc_ilv_load_req`` rise to the first load beat      2
 Load, ``DEC_CPC = 2`` / ``DEC_CPC = 1``                98 / 196 consecutive beats
 Export beat accepted to its slot write                 1
 =====================================================  ============================
 
-The two figures at 10 cores were read from the scheduler's trace
+The reception figures at 10 cores were read from the scheduler's trace
 (``+sched_trace``) in a simulation of the 64-read case of ``make uc4`` at
-18.7 dB. Receptions framed late in the search window end later, and every
-pass took 4,878 cycles. At the start of a pass the bank gets the beats before
-the data at once and then waits while the reverse transposer reads group 0
-(195 words), so the buffer leaves it without input for 187 cycles. The bank
-takes its last input beat 4,107 cycles after the start and returns its last
-LLR at 4,681, and the forward transposer drains the last group in the
-remaining 197. With two cycles per
-word the pass took 5,268 cycles and a reception 194 more.
+18.7 dB, with the earlier 16-lane global path. The inline path has not
+changed since, apart from the idle step of circulant 171, which adds one
+cycle to the drain of group 7.
+
+Global pass
+~~~~~~~~~~~
+
+A pass has three phases. The fill reads group 0 into the reverse transposer
+while the bank takes the beats before the data, which carry no slot LLR.
+Then the bank takes one beat whenever its cores are ready, and the
+forward transposer collects the new LLRs behind it. After the bank's last
+output beat the forward transposer drains the last group into the slot.
+The figures below come from ``unit/ilv`` (``make test``), with a bank model
+that takes beats at the rate of 24 cores (256 LLRs every 288 cycles each,
+21.3 lanes a cycle) and returns each beat 320 cycles after its input, and
+with a bank model that is always ready and answers after 8 cycles.
+
+=====================================================  ==============  ==============
+Phase                                                  24 cores        Always ready
+=====================================================  ==============  ==============
+``sched_ilv_gdet_start`` to the first beat with data   205             204
+First beat with data to the last input beat            1,756           1,594
+Cycles in that span with the bank ready and no beat    0               32
+Last output beat to ``ilv_sched_gdet_done``            203             205
+``sched_ilv_gdet_start`` to ``ilv_sched_gdet_done``    2,485           2,012
+=====================================================  ==============  ==============
+
+At the cores' rate the buffer never leaves the bank without a beat once the
+data has started, so the cores set the pace. Without the model's 320 cycles
+of bank latency the pass takes about 2,165 cycles, close to the
+architecture's 2,150. With a bank that is always ready the buffer sends a
+beat every cycle within a group but loses 32 cycles over the pass at the
+group boundaries, 23.5 lanes a cycle on average. A half is free
+for the next group only after the media side has read the old group's last
+entry, and the fill then needs 196 cycles plus 4 of latency for the 195
+cycles that the media side spends on the other half. A third part in each
+global transposer would hide the hand-over, but it would add 28,080 bits
+of flops to each, and the fill's 196 cycles per group would still leave
+one cycle per group. We keep two halves because the cores need only 21.3
+lanes a cycle.
+
+The next pass's fill does not start while the last pass's forward
+transposer drains. The two would touch different slots and different
+transposers, so the buffer could overlap them, but the scheduler contract
+allows one pass at a time with one ``ilv_sched_gdet_done``, and overlapping
+would need a second pass in flight with its own slot, done and abort. It
+would save about 200 cycles a pass (9%), and the bank load at 24 cores is
+below the 85% at which the architecture asks for it.
+
+Bank map
+--------
+
+Every slot memory is addressed by the functions of ``kr_ilv_pkg``, which
+the formal proofs use as well:
+
+====================================  ==================================================
+Function                              Result
+====================================  ==================================================
+``sample_bank(w)``                    Sample bank of front-end word ``w``, ``w mod 4``
+``sample_address(w)``                 Its address, ``w div 4``
+``column_circ(p)``                    Circulant of media column ``p``, skipping 171
+``word_bank(c, b)``                   LLR bank of word ``(c, b)``, ``2b + c mod 2``
+``word_address(c)``                   Its address, ``c div 2``
+``transpose_bank(l)``                 Transposer bank of group entry ``l``, ``l mod 32``
+``transpose_address(l)``              Its address, ``l div 32``
+``transpose_row(k, p)``               Row of column ``p`` in transposer bank ``k``,
+                                      ``11 (k - p) mod 32``, none above 23
+====================================  ==================================================
+
+Within a slot each bank has one client per cycle. The writer and the inline
+reader use different sample bank pairs, a global pass reads samples only
+from a slot that nobody writes, and the LLR banks serve the receiver, one
+decoder or the pass. Inside a pass the fill and the drain keep to opposite
+circulant parities.
 
 Memories
 --------
@@ -349,33 +453,60 @@ LLR words, per slot                    16 banks x 98 x 24·LLR_W bits           
 Transposers, three                     2 x 32 banks x 147 x LLR_W bits            ``kr_ram_1rw``
 =====================================  ========================================  ===============
 
-The erasure map adds 37,792 bits per slot to the architecture's sample figure.
+The erasure map adds 37,792 bits per slot to the architecture's sample
+figure. The transposers did not grow for 24 lanes, because 24 consecutive
+entries and the 24 rows of a column both still fall in 24 of the 32 banks.
+Their banks stay flops. A bank holds 882 bits, far below the 4,096 bits at
+which the RAM wrappers use the kit's macros, and a transposer needs 24 banks
+with their own addresses on each side in every cycle. Folding the banks into
+macros would take at least 24 of the smallest ones (512 x 8) per transposer
+with two thirds of their bits unused, or two cycles per word.
 
 Assertions
 ----------
 
 The checker bound to ``kr_ilv`` asserts in every cycle that each slot has at
-most one owner, counting every open reception, the global pass and the
-decoder, so two receptions on one slot are caught as well. The decoder counts
+most one owner, counting every open reception, the global pass and both
+decoders, so two receptions on one slot are caught as well. A decoder counts
 as an owner only while it loads or exports, because the rest of its round is
-not visible at the buffer's ports. The whole job is checked on the top level
+not visible at the buffer's ports. It asserts that the two decoders never
+name one slot while both load or export, that no slot bank has two clients
+in a cycle (every LLR bank of every slot, from the receiver, the pass's fill
+and drain, and each decoder's load and export), and that a global sample
+read never meets the writer or the inline reader in its slot. The whole job
+is checked on the top level
 against the scheduler's slot table, which names the owner of every slot from
 receive start to release (receiver, decoder round, global pass, or the job
 between engines). A second checker, bound to the top level because it needs
 both units, asserts that every sample write, inline read, erasure-map read
 and word write of a reception falls in a slot of the receiver, every load
-read and export write in a slot of the decoder, and every read and write of
-a pass in a slot of the pass. The decoder may still touch its slot in the
-cycle of ``sched_ldpc_abort`` and the one after, and the pass in the cycle of
-``sched_ilv_gdet_abort``, as the scheduler contract above allows, while the
-table frees the slot in the cycle of the abort pulse. The checker also asserts that a reception
-or a pass starts only on a slot that no other owner holds, that the two sides
-of each transposer never meet in a bank, that the framed beats arrive in
-index order, that the inline reader never meets the writer in a bank, and
-that a load sends no more than ``196 / DEC_CPC`` beats. The
-read-before-overwrite order has no assertion of its own yet. The unit
-testbench checks it through the a-priori values of a global pass whose bank
-model answers 40 beats behind its input. The testbench also runs two
-receptions at full rate and requires the second sector's framed beats to
-follow the first sector's last beat within 8 cycles, with each slot holding
-its own sector's LLRs.
+read and export write of either decoder in a slot of a decoder, and every
+read and write of a pass in a slot of the pass. A decoder may still touch
+its slot in the cycle of its ``sched_ldpc_abort`` and the one after, and the
+pass in the cycle of ``sched_ilv_gdet_abort``, as the scheduler contract
+above allows, while the table frees the slot in the cycle of the abort
+pulse. The checker also asserts that a reception
+or a pass starts only on a slot that no other owner holds, that the word
+side of each transposer never uses a bank that the media side holds, that
+the framed beats arrive in index order, that the inline reader never meets
+the writer in a bank, and that a load sends no more than ``196 / DEC_CPC``
+beats. The read-before-overwrite order has no assertion of its own yet.
+
+Testbench
+---------
+
+``unit/ilv`` drives one reception with random framer gaps and checks the
+inline bank's samples and every LLR of the slot through both decoders'
+loads. The expected slot contents come from the sector format's interleave
+written out in the testbench with the package's skew table, not from the
+buffer's address functions. It then checks an export and its read-back, a
+global pass with a randomly stalling bank (which answers 40 beats behind
+its input and so checks the read-before-overwrite order through the
+a-priori values), while the other decoder exports into and loads a second
+slot and a last-round export is dropped. Both decoders then export into two
+slots at once and load them back at once. Two more global passes run with
+the bank models of the table above, one beside a decoder load of another
+slot, and each is checked through a load. Last, two receptions run at full
+rate, and the second sector's framed beats must follow the first sector's
+last beat within 8 cycles, with each slot loaded by its own decoder. The
+bench runs with ``DEC_CPC = 2`` and ``LLR_W = 6`` only.

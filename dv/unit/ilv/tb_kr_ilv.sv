@@ -16,6 +16,12 @@ module tb_kr_ilv;
   localparam int CORE_CREDIT = 64;
   localparam int BEAT_COST = 3 * GLOBAL_LANES;
   localparam int BANK_LATENCY = 320;
+  // Bank models: random stalls, the cores' rate, or always ready with a
+  // short latency, which shows the buffer's own rate
+  localparam int BANK_RANDOM = 0;
+  localparam int BANK_CORES = 1;
+  localparam int BANK_FREE = 2;
+  localparam int FREE_LATENCY = 8;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -76,7 +82,7 @@ module tb_kr_ilv;
   int gdet_out_beats = 0;
   int gdet_apriori_wrong = 0;
   bit gdet_running = 1'b0;
-  bit gdet_paced = 1'b0;
+  int gdet_mode = BANK_RANDOM;
   int gdet_pass = 0;
 
   // Cycle watchdog
@@ -316,9 +322,8 @@ module tb_kr_ilv;
   endtask
 
   // Global bank model: checks the a-priori input and answers each beat with
-  // new LLRs. In paced mode it takes beats at the cores' rate and returns
-  // each one BANK_LATENCY cycles after its input, otherwise it stalls at
-  // random and answers 40 beats behind.
+  // new LLRs. At the cores' rate it returns each beat BANK_LATENCY cycles
+  // after its input, and with random stalls it answers 40 beats behind.
   localparam int LAG = 40;
   int gdet_slot_tag;
   int in_take_cycle [GLOBAL_BEATS];
@@ -344,9 +349,11 @@ module tb_kr_ilv;
 
   always @(posedge clk) begin
     bit want;
-    if (gdet_paced) begin
+    if (gdet_mode == BANK_CORES) begin
       credit = (credit < 2 * BEAT_COST) ? credit + CORE_CREDIT : credit;
       want   = gdet_running && (credit >= BEAT_COST);
+    end else if (gdet_mode == BANK_FREE) begin
+      want = gdet_running;
     end else begin
       want = gdet_running && ($urandom_range(0, 2) != 0);
     end
@@ -356,7 +363,7 @@ module tb_kr_ilv;
       starved++;
     end
     if (ilv_gdet_valid && ilv_gdet_ready) begin
-      if (gdet_paced) begin
+      if (gdet_mode == BANK_CORES) begin
         credit -= BEAT_COST;
       end
       if (ilv_gdet_start != (gdet_in_beats == 0)) begin
@@ -406,8 +413,9 @@ module tb_kr_ilv;
       gdet_out_beats++;
     end
     m = gdet_out_beats;
-    if (gdet_paced) begin
-      send = gdet_running && (m < gdet_in_beats) && (cycle >= in_take_cycle[m] + BANK_LATENCY);
+    if (gdet_mode != BANK_RANDOM) begin
+      send = gdet_running && (m < gdet_in_beats) &&
+          (cycle >= in_take_cycle[m] + ((gdet_mode == BANK_CORES) ? BANK_LATENCY : FREE_LATENCY));
     end else begin
       send = gdet_running && (m < GLOBAL_BEATS) &&
           ((gdet_in_beats > m + LAG) || (gdet_in_beats == GLOBAL_BEATS)) &&
@@ -426,7 +434,7 @@ module tb_kr_ilv;
   end
 
   // One global pass over a slot, checked, with the slot's new contents
-  task automatic global_pass(int slot, int pass, bit paced);
+  task automatic global_pass(int slot, int pass, int mode);
     int c, o;
     int done_cycle;
     gdet_in_beats = 0;
@@ -434,7 +442,7 @@ module tb_kr_ilv;
     gdet_apriori_wrong = 0;
     gdet_slot_tag = slot;
     gdet_pass = pass;
-    gdet_paced = paced;
+    gdet_mode = mode;
     credit = 0;
     first_data_in = -1;
     starved = 0;
@@ -455,7 +463,7 @@ module tb_kr_ilv;
              gdet_out_beats, GLOBAL_BEATS);
       errors++;
     end
-    if (paced) begin
+    if (mode != BANK_RANDOM) begin
       $display(
           "global pass %0d cycles: start to first data beat %0d, first data beat to last input %0d (%0d cycles without input), last output to done %0d, start to done %0d",
           pass, first_data_in - pass_start, last_in - first_data_in, starved,
@@ -506,7 +514,7 @@ module tb_kr_ilv;
     // a last-round export that must not write
     forget(3);
     fork
-      global_pass(2, 1, 1'b0);
+      global_pass(2, 1, BANK_RANDOM);
       begin
         repeat (300) @(posedge clk);
         export_all(1, 3, 2, 1'b1);
@@ -528,13 +536,17 @@ module tb_kr_ilv;
 
     // The global pass at the cores' rate, with a decoder loading beside it
     fork
-      global_pass(2, 2, 1'b1);
+      global_pass(2, 2, BANK_CORES);
       begin
         repeat (500) @(posedge clk);
         load_and_check("load beside a pass", 0, 3);
       end
     join
     load_and_check("paced global", 1, 2);
+
+    // The buffer's own rate, with a bank that never stalls
+    global_pass(2, 3, BANK_FREE);
+    load_and_check("free global", 0, 2);
 
     // Two receptions at full rate. The second sector's framed beats follow
     // the first sector's last beat while its last group still drains, and
