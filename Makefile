@@ -11,16 +11,17 @@ SVA_LIST := rtl/kr_rdc_sva.f
 include tools/tools.mk
 
 # Shipped builds: the defaults and the ends of every parameter range
-BUILDS := default small large llr5 llr7 fir8 fir16 cores6 cores12 cpc1
+BUILDS := default small large llr5 llr7 fir8 fir16 cores6 cores12 global6 cpc1
 PARAMS_default :=
-PARAMS_small := LLR_W=5 FIR_TAPS=8 DET_CORES=6 DEC_CPC=1
-PARAMS_large := LLR_W=7 FIR_TAPS=16 DET_CORES=12 DEC_CPC=2
+PARAMS_small := LLR_W=5 FIR_TAPS=8 DET_CORES=6 GLOBAL_CORES=6 DEC_CPC=1
+PARAMS_large := LLR_W=7 FIR_TAPS=16 DET_CORES=12 GLOBAL_CORES=24 DEC_CPC=2
 PARAMS_llr5 := LLR_W=5
 PARAMS_llr7 := LLR_W=7
 PARAMS_fir8 := FIR_TAPS=8
 PARAMS_fir16 := FIR_TAPS=16
 PARAMS_cores6 := DET_CORES=6
 PARAMS_cores12 := DET_CORES=12
+PARAMS_global6 := GLOBAL_CORES=6
 PARAMS_cpc1 := DEC_CPC=1
 
 VERILATOR_LINT := verilator --lint-only -Wall --quiet --top-module $(TOP) rtl/lint/verilator.vlt

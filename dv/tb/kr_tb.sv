@@ -7,6 +7,7 @@ module kr_tb;
   parameter int unsigned LLR_W = 6;
   parameter int unsigned FIR_TAPS = 12;
   parameter int unsigned DET_CORES = 10;
+  parameter int unsigned GLOBAL_CORES = 24;
   parameter int unsigned DEC_CPC = 2;
 
   localparam int CH_PERIOD = 2083;
@@ -60,10 +61,11 @@ module kr_tb;
   logic irq;
 
   kr_rdc #(
-      .LLR_W    (LLR_W),
-      .FIR_TAPS (FIR_TAPS),
-      .DET_CORES(DET_CORES),
-      .DEC_CPC  (DEC_CPC)
+      .LLR_W       (LLR_W),
+      .FIR_TAPS    (FIR_TAPS),
+      .DET_CORES   (DET_CORES),
+      .GLOBAL_CORES(GLOBAL_CORES),
+      .DEC_CPC     (DEC_CPC)
   ) dut (
       .clk_ch         (clk_ch),
       .rst_ch_n       (rst_ch_n),
@@ -693,8 +695,8 @@ module kr_tb;
     host_phase = $urandom_range(HOST_PERIOD - 1, 0);
     void'($value$plusargs("ch_phase=%d", ch_phase));
     void'($value$plusargs("host_phase=%d", host_phase));
-    $display("kr_tb: test %s, LLR_W %0d FIR_TAPS %0d DET_CORES %0d DEC_CPC %0d", test_name, LLR_W,
-             FIR_TAPS, DET_CORES, DEC_CPC);
+    $display("kr_tb: test %s, LLR_W %0d FIR_TAPS %0d DET_CORES %0d GLOBAL_CORES %0d DEC_CPC %0d",
+             test_name, LLR_W, FIR_TAPS, DET_CORES, GLOBAL_CORES, DEC_CPC);
     $display("kr_tb: clk_ch phase %0d ps, clk_host phase %0d ps", ch_phase, host_phase);
 
     // Both resets fall after time 0, so that every asynchronous reset sees an

@@ -2,10 +2,11 @@
 module kr_rdc
   import kr_pkg::*;
 #(
-    parameter int unsigned LLR_W     = 6,
-    parameter int unsigned FIR_TAPS  = 12,
-    parameter int unsigned DET_CORES = 10,
-    parameter int unsigned DEC_CPC   = 2
+    parameter int unsigned LLR_W        = 6,
+    parameter int unsigned FIR_TAPS     = 12,
+    parameter int unsigned DET_CORES    = 10,
+    parameter int unsigned GLOBAL_CORES = 24,
+    parameter int unsigned DEC_CPC      = 2
 ) (
     input  logic                                 clk_ch,
     input  logic                                 rst_ch_n,
@@ -156,18 +157,18 @@ module kr_rdc
   logic ilv_idet_start;
   logic ilv_gdet_start;
   logic sched_ilv_gdet_abort;
-  logic sched_ilv_ldpc_export;
+  logic [DECODERS-1:0] sched_ilv_ldpc_export;
   logic ilv_gdet_valid;
   logic ilv_gdet_ready;
-  logic [2*LANES-1:0][EQ_W-1:0] ilv_gdet_sample;
-  logic [2*LANES-1:0] ilv_gdet_erasure;
-  logic [2*LANES-1:0][LLR_W-1:0] ilv_gdet_apriori;
+  logic [GLOBAL_LANES-1:0][EQ_W-1:0] ilv_gdet_sample;
+  logic [GLOBAL_LANES-1:0] ilv_gdet_erasure;
+  logic [GLOBAL_LANES-1:0][LLR_W-1:0] ilv_gdet_apriori;
   logic gdet_ilv_valid;
   logic gdet_ilv_ready;
-  logic [2*LANES-1:0][LLR_W-1:0] gdet_ilv_llr;
-  // The decoder makes the final decisions, so the global bank's are unused
+  logic [GLOBAL_LANES-1:0][LLR_W-1:0] gdet_ilv_llr;
+  // The decoders make the final decisions, so the global bank's are unused
   // verilator lint_off UNUSEDSIGNAL
-  logic [2*LANES-1:0] gdet_ilv_hard;
+  logic [GLOBAL_LANES-1:0] gdet_ilv_hard;
   // verilator lint_on UNUSEDSIGNAL
 
   // Scheduler control
@@ -175,32 +176,32 @@ module kr_rdc
   logic [SLOT_W-1:0] sched_ilv_rx_slot;
   logic sched_ilv_gdet_start;
   logic [SLOT_W-1:0] sched_ilv_gdet_slot;
-  logic [SLOT_W-1:0] sched_ilv_ldpc_slot;
+  logic [DECODERS-1:0][SLOT_W-1:0] sched_ilv_ldpc_slot;
   logic ilv_sched_rx_done;
   logic ilv_sched_gdet_done;
   logic [TARGET_TAPS-1:0][TARGET_W-1:0] sched_gdet_target;
   logic [7:0] sched_gdet_llr_scale;
 
-  // Decoder
-  logic sched_ldpc_start;
-  logic [2:0] sched_ldpc_local_iters;
-  logic sched_ldpc_abort;
-  logic ldpc_sched_busy;
-  logic ldpc_sched_done;
-  logic ldpc_sched_converged;
-  logic [2:0] ldpc_sched_iters;
-  logic ldpc_ilv_load_req;
-  logic ilv_ldpc_load_valid;
-  logic [7:0] ilv_ldpc_load_circ;
-  logic [DEC_CPC-1:0][CIRC_BITS-1:0][LLR_W-1:0] ilv_ldpc_load_llr;
-  logic ldpc_ilv_export_valid;
-  logic ilv_ldpc_export_ready;
-  logic [7:0] ldpc_ilv_export_circ;
-  logic [DEC_CPC-1:0][CIRC_BITS-1:0][LLR_W-1:0] ldpc_ilv_export_llr;
-  logic ldpc_sched_hd_valid;
-  logic [7:0] ldpc_sched_hd_circ;
-  logic [DEC_CPC-1:0][CIRC_BITS-1:0] ldpc_sched_hd;
-  logic sched_ldpc_hd_ready;
+  // Decoders
+  logic [DECODERS-1:0] sched_ldpc_start;
+  logic [DECODERS-1:0][2:0] sched_ldpc_local_iters;
+  logic [DECODERS-1:0] sched_ldpc_abort;
+  logic [DECODERS-1:0] ldpc_sched_busy;
+  logic [DECODERS-1:0] ldpc_sched_done;
+  logic [DECODERS-1:0] ldpc_sched_converged;
+  logic [DECODERS-1:0][2:0] ldpc_sched_iters;
+  logic [DECODERS-1:0] ldpc_ilv_load_req;
+  logic [DECODERS-1:0] ilv_ldpc_load_valid;
+  logic [DECODERS-1:0][7:0] ilv_ldpc_load_circ;
+  logic [DECODERS-1:0][DEC_CPC-1:0][CIRC_BITS-1:0][LLR_W-1:0] ilv_ldpc_load_llr;
+  logic [DECODERS-1:0] ldpc_ilv_export_valid;
+  logic [DECODERS-1:0] ilv_ldpc_export_ready;
+  logic [DECODERS-1:0][7:0] ldpc_ilv_export_circ;
+  logic [DECODERS-1:0][DEC_CPC-1:0][CIRC_BITS-1:0][LLR_W-1:0] ldpc_ilv_export_llr;
+  logic [DECODERS-1:0] ldpc_sched_hd_valid;
+  logic [DECODERS-1:0][7:0] ldpc_sched_hd_circ;
+  logic [DECODERS-1:0][DEC_CPC-1:0][CIRC_BITS-1:0] ldpc_sched_hd;
+  logic [DECODERS-1:0] sched_ldpc_hd_ready;
 
   kr_hif u_hif (
       .clk_host           (clk_host),
@@ -388,7 +389,8 @@ module kr_rdc
 
   kr_det #(
       .LLR_W    (LLR_W),
-      .DET_CORES(DET_CORES)
+      .DET_CORES(DET_CORES),
+      .IO_LANES (2 * LANES)
   ) u_det_inline (
       .clk       (clk_ch),
       .rst_n     (ch_core_rst_n),
@@ -408,7 +410,8 @@ module kr_rdc
 
   kr_det #(
       .LLR_W    (LLR_W),
-      .DET_CORES(DET_CORES)
+      .DET_CORES(GLOBAL_CORES),
+      .IO_LANES (GLOBAL_LANES)
   ) u_det_global (
       .clk       (clk_ch),
       .rst_n     (ch_core_rst_n),
@@ -494,32 +497,35 @@ module kr_rdc
       .ldpc_ilv_export_llr  (ldpc_ilv_export_llr)
   );
 
-  kr_ldpc #(
-      .LLR_W  (LLR_W),
-      .DEC_CPC(DEC_CPC)
-  ) u_ldpc (
-      .clk                   (clk_ch),
-      .rst_n                 (ch_core_rst_n),
-      .sched_ldpc_start      (sched_ldpc_start),
-      .sched_ldpc_local_iters(sched_ldpc_local_iters),
-      .sched_ldpc_abort      (sched_ldpc_abort),
-      .ldpc_sched_busy       (ldpc_sched_busy),
-      .ldpc_sched_done       (ldpc_sched_done),
-      .ldpc_sched_converged  (ldpc_sched_converged),
-      .ldpc_sched_iters      (ldpc_sched_iters),
-      .ldpc_ilv_load_req     (ldpc_ilv_load_req),
-      .ilv_ldpc_load_valid   (ilv_ldpc_load_valid),
-      .ilv_ldpc_load_circ    (ilv_ldpc_load_circ),
-      .ilv_ldpc_load_llr     (ilv_ldpc_load_llr),
-      .ldpc_ilv_export_valid (ldpc_ilv_export_valid),
-      .ilv_ldpc_export_ready (ilv_ldpc_export_ready),
-      .ldpc_ilv_export_circ  (ldpc_ilv_export_circ),
-      .ldpc_ilv_export_llr   (ldpc_ilv_export_llr),
-      .ldpc_sched_hd_valid   (ldpc_sched_hd_valid),
-      .ldpc_sched_hd_circ    (ldpc_sched_hd_circ),
-      .ldpc_sched_hd         (ldpc_sched_hd),
-      .sched_ldpc_hd_ready   (sched_ldpc_hd_ready)
-  );
+  // Two decoders, each with its own memories and on its own slot
+  for (genvar d = 0; d < DECODERS; d++) begin : g_decoder
+    kr_ldpc #(
+        .LLR_W  (LLR_W),
+        .DEC_CPC(DEC_CPC)
+    ) u_ldpc (
+        .clk                   (clk_ch),
+        .rst_n                 (ch_core_rst_n),
+        .sched_ldpc_start      (sched_ldpc_start[d]),
+        .sched_ldpc_local_iters(sched_ldpc_local_iters[d]),
+        .sched_ldpc_abort      (sched_ldpc_abort[d]),
+        .ldpc_sched_busy       (ldpc_sched_busy[d]),
+        .ldpc_sched_done       (ldpc_sched_done[d]),
+        .ldpc_sched_converged  (ldpc_sched_converged[d]),
+        .ldpc_sched_iters      (ldpc_sched_iters[d]),
+        .ldpc_ilv_load_req     (ldpc_ilv_load_req[d]),
+        .ilv_ldpc_load_valid   (ilv_ldpc_load_valid[d]),
+        .ilv_ldpc_load_circ    (ilv_ldpc_load_circ[d]),
+        .ilv_ldpc_load_llr     (ilv_ldpc_load_llr[d]),
+        .ldpc_ilv_export_valid (ldpc_ilv_export_valid[d]),
+        .ilv_ldpc_export_ready (ilv_ldpc_export_ready[d]),
+        .ldpc_ilv_export_circ  (ldpc_ilv_export_circ[d]),
+        .ldpc_ilv_export_llr   (ldpc_ilv_export_llr[d]),
+        .ldpc_sched_hd_valid   (ldpc_sched_hd_valid[d]),
+        .ldpc_sched_hd_circ    (ldpc_sched_hd_circ[d]),
+        .ldpc_sched_hd         (ldpc_sched_hd[d]),
+        .sched_ldpc_hd_ready   (sched_ldpc_hd_ready[d])
+    );
+  end
 
   kr_sched #(
       .LLR_W  (LLR_W),
