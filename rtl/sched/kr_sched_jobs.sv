@@ -242,21 +242,18 @@ module kr_sched_jobs
   // Grants
   logic [JOBS-1:0] dec_request;
   logic [JOBS-1:0] det_request;
-  logic [JOBS-1:0] det_reserve;
   logic dec_pick_valid;
   logic [JOBS-1:0] dec_pick_hot;
   logic [JOB_W-1:0] dec_pick;
   logic det_pick_valid;
   logic [JOBS-1:0] det_pick_hot;
 
-  // A job that waits for a decoder for a round other than its last will need
-  // the bank as much as one whose round runs. Reserving only for running
-  // rounds lets a later job take the bank while the earlier one waits for a
-  // decoder, even for a single cycle between its pass and its next round.
-  // A job whose next pulse is its deadline reserves nothing, because a round
-  // and a pass after it never fit in one sector period at full rate, and the
-  // bank would stand idle for a pass that is aborted anyway.
   logic [JOBS-1:0] next_round_last;
+
+  // Every engine goes to the waiting job with the nearest deadline as soon as
+  // it is free. Holding the bank for an earlier job whose round still runs
+  // would leave it idle for up to a round, and the bank has no such margin on
+  // a full-rate stream.
 
   always_comb begin
     for (int j = 0; j < JOBS; j++) begin
@@ -264,8 +261,6 @@ module kr_sched_jobs
                             ((job_q[j].rounds_max == 2'd0) ? 32'd3 : 32'(job_q[j].rounds_max)));
       dec_request[j] = (state_q[j] == JOB_WAIT_DEC);
       det_request[j] = (state_q[j] == JOB_WAIT_DET);
-      det_reserve[j] = (remain_q[j] > REMAIN_W'(1)) && ((state_q[j] == JOB_DEC) ||
-          ((state_q[j] == JOB_WAIT_DEC) && !next_round_last[j]));
     end
   end
 
@@ -274,7 +269,6 @@ module kr_sched_jobs
       .REMAIN_W(REMAIN_W)
   ) u_dec_grant (
       .request     (dec_request),
-      .reserve     ('0),
       .remain      (remain_q),
       .older       (older_q),
       .grant_valid (dec_pick_valid),
@@ -286,7 +280,6 @@ module kr_sched_jobs
       .REMAIN_W(REMAIN_W)
   ) u_det_grant (
       .request     (det_request),
-      .reserve     (det_reserve),
       .remain      (remain_q),
       .older       (older_q),
       .grant_valid (det_pick_valid),

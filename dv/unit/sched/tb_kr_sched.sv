@@ -678,6 +678,95 @@ module tb_kr_sched;
     end
   end
 
+  // Engine order from the stand-ins. A job waits for a decoder from the end
+  // of its reception, when it was framed, or of its pass, and for the global
+  // bank from a failed round that was not its last. A free engine must take a
+  // waiting job within a few cycles, and it must take the one with the nearest
+  // deadline pulse, the older of two with the same pulse.
+  localparam int GRANT_DELAY = 6;
+  int round_wait_since[TAGS];
+  int pass_wait_since[TAGS];
+  int admit_seq[TAGS];
+  int admit_count;
+  int decoder_idle_cycles[DECODERS];
+  int bank_idle_cycles;
+  int rx_open_tag[$];
+  int order_checks;
+
+  function automatic bit comes_first(input int tag, input int other);
+    return (deadline_pulse[tag] < deadline_pulse[other]) ||
+        ((deadline_pulse[tag] == deadline_pulse[other]) && (admit_seq[tag] < admit_seq[other]));
+  endfunction
+
+  task automatic check_pick(input string engine, input int tag, input int waits[TAGS]);
+    for (int u = 0; u < TAGS; u++) begin
+      if (u != tag && waits[u] >= 0 && waits[u] <= int'(cycle) - GRANT_DELAY && !comes_first(
+              tag, u
+          ))
+        fail($sformatf(
+             "%s went to tag %0d while tag %0d with an earlier deadline waited", engine, tag, u));
+    end
+    order_checks++;
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (round_wait_since[t]) round_wait_since[t] <= -1;
+      foreach (pass_wait_since[t]) pass_wait_since[t] <= -1;
+      foreach (decoder_idle_cycles[d]) decoder_idle_cycles[d] <= 0;
+      bank_idle_cycles <= 0;
+      rx_open_tag.delete();
+    end else begin
+      if (seq_rx_start) begin
+        admit_seq[seq_rx_cmd.tag] <= admit_count;
+        admit_count <= admit_count + 1;
+        rx_open_tag.push_back(seq_rx_cmd.tag);
+      end
+      if (ilv_sched_rx_done && rx_open_tag.size() != 0) begin
+        int tag;
+        tag = rx_open_tag.pop_front();
+        if (plan[tag].mark != MARK_NONE && !deadline_seen[tag]) round_wait_since[tag] <= cycle;
+      end
+      if (ilv_sched_gdet_done && !det_aborted) round_wait_since[det_tag] <= cycle;
+      for (int d = 0; d < DECODERS; d++) begin
+        int last_round;
+        last_round = (plan[dec_tag[d]].global_iters == 0) ? 3 : int'(plan[dec_tag[d]].global_iters);
+        if (ldpc_sched_done[d] && !ldpc_sched_converged[d] && rounds_run[dec_tag[d]] < last_round &&
+            !deadline_seen[dec_tag[d]])
+          pass_wait_since[dec_tag[d]] <= cycle;
+        if (sched_ldpc_start[d]) begin
+          int tag;
+          tag = slot_tag[sched_ilv_ldpc_slot[d]];
+          check_pick($sformatf("decoder %0d", d), tag, round_wait_since);
+          round_wait_since[tag] <= -1;
+        end
+        decoder_idle_cycles[d] <= (dec_phase[d] == D_IDLE) ? decoder_idle_cycles[d] + 1 : 0;
+      end
+      if (sched_ilv_gdet_start) begin
+        int tag;
+        tag = slot_tag[sched_ilv_gdet_slot];
+        check_pick("global bank", tag, pass_wait_since);
+        pass_wait_since[tag] <= -1;
+      end
+      bank_idle_cycles <= (det_left == 0 && !sched_ilv_gdet_start) ? bank_idle_cycles + 1 : 0;
+      for (int t = 0; t < TAGS; t++) begin
+        if (deadline_seen[t]) begin
+          round_wait_since[t] <= -1;
+          pass_wait_since[t]  <= -1;
+        end else begin
+          if (pass_wait_since[t] >= 0 && pass_wait_since[t] == int'(cycle) - 2 * GRANT_DELAY &&
+              bank_idle_cycles >= 2 * GRANT_DELAY)
+            fail($sformatf("global bank idle while tag %0d waits", t));
+          for (int d = 0; d < DECODERS; d++) begin
+            if (round_wait_since[t] >= 0 && round_wait_since[t] == int'(cycle) - 2 * GRANT_DELAY &&
+                decoder_idle_cycles[d] >= 2 * GRANT_DELAY)
+              fail($sformatf("decoder %0d idle while tag %0d waits", d, t));
+          end
+        end
+      end
+    end
+  end
+
   // Read starts and sector pulses
   int admitted;
   int refused;
@@ -911,6 +1000,8 @@ module tb_kr_sched;
     dec_aborts = 0;
     aborts_while_streaming = 0;
     hard_overlap = 0;
+    admit_count = 0;
+    order_checks = 0;
     foreach (dec_aborts_by[d]) dec_aborts_by[d] = 0;
     foreach (rounds_by_decoder[d]) rounds_by_decoder[d] = 0;
     foreach (exports_by_decoder[d]) exports_by_decoder[d] = 0;
@@ -958,9 +1049,13 @@ module tb_kr_sched;
     wait_all(0, 5);
     $display("%0d: output checks done", cycle);
 
-    // Reservation: A and B both fail their first two rounds
-    plan_sector(6, 3, 1763, 4600, ST_OK, 3);
-    plan_sector(7, 3, 1763, 4600, ST_DEADLINE, 1);
+    // Overload: A and B both fail their first two rounds, and a pass takes
+    // about a sector period. B's first pass goes while A decodes its second
+    // round, since the bank is never held for a job that does not wait for it.
+    // A's second pass then runs into A's deadline pulse and B's second pass
+    // into B's, so both end DEADLINE after two rounds.
+    plan_sector(6, 3, 1763, 4600, ST_DEADLINE, 2);
+    plan_sector(7, 3, 1763, 4600, ST_DEADLINE, 2);
     make_sector(6, 48'h0000_0000_0100);
     make_sector(7, 48'h0000_0000_0101);
     det_order.delete();
@@ -968,11 +1063,10 @@ module tb_kr_sched;
     sector(7, 1'b1);
     idle_pulses(6);
     wait_all(6, 7);
-    // A reserves the bank through its second round, so it passes twice before
-    // B, and B's second round is cut by its deadline
-    if (det_order.size() != 3 || det_order[0] != 6 || det_order[1] != 6 || det_order[2] != 7)
-      fail($sformatf("global bank order %p, expected A A B", det_order));
-    $display("%0d: reservation done, bank order %p", cycle, det_order);
+    if (det_order.size() != 4 || det_order[0] != 6 || det_order[1] != 7 || det_order[2] != 6 ||
+        det_order[3] != 7)
+      fail($sformatf("global bank order %p, expected A B A B", det_order));
+    $display("%0d: overload done, bank order %p", cycle, det_order);
 
     // Deadline: C's passes are too long, so its third pass is aborted while
     // D to G stream; H's first round outlasts its deadline; J fails all rounds
@@ -1007,10 +1101,10 @@ module tb_kr_sched;
     wait_all(0, 7);
     $display("%0d: admission done, %0d admitted, %0d refused", cycle, admitted, refused);
 
-    // Reservation at the last pulse: A's pass ends after its third pulse,
-    // so A's second round cannot be followed by a pass in time and A must not
-    // hold the bank from B, which waits for its pass. B then converges in its
-    // second round, and A ends DEADLINE while B's pass runs.
+    // A's first pass ends after its third pulse and B waits for the bank
+    // meanwhile. B's pass starts as soon as A's ends, while A decodes its
+    // second round, so A then waits for the bank until its deadline and B
+    // converges in its second round.
     plan_sector(8, 3, 1763, 7200, ST_DEADLINE, 2);
     plan_sector(9, 2, 1763, 4600, ST_OK, 2);
     plan_sector(10, 1, 521, 4600, ST_OK, 1);
@@ -1021,7 +1115,7 @@ module tb_kr_sched;
     wait_all(8, 10);
     if (det_order.size() != 2 || det_order[0] != 8 || det_order[1] != 9)
       fail($sformatf("global bank order %p, expected A B", det_order));
-    $display("%0d: reservation at the last pulse done, bank order %p", cycle, det_order);
+    $display("%0d: late pass done, bank order %p", cycle, det_order);
 
     two_decoder_test();
 
@@ -1034,6 +1128,7 @@ module tb_kr_sched;
            ));
     if (completions != admitted)
       fail($sformatf("%0d completions for %0d reads", completions, admitted));
+    if (order_checks < admitted) fail($sformatf("only %0d engine picks checked", order_checks));
     if (errors == 0) begin
       $display("PASS tb_kr_sched: %0d reads, %0d completions, %0d refused, %0d aborts, %0d cycles",
                admitted, completions, refused, det_aborts + dec_aborts, cycle);
