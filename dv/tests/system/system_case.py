@@ -70,7 +70,7 @@ CHANNEL_MHZ = 480
 # A sector pulse takes 2 edges, and with a full read gate 3 + READ_GATE edges
 # of each period
 PULSE_EDGES = 2
-FULL_RATE_GAP = model.FULL_RATE_CYCLES - 3 - read_case.READ_GATE
+FULL_RATE_GAP_EDGES = 3 + read_case.READ_GATE
 CPL_TIMEOUT = 60000
 
 # Written data bits inverted to make a sector that no round decodes, so that it
@@ -84,6 +84,15 @@ LATE_INDEX = 2
 
 # Deadline of the zone used for the overrun, in sector pulses
 SHORT_DEADLINE = 2
+
+# The smallest build (six cores in each detector bank, one circulant a cycle
+# in each decoder) needs about 29,000 cycles from a gate to the load of round
+# 3 with its engines free, so its reads have a sector pulse every 10,000
+# cycles, and the fourth pulse, the deadline, comes after round 3. The second
+# read is a sector that the model decodes only in round 3.
+SPACED_CYCLES = 10000
+SPACED_READS = 4
+SPACED_LATE_INDEX = 1
 
 # Reads at full rate at 30 dB with the deadline at two sector pulses. A read
 # that converges in its first round frees its slot before cycle 7,188 after
@@ -191,8 +200,8 @@ class SystemCase(model_compare.CompareCase):
             self.play()
             self.wait_ch(100)
 
-    def full_rate(self, ahead):
-        """One sector pulse every 4,736 cycles, once the first descriptors are in.
+    def full_rate(self, ahead, period=model.FULL_RATE_CYCLES):
+        """One sector pulse every period cycles (4,736 at full rate), once the first descriptors are in.
 
         Held descriptors are sent so that ahead of them stay queued, one more
         after each gate.
@@ -209,10 +218,10 @@ class SystemCase(model_compare.CompareCase):
             if self.held_descriptors:
                 self.op("push", 0, 1)
                 self.held_descriptors -= 1
-            self.wait_ch(FULL_RATE_GAP)
+            self.wait_ch(period - FULL_RATE_GAP_EDGES)
         for _ in range(TRAILING_PULSES):
             self.pulse()
-            self.wait_ch(model.FULL_RATE_CYCLES - PULSE_EDGES)
+            self.wait_ch(period - PULSE_EDGES)
 
     def write(self, case_dir):
         super().write(case_dir)
@@ -330,6 +339,19 @@ def case_deadline(case, args):
     case.finish()
 
 
+def case_small_spaced(case, args):
+    """A read that needs three global iterations on the smallest build, between easy ones."""
+    case.start(SPACED_READS)
+    for index in range(SPACED_READS):
+        if index == SPACED_LATE_INDEX:
+            draw = find_late_sector(case, args.snr_30, index)
+            case.queue_read(args.snr_30, rule="late", draw=draw)
+        else:
+            case.queue_read(SNR_EASY, rule="decode")
+    case.full_rate(ahead=SPACED_READS, period=SPACED_CYCLES)
+    case.finish()
+
+
 def case_full_rate_margin(case, args):
     """Easy reads at full rate whose zone has a deadline of two pulses."""
     case.start(MARGIN_READS)
@@ -432,6 +454,7 @@ CASES = {
     "sys_hard_sector": case_hard_sector,
     "sys_late_converge": case_late_converge,
     "sys_deadline": case_deadline,
+    "sys_small_spaced": case_small_spaced,
     "sys_asperity_data": case_asperity_data,
     "sys_sm1_lost": case_sm1_lost,
     "sys_asperity_sm1_long": case_asperity_sm1_long,
@@ -446,6 +469,8 @@ CASES = {
 # Checks
 FULL_RATE_CASES = ("sys_full_rate", "sys_full_rate_long", "sys_full_rate_margin", "sys_queue_full",
                    "sys_hard_sector", "sys_late_converge", "sys_deadline")
+# Runs like those, with their sector pulses spaced wider, in cycles
+SPACED_CASES = {"sys_small_spaced": SPACED_CYCLES}
 
 
 def check_rules(rows, spec):
@@ -555,22 +580,23 @@ def check_registers(timeline):
     return verdicts
 
 
-def full_rate_verdicts(rows, spec, timeline, compare_problems):
-    """The rules of a run at full rate, one verdict each: empty when the rule held."""
+def full_rate_verdicts(rows, spec, timeline, compare_problems, period=model.FULL_RATE_CYCLES):
+    """The rules of a run at full rate, or at a wider period, one verdict each: empty when the rule held."""
     reads = len(spec["sectors"])
     verdicts = {}
+    rate = "full rate" if period == model.FULL_RATE_CYCLES else f"a gate every {period} cycles"
     if timeline is None:
-        verdicts["full rate"] = "no timeline.txt, gate times unknown"
+        verdicts[rate] = "no timeline.txt, gate times unknown"
         verdicts["host keeps up"] = "no timeline.txt, completion ready share unknown"
     else:
         gates = timeline["gates"]
         spacing = sorted(set(np.diff(gates).tolist())) if len(gates) > 1 else []
         if len(gates) != reads:
-            verdicts["full rate"] = f"{len(gates)} read gates for {reads} reads"
-        elif spacing and spacing != [model.FULL_RATE_CYCLES]:
-            verdicts["full rate"] = f"gate spacing {spacing} cycles, not {model.FULL_RATE_CYCLES}"
+            verdicts[rate] = f"{len(gates)} read gates for {reads} reads"
+        elif spacing and spacing != [period]:
+            verdicts[rate] = f"gate spacing {spacing} cycles, not {period}"
         else:
-            verdicts["full rate"] = ""
+            verdicts[rate] = ""
         pct = timeline["ready_pct"]
         needed = 100.0 * (1 + model.USER_BEATS) * CHANNEL_MHZ / (model.FULL_RATE_CYCLES * HOST_MHZ)
         if pct is None:
@@ -663,9 +689,10 @@ def check(case_dir, jobs):
         problems.append(f"{len(rows)} of {len(spec['sectors'])} reads compared")
     problems += check_rules(rows, spec)
     timeline = read_timeline(case_dir)
-    if spec["name"] in FULL_RATE_CASES:
+    if spec["name"] in FULL_RATE_CASES or spec["name"] in SPACED_CASES:
         print_full_rate_table(rows, timeline)
-        verdicts = full_rate_verdicts(rows, spec, timeline, compare_problems)
+        verdicts = full_rate_verdicts(rows, spec, timeline, compare_problems,
+                                      SPACED_CASES.get(spec["name"], model.FULL_RATE_CYCLES))
     else:
         verdicts = check_registers(timeline)
     if spec["name"] == "sys_zero_seed_read":
