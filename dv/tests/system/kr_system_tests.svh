@@ -35,6 +35,29 @@ int system_timeline_fd;
 bit system_log_busy;
 int system_log_taken;
 
+// Busy cycles of each engine, from the first read gate to the last cycle
+// that any engine was busy, for the loads that the check step prints
+longint unsigned system_engine_busy[DECODERS+1];
+longint unsigned system_first_gate;
+longint unsigned system_last_busy;
+bit system_gate_seen;
+
+always @(posedge clk_ch) begin
+  logic [DECODERS:0] busy;
+  for (int d = 0; d < DECODERS; d++) busy[d] = dut.ldpc_sched_busy[d];
+  busy[DECODERS] = dut.u_sched.u_jobs.det_busy_q;
+  if (read_gate && !system_gate_seen) begin
+    system_gate_seen  = 1'b1;
+    system_first_gate = ch_cycle;
+  end
+  if (system_gate_seen) begin
+    for (int e = 0; e <= DECODERS; e++) begin
+      if (busy[e] === 1'b1) system_engine_busy[e]++;
+    end
+    if (busy != '0) system_last_busy = ch_cycle;
+  end
+end
+
 function automatic bit system_test_exists(input string name);
   return name.substr(0, 3) == "sys_";
 endfunction
@@ -237,6 +260,13 @@ task automatic run_system_test(input string name);
   end
   if (!done) $fatal(1, "ops.hex has no end operation");
 
+  if (system_gate_seen) begin
+    for (int e = 0; e <= DECODERS; e++) begin
+      system_timeline($sformatf("load %s %0d %0d",
+                                (e < DECODERS) ? $sformatf("decoder%0d", e) : "bank",
+                                system_engine_busy[e], system_last_busy - system_first_gate + 1));
+    end
+  end
   $fclose(write_events_fd);
   if (read_log_fd != 0) $fclose(read_log_fd);
   if (system_phase_fd != 0) $fclose(system_phase_fd);

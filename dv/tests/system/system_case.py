@@ -539,7 +539,7 @@ def read_timeline(case_dir):
     path = Path(case_dir) / "timeline.txt"
     if not path.exists():
         return None
-    timeline = {"ready_pct": None, "gates": [], "cpls": [], "regs": {}}
+    timeline = {"ready_pct": None, "gates": [], "cpls": [], "regs": {}, "loads": {}}
     for number, line in enumerate(path.read_text().splitlines(), 1):
         words = line.split()
         if not words:
@@ -552,6 +552,8 @@ def read_timeline(case_dir):
             timeline["cpls"].append({"cycle": int(words[1]), "beat": int(words[2], 16), "beats": int(words[3])})
         elif words[0] == "reg" and len(words) == 4:
             timeline["regs"][int(words[1], 16)] = (int(words[2], 16), int(words[3]))
+        elif words[0] == "load" and len(words) == 4:
+            timeline["loads"][words[1]] = (int(words[2]), int(words[3]))
         else:
             raise ValueError(f"{path}:{number}: cannot parse {line!r}")
     return timeline
@@ -653,6 +655,17 @@ def print_full_rate_table(rows, timeline):
               f"{row['model_global_iters']}/{sum(row['model_rounds']):<3} {miss}")
 
 
+def print_loads(timeline):
+    """Busy cycles of each decoder and of the global bank over the run, as the testbench counted them."""
+    loads = timeline["loads"] if timeline else {}
+    if not loads:
+        print("\nengine loads: not recorded")
+        return
+    print()
+    for name, (busy, window) in sorted(loads.items()):
+        print(f"load {name:<9} {busy:>8} busy cycles of {window:>8}  {100.0 * busy / max(window, 1):5.1f}%")
+
+
 def check_zero_seed(case_dir):
     """The block's write of the zero-seed LBA against the write model, and the seed it used."""
     problems = []
@@ -691,6 +704,7 @@ def check(case_dir, jobs):
     timeline = read_timeline(case_dir)
     if spec["name"] in FULL_RATE_CASES or spec["name"] in SPACED_CASES:
         print_full_rate_table(rows, timeline)
+        print_loads(timeline)
         verdicts = full_rate_verdicts(rows, spec, timeline, compare_problems,
                                       SPACED_CASES.get(spec["name"], model.FULL_RATE_CYCLES))
     else:
