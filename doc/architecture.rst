@@ -20,10 +20,15 @@ Write formatter            ``kr_wrf``    CRC, tag, scrambler, encoder, interleav
 Front-end conditioning     ``kr_fe``     Baseline, AGC, asperity detector, 8-way FIR         built
 Timing recovery            ``kr_tr``     Zero-phase start, Mueller-Muller loop, PI code      built, misses a target
 Sync-mark framer           ``kr_sync``   Dual mark search, framing delay line                built
-Detector bank (x2)         ``kr_det``    Max-log-MAP cores, inline and global instances      built
-Interleave buffer          ``kr_ilv``    Four slots, transposers, erasure injection          built
-LDPC decoder               ``kr_ldpc``   Layered normalized min-sum, extrinsic export        built
-Scheduler and output       ``kr_sched``  Jobs, deadlines, result buffers, CRC and tag        built
+Detector bank (x2)         ``kr_det``    Max-log-MAP cores, inline instance (``DET_CORES``,  built
+                                         16 lanes) and global instance (``GLOBAL_CORES``,
+                                         24 lanes)
+Interleave buffer          ``kr_ilv``    Four slots, transposers, erasure injection, one     built
+                                         load and export port per decoder
+LDPC decoder (x2)          ``kr_ldpc``   Layered normalized min-sum, extrinsic export, two   built
+                                         instances, each with its own memories and slot
+Scheduler and output       ``kr_sched``  Jobs, deadlines, grants of both decoders and the    built
+                                         global bank, result buffers, CRC and tag
 Adaptation and statistics  ``kr_adapt``  LMS of taps and target, capture and replay,         built
                                          error and LLR histograms
 =========================  ============  ==================================================  ==============
@@ -112,17 +117,17 @@ sector's own pulse keeps the time to the deadline the same for any sector
 spacing. For a REDECODE the replay starts one cycle after a sector pulse, and
 that pulse counts as the sector's own.
 
-The global detector bank is granted in deadline order among the sectors that
-are waiting for it and the sectors that will need it if their next or running
-decoder round fails, which are the sectors running or waiting for a round that
-is not their last. A later sector does not take a free bank while an earlier
-sector is in that state. Reserving the bank only during a running round is not
-enough: in the review case, the earlier sector's pass ends while the later
-sector's round still holds the decoder, so the earlier one waits for the
-decoder with the bank idle, and the later one takes the bank first. Without this, a later sector that asks
-first holds the bank for a whole pass and the earlier sector misses its
-deadline even with the engines otherwise free. The scheduling part of the
-reference model follows the same rule.
+The global detector bank has ``GLOBAL_CORES`` cores (24 by default, 6 to 24)
+and 24-lane streams, and there are two decoders, each with its own memories
+and on its own slot. One bank of ten cores and one decoder could not carry a
+full-rate stream at the 1% point, where nearly every sector needs its second
+and third global iteration. The scheduler grants each decoder and the bank to
+the waiting sector with the nearest deadline as soon as the engine is free,
+one sector to an engine, and never preempts a running round or pass. An
+earlier rule held the bank for an earlier sector while its round ran. With a
+pass of half a sector period it only left the bank idle, and at full rate it
+cost sectors their third iteration (see the scheduler specification, section
+Grants).
 
 A completion packet with data that is cut by a channel reset is closed by the
 host interface with a beat that has ``tuser`` set, so the host never joins

@@ -2,7 +2,7 @@ Iteration scheduler and output
 ==============================
 
 The scheduler ``kr_sched`` turns every admitted read into a job, runs the
-job's global iterations on the decoder and the global detector bank, and
+job's global iterations on the two decoders and the global detector bank, and
 reports its completion to the sequencer. It owns the four interleave-buffer
 slots and the six result buffers. A converged sector's hard decisions go into
 a result buffer, where they are descrambled and checked against the CRC and
@@ -22,7 +22,7 @@ Jobs
 
 A global iteration is one detector pass followed by one decoder round. The
 inline bank makes the first pass during reception, so a job starts by waiting
-for the decoder. A round that fails (and is not the last) exports the decoder
+for a decoder. A round that fails (and is not the last) exports the decoder
 extrinsic into the slot, and the next pass is a global-bank pass over that
 slot. The limits come from the profile's DECODE word: ``G`` global iterations
 (1 to 3, 0 means 3) and ``K`` local iterations per round (1 to 4, 0 means 4,
@@ -33,7 +33,7 @@ passed to the decoder as it stands). Round ``n`` is the last round when
 State        Meaning                                           Slot
 ===========  ================================================  =====
 RX           Reception open, the receiver owns the slot        held
-WAIT_DEC     Waiting for the decoder                           held
+WAIT_DEC     Waiting for a decoder                             held
 DEC          Decoder round running, not the last round         held
 WAIT_DET     Round failed and exported, waiting for the bank   held
 DET          Global-bank pass running                          held
@@ -45,6 +45,8 @@ CHECK        Hard decisions in a result buffer, check queued   free
 CPL          Status known, completion offered to sequencer     free
 ===========  ================================================  =====
 
+A round runs on either decoder, and a job's next round need not run on the
+decoder of its last one. The record keeps the decoder of its current round.
 The transitions are these:
 
 ==========================  ==================================  ============
@@ -77,51 +79,44 @@ one to its global count. An aborted round adds nothing.
 Grants
 ------
 
-The decoder and the global bank are each granted to one job at a time, and a
-running round or pass is never preempted by another job. Jobs are ordered by
-deadline: the job with fewer sector pulses left to its deadline comes first,
-and among equal counts the older job (earlier receive start) comes first.
+The two decoders and the global bank are engines, and each runs one job at a
+time. A running round or pass is never preempted by another job, and a job
+holds at most one engine at a time, because it waits for a decoder and for
+the bank in different states. Jobs are ordered by deadline: the job with
+fewer sector pulses left to its deadline comes first, and among equal counts
+the older job (earlier receive start) comes first.
 
-* The decoder is granted to the first job in WAIT_DEC when the decoder is idle
-  and has finished draining any aborted round.
-* The global bank is granted when no pass is running to the first job among
-  those that wait for it (WAIT_DET) and those that reserve it, and only if
-  that first job is waiting. A job reserves the bank while its round runs in
-  DEC and while it waits in WAIT_DEC for a round that is not its last, because
-  either round will need the bank if it fails. Jobs in LAST_LOAD and LAST
-  never need the bank again and do not reserve it, and neither does a job
-  whose next sector pulse is its deadline.
+* The decoders take the first job in WAIT_DEC. When a decoder is idle and has
+  finished draining any aborted round, the lowest idle decoder is granted that
+  job. At most one decoder grant is made in a cycle, so with both decoders
+  idle and two jobs waiting, decoder 0 takes the first job and decoder 1 the
+  second one a cycle later.
+* The global bank is granted to the first job in WAIT_DET as soon as no pass
+  is running.
 * No grant is made in a cycle in which ``sector_pulse`` is high, so a grant
   and a deadline abort never act on one job in the same cycle.
 
-For example, take sectors A and B (B the later) that both fail their first
-round. A's global pass ends while B's first round still holds the decoder, so
-A waits in WAIT_DEC and B's round ends with B in WAIT_DET and the bank idle.
-B does not get it, because A is earlier and reserves it, first while it waits
-for the decoder and then while its second round runs. If A fails again, A
-takes the bank first, and if A converges, B takes it.
+An engine is never held for a job that does not wait for it. An earlier
+version held the bank for an earlier job while that job's round ran, so that
+a later job could not take the bank just before the earlier one needed it.
+With one decoder and a pass of about a sector period that kept the earlier of
+two hard sectors whole. With the 24-core bank a pass takes about half a
+sector period, and holding the bank left it idle for up to a round while
+other jobs waited. In ``top/sys_full_rate`` that cost three of eight sectors
+their third iteration (DEADLINE where the model decodes), and without it all
+eight decode.
 
-Reserving the bank only for running rounds, as the block design states it,
-leaves a gap. Whenever the earlier job waits for the decoder between its pass
-and its next round (here for 136 cycles, and at least for the cycle in which
-the grant is made), the later job takes the bank. We therefore count a job
-that waits for a round other than its last as reserving.
+For example, take sectors A and B one sector period apart that both need
+three global iterations, at full rate on the default build (measured in
+``top/sys_hard_sector``: round 1,765 cycles, pass 2,489). A's second pass ends
+before B's first round does, so A's second round starts at once on decoder 0
+while B's first round runs on decoder 1. A's third pass and B's second pass
+then follow each other on the bank, and both sectors load their third round
+thousands of cycles before their deadline pulses.
 
-A job at its last pulse cannot use the bank in time at full rate, because a
-round and a pass after it (about 1,765 and 4,878 cycles) never fit in one
-sector period of 4,736 cycles. If it reserved the bank, a later job that
-could still be saved would wait for nothing. Before this exception, a sector
-of the 64-read case of ``make uc4`` lost its second iteration that way: the
-earlier job waited 1,413 cycles for the decoder and then converged, while
-the later job's pass was held back 2,337 cycles and its second round was
-aborted at its deadline. Reserving by pulses left keeps the rule exact at
-full rate. With sectors
-further apart the rule gives up some protection at the last pulse, when the
-engines are less busy.
-
-A decoder grant sets ``sched_ilv_ldpc_slot``, ``sched_ilv_ldpc_export`` and
-``sched_ldpc_local_iters`` in the cycle after the grant decision and pulses
-``sched_ldpc_start`` one cycle later. A bank grant sets the slot, target and
+A decoder grant sets that decoder's ``sched_ilv_ldpc_slot``,
+``sched_ilv_ldpc_export`` and ``sched_ldpc_local_iters`` in the cycle after the
+grant decision and pulses its ``sched_ldpc_start`` one cycle later. A bank grant sets the slot, target and
 LLR scale and pulses the starts in the cycle after the decision.
 
 Admission and slots
@@ -135,14 +130,19 @@ Owner         Held                                                 Job states
 FREE          From release to the next receive start               none
 RECEIVER      From ``seq_rx_start`` to ``ilv_sched_rx_done``       RX
 HELD          Between engines                                      WAIT_DEC, WAIT_DET
-DECODER       From the decoder grant to the end of the round,      DEC, LAST_LOAD
+DECODER       From a decoder grant to the end of the round,        DEC, LAST_LOAD
               or to the end of the load for a last round
 PASS          From the bank grant to ``ilv_sched_gdet_done``       DET
               or the abort
 ============  ===================================================  =========================
 
-The table is updated by the same events that move the job records, and a
-slot is released at the points given under Jobs. Admission reads the table.
+The table is written from the same events that move the job records. Each
+record computes its next state and, when its slot changes owner, names the
+new owner, and each slot takes the owner from the one record whose slot it
+is (a one-hot select, not a slot index computed inside the record loop). A
+slot is released at the points given under Jobs. Admission reads the table,
+and the checker compares it with the owners that the records give in every
+cycle.
 
 ``sched_seq_admit`` is high when a slot is free, a job record is free, and
 the free result buffers outnumber the reads in flight. A read is in flight
@@ -183,7 +183,7 @@ one cycle after the port samples it. At that pulse:
 State                       Action
 ==========================  =========================================================
 WAIT_DEC, WAIT_DET          Slot freed, DEADLINE
-DEC, LAST_LOAD              ``sched_ldpc_abort``, slot freed, DEADLINE
+DEC, LAST_LOAD              ``sched_ldpc_abort`` of its decoder, slot freed, DEADLINE
 DET                         ``sched_ilv_gdet_abort``, slot freed, DEADLINE
 RX                          Marked expired, completes DEADLINE at its receive end
 LAST, HARD, CHECK, CPL      Nothing, the job no longer holds a slot
@@ -197,10 +197,11 @@ whose round ends with ``ldpc_sched_done`` in the pulse cycle is not aborted
 (the decoder is already idle) but still gets DEADLINE if it held its slot.
 The same holds for a pass that ends in the pulse cycle.
 
-The decoder drains an aborted round within ``T_L + 9`` cycles. The scheduler
-waits for ``ldpc_sched_busy`` to fall (at least two cycles after the abort)
-before it grants the decoder again, and holds ``sched_ilv_ldpc_slot`` until
-then.
+A decoder drains an aborted round within ``T_L + 9`` cycles. The scheduler
+waits for that decoder's ``ldpc_sched_busy`` to fall (at least two cycles
+after the abort) before it grants it again, and holds its
+``sched_ilv_ldpc_slot`` until then. An abort on one decoder does not touch the
+other.
 
 The global bank has no flush. An aborted pass is finished by the interleave
 buffer, which stops touching the slot in the cycle after
@@ -215,14 +216,18 @@ Result buffers and output checks
 There are six result buffers of 86 words of 384 bits. Word ``w`` holds
 payload bits ``384w`` to ``384w + 383`` (circulants ``2w`` and ``2w + 1``),
 and the bits of circulant 171 are written as zeros. Each buffer is its own
-``kr_ram_1rw``, so the hard-decision writer, the checker and the output reader
-never meet on a port.
+``kr_ram_1rw``, so the hard-decision writers, the checker and the output
+reader never meet on a port.
 
-A buffer is bound to a job at the job's first hard-decision beat, the lowest
-free buffer being taken. The admission rule guarantees that one is free, so
-``sched_ldpc_hd_ready`` is always high. At ``DEC_CPC = 1`` an even circulant
-is held until its odd neighbour arrives, and circulant 170 is written with
-zeros in the upper half.
+Each decoder has its own hard-decision writer, and both can write in the same
+cycle, each into its own buffer. A buffer is bound to a job at the job's first
+hard-decision beat: decoder 0 takes the lowest free buffer and decoder 1 the
+highest. The admission rule keeps a free buffer for every read in flight, and
+a decoder that binds holds a read in flight, so two bindings in one cycle
+find at least two free buffers and never meet. ``sched_ldpc_hd_ready`` of
+both decoders is therefore always high, and no beat is lost. At
+``DEC_CPC = 1`` an even circulant is held until its odd neighbour arrives, and
+circulant 170 is written with zeros in the upper half.
 
 When the round's done arrives, the buffer goes to the checker, one buffer at a
 time, lowest index first. The checker reads the payload in 257 pieces of 128
@@ -279,28 +284,31 @@ Interleave buffer
 ~~~~~~~~~~~~~~~~~
 
 The contract is the one of the interleave buffer specification (section
-Scheduler contract), with one addition. ``sched_ilv_ldpc_export`` is high
-while the running round may write extrinsic into ``sched_ilv_ldpc_slot`` and
-low for a last round, whose slot has already been given away when its
-extrinsic would come. The buffer writes an export beat only while it is high.
-It is set with ``sched_ilv_ldpc_slot`` and held until the next grant.
+Scheduler contract), with one addition. ``sched_ilv_ldpc_export[d]`` is high
+while the round running on decoder ``d`` may write extrinsic into
+``sched_ilv_ldpc_slot[d]`` and low for a last round, whose slot has already
+been given away when its extrinsic would come. The buffer writes an export
+beat only while it is high. It is set with ``sched_ilv_ldpc_slot[d]`` and held
+until that decoder's next grant. The two decoders are never given one slot at
+the same time, and neither is given the slot of a running pass.
 
-``sched_ilv_gdet_start`` and ``sched_gdet_start`` pulse together, and
-``sched_gdet_target`` and ``sched_gdet_llr_scale`` hold the job's values from
-then until ``ilv_sched_gdet_done``. The bank samples them with the pass's
+From ``sched_ilv_gdet_start`` until ``ilv_sched_gdet_done``,
+``sched_gdet_target`` and ``sched_gdet_llr_scale`` hold the job's values. The bank samples them with the pass's
 first beat, which the interleave buffer marks with ``ilv_gdet_start``.
 
 Decoder
 ~~~~~~~
 
-The round protocol is the one of the decoder specification (section Round).
-The scheduler starts a round only while its own view of the decoder is idle,
-and watches ``ldpc_ilv_load_req`` to see the end of the load.
+The round protocol is the one of the decoder specification (section Round),
+once for each of the two instances. The scheduler starts a round on a decoder
+only while its own view of that decoder is idle, and watches its
+``ldpc_ilv_load_req`` to see the end of the load.
 
 Ports
 -----
 
-Ports that the unit boundary did not have before are marked new.
+Every decoder port has a leading dimension of ``DECODERS`` (2), one entry for
+each decoder, given below as ``2 x``.
 
 ==========================  ===  ==================  ==============================================
 Port                        Dir  Width               Description
@@ -321,8 +329,8 @@ Port                        Dir  Width               Description
 ``sched_seq_data``          out  128                 Data beat
 ``sched_seq_data_last``     out  1                   Beat 256
 ``seq_sched_epoch``         in   2                   Unused
-``fe_eq_valid``             in   1                   New. Front-end word valid
-``fe_eq_erasure``           in   8                   New. Erasure flags of the word
+``fe_eq_valid``             in   1                   Front-end word valid
+``fe_eq_erasure``           in   8                   Erasure flags of the word
 ``sync_sched_done``         in   1                   Framing of the oldest undecided reception
 ``sync_sched_mark``         in   ``mark_e``          Mark used
 ``ilv_sched_rx_done``       in   1                   Oldest open reception has ended
@@ -330,73 +338,86 @@ Port                        Dir  Width               Description
 ``sched_ilv_rx_slot``       out  2                   Its slot
 ``sched_ilv_gdet_start``    out  1                   Global pass starts
 ``sched_ilv_gdet_slot``     out  2                   Its slot
-``sched_ilv_gdet_abort``    out  1                   New. Running pass gives up its slot
+``sched_ilv_gdet_abort``    out  1                   Running pass gives up its slot
 ``ilv_sched_gdet_done``     in   1                   Global pass has ended
-``sched_ilv_ldpc_slot``     out  2                   Slot of the decoder's round
-``sched_ilv_ldpc_export``   out  1                   New. The round may export into its slot
-``sched_gdet_start``        out  1                   Pulse with ``sched_ilv_gdet_start``
+``sched_ilv_ldpc_slot``     out  2 x 2               Slot of each decoder's round
+``sched_ilv_ldpc_export``   out  2 x 1               The round may export into its slot
 ``sched_gdet_target``       out  5 x 8               Target of the pass
 ``sched_gdet_llr_scale``    out  8                   LLR scale of the pass
-``sched_ldpc_start``        out  1                   Round starts
-``sched_ldpc_local_iters``  out  3                   Iteration limit of the round
-``sched_ldpc_abort``        out  1                   Round aborted
-``ldpc_sched_busy``         in   1                   Decoder busy
-``ldpc_ilv_load_req``       in   1                   New. Decoder load window
-``ldpc_sched_done``         in   1                   Round ended
-``ldpc_sched_converged``    in   1                   Round converged
-``ldpc_sched_iters``        in   3                   Iterations of the round
-``ldpc_sched_hd_valid``     in   1                   Hard-decision beat valid
-``ldpc_sched_hd_circ``      in   8                   Beat index
-``ldpc_sched_hd``           in   DEC_CPC x 192       Hard decisions
-``sched_ldpc_hd_ready``     out  1                   Always high out of reset
+``sched_ldpc_start``        out  2 x 1               Round starts
+``sched_ldpc_local_iters``  out  2 x 3               Iteration limit of the round
+``sched_ldpc_abort``        out  2 x 1               Round aborted
+``ldpc_sched_busy``         in   2 x 1               Decoder busy
+``ldpc_ilv_load_req``       in   2 x 1               Decoder load window
+``ldpc_sched_done``         in   2 x 1               Round ended
+``ldpc_sched_converged``    in   2 x 1               Round converged
+``ldpc_sched_iters``        in   2 x 3               Iterations of the round
+``ldpc_sched_hd_valid``     in   2 x 1               Hard-decision beat valid
+``ldpc_sched_hd_circ``      in   2 x 8               Beat index
+``ldpc_sched_hd``           in   2 x DEC_CPC x 192   Hard decisions
+``sched_ldpc_hd_ready``     out  2 x 1               Always high out of reset
 ==========================  ===  ==================  ==============================================
 
 Budget
 ------
 
-The figures below were read from the checker's trace (``+sched_trace``) at
-10 cores and two circulants per cycle, for the late sector of
-``top/sys_late_converge`` (a sector that fails its first two rounds, with idle
-engines) and for the 64 reads of the ``make uc4`` case at 18.7 dB. Cycles
-count from the job's receive start, which follows its sector pulse by 4
-cycles. The architecture's budget is given beside them.
+The figures below were read from the checker's trace (``+sched_trace``) in
+``top/sys_hard_sector`` on the default build (24 global cores, two circulants
+per cycle), for its hard sector, which fails every round and finds its
+engines free. Cycles count from the job's receive start, which follows its
+sector pulse by 3 cycles. The architecture's budget (about 13,300 cycles from
+the gate to the load of round 3) is given where it has a figure.
 
 =====================================================  ==========  ============
 Step (one hard sector, engines free, full rate)        Measured    Budget
 =====================================================  ==========  ============
-Reception ends                                         5,282       5,425
-Round 1 fails (1,765 cycles)                           7,049       7,188
-Pass 2 ends (4,878 cycles)                             11,929      11,788
-Round 2 fails                                          13,697      13,551
-Pass 3 ends                                            18,577      18,151
-Load of round 3 ends, slot free                        18,682      18,249
-Deadline pulse (fourth after its own)                  18,940      18,940
+Reception ends                                         5,249
+Round 1 fails (1,767 cycles)                           7,017
+Pass 2 ends (2,490 cycles)                             9,508
+Round 2 fails                                          11,276
+Pass 3 ends                                            13,766
+Load of round 3 ends, slot free                        13,870      13,300
+Round 3 ends                                           15,534
+Deadline pulse (fourth after its own)                  18,942      18,944
 =====================================================  ==========  ============
 
-A hard sector with idle engines gets its three global iterations at full
-rate with 258 cycles to spare, and its deadline catches it in round 3, which
-it keeps. A pass takes 4,878 cycles against the budget's 4,600: the bank
-takes its input in 4,107 cycles, returns its last LLR 574 cycles later, and
-the interleave buffer drains the last group in 197. Receptions end 5,281 to
-5,418 cycles after their start, and a failed round matches the budget. The
-glue between the engines is 2 or 3 cycles per hand-over. With two cycles per
-transposer word, as first built, a pass took 5,268 cycles and the third pass
-ended 612 cycles after the deadline pulse.
+A hard sector with free engines loads its third round 5,072 cycles before its
+deadline pulse. A pass takes 2,490 cycles against the architecture's 2,150,
+which is where most of the 570 cycles over the budget come from. The glue
+between the engines is 1 to 3 cycles per hand-over.
 
-With the budget's figures, the reservation costs the later sector the bank's
-idle time while the earlier sector waits for its round and runs it, at most one failed round
-(1,763 cycles) plus the wait for the decoder. Take A and B one sector apart,
-both hard (the bring-up testbench runs this case). A's first pass ends at
-11,788 and B's first round at 11,924, from when A's second round runs to
-13,687. A fails again, takes the bank until 18,287 and ends its third load at
-18,385, before its deadline pulse at 18,936 after its gate. B's first pass runs
-from 18,287 to 22,887, and its deadline pulse at 23,672 stops its second round,
-so B completes DEADLINE after one global iteration. Without the rule B takes
-the bank at 11,924, A's third pass starts at 16,524 and is stopped by A's
-deadline, and B's third pass cannot start before that pass ends at 21,124, so
-both sectors miss. Two hard sectors in a row therefore cost the second one
-its later iterations, as the architecture's budget expects, and the rule keeps
-the first one whole.
+On the smallest build (``DET_CORES`` 6, ``GLOBAL_CORES`` 6, ``DEC_CPC`` 1) the
+same chain is too long for full rate, so its test ``top/sys_small_spaced``
+spaces the sector pulses by 10,000 cycles. Its sector that converges only in
+round 3 completes 34,321 cycles after its gate, before its deadline pulse at
+40,000 cycles after its own pulse.
+
+Engine loads
+------------
+
+The system tests count the busy cycles of each engine from the first read
+gate to the last cycle in which any engine was busy, and print each load (busy
+cycles over that window) with their table. A decoder is busy while its
+``ldpc_sched_busy`` is high, and the bank from its grant to
+``ilv_sched_gdet_done``. Because the lowest idle decoder takes the next job,
+decoder 0 carries more rounds than decoder 1, and the sum of the two is the
+figure to compare with one decoder's capacity.
+
+==========================================  ==========  ==========  ===========
+Run (default build, 17.76 dB, full rate)    Decoder 0   Decoder 1   Global bank
+==========================================  ==========  ==========  ===========
+``top/sys_full_rate``, 8 reads              52.2%       24.4%       76.1%
+``make uc4 UC4_SNR=17.76``, 64 reads        61.1%       32.1%       93.1%
+==========================================  ==========  ==========  ===========
+
+The architecture allows each engine at most 85% on the 64-read stream. The
+decoders meet it with room (93.2% of one decoder's cycles between the two),
+and the bank misses it. Its pass takes 2,490 cycles instead of about 2,150,
+and the block needs a third global iteration on some sectors that the model
+decodes in two, so the waits grow through the stream. In that run no read was
+refused with OVERFLOW and completions came out in order, but reads 56, 58, 60
+and 62 ended DEADLINE after two iterations where the model decodes them in
+three.
 
 Assertions
 ----------
@@ -406,14 +427,18 @@ The checker bound to ``kr_sched`` asserts:
 * the slot table equals the owner that the job records give, and a slot is
   held by at most one record;
 * a receive start takes a free record and a slot that the table has free;
-* a round starts, and a load reads, only on a slot the table gives the
-  decoder, and a running pass only on a slot it gives the pass;
+* a round starts, and a load reads, only on a slot that the table gives a
+  decoder and that the decoder's own job holds, and a running pass only on a
+  slot that the table gives the pass;
+* the two decoders never run the same job, never work on one slot, and a
+  decoder on its slot never shares it with a running pass;
 * a receive start happens only while the free result buffers outnumber the
   reads in flight, and the reads in flight never outnumber the free buffers;
 * a result buffer is bound to at most one job, a bound buffer is never free,
   and a buffer between fill and check names a job that names it back;
-* the hard-decision writer, the checker and the output reader each work only
-  on a buffer in their own state and never two of them on the same buffer;
+* the two hard-decision writers, the checker and the output reader each work
+  only on a buffer in their own state and never two of them on the same
+  buffer, and two bindings in one cycle take two buffers;
 * data is asked only of a buffer that holds an OK sector;
 * the engines are started only when idle, and a last round never exports;
 * every record that leaves its last state does so through exactly one
@@ -425,25 +450,53 @@ clocked expressions (the ``f_`` assertions) for a proof. With the plusarg
 and job state change, and at every sector pulse the jobs with their state,
 pulses left and slot, the slot table and the result buffers.
 
-Bring-up test
--------------
+Unit test
+---------
 
-The unit test ``sched`` (testbench ``tb_kr_sched``) drives the scheduler with
-stand-ins for the sequencer, the receive path, the decoder and the global
-bank. Its decoder converges in a programmed round and sends the scrambled
-payload as hard decisions, and its bank runs passes of programmed length to
-their end. It checks every completion (status, iteration counts, mark,
-erasures) and every data beat against the payload, and it covers:
+The unit tests ``sched``, ``sched_s2`` and ``sched_spacing`` (testbench
+``tb_kr_sched``) drive the scheduler with stand-ins for the sequencer, the
+receive path, the two decoders and the global bank. Each decoder stand-in
+converges in a programmed round and sends the scrambled payload as hard
+decisions, and the bank runs passes of programmed length to their end. The
+testbench checks every completion (status, iteration counts, mark, erasures)
+and every data beat against the payload. From the stand-ins' own events it
+also knows which jobs wait for a decoder or for the bank, and it checks that
+every engine goes to the waiting job with the nearest deadline pulse (the
+older on a tie) and that no engine stays idle while a job waits for it. It
+covers:
 
 * good sectors, a corrupted CRC, a wrong tag, a lost sector and a sector
   framed on SM2 with many erasures, at full rate;
-* the reservation case above, expecting the bank order A, A, B;
+* two hard sectors with passes of about a sector period, expecting the bank
+  order A, B, A, B and both sectors to end DEADLINE;
 * a deadline abort of a global pass while the next sectors stream, a
   deadline abort of a decoder round, and a sector that fails all three
   rounds, with the slot checked free two cycles after its last load;
 * admission with completions held, expecting the seventh read to be refused
   when six result buffers are bound;
 * a job whose pass ends after its third pulse, expecting a later job that
-  waits for the bank to get it at once (bank order A, B).
+  waits for the bank to get it at once (bank order A, B);
+* two long rounds on the two decoders at once, while a later job with a
+  nearer deadline overtakes an earlier one in the wait for a decoder and
+  starts only when a round has ended;
+* hard decisions of both decoders in the same cycles, with two buffers bound
+  in one cycle;
+* a deadline abort on each decoder, and exports on each decoder.
 
-It runs at ``DEC_CPC = 2`` only.
+It runs at ``DEC_CPC = 2`` only. The ``DEC_CPC = 1`` writer runs in the top
+level tests of the ``small`` parameters and in ``top/sys_small_spaced``.
+
+Synthesis
+---------
+
+The unit has its own file list and constraints (``syn/kr_sched.f``,
+``syn/kr_sched.sdc``: ``clk_ch`` at 2,046 ps, 40% of the cycle outside every
+port). Synthesized alone at the slow corner with
+
+.. code-block:: text
+
+   make synth TOP=kr_sched RTL_LIST=syn/kr_sched.f SYN_SDC=syn/kr_sched.sdc BUILD=build/syn_sched
+
+it meets ``clk_ch`` with a worst setup slack of 241.6 ps and no timing
+exception. The worst path runs from a job's pulses-left count through the
+deadline-order pick and the record's next state into the slot table.
