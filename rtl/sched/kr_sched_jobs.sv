@@ -250,17 +250,54 @@ module kr_sched_jobs
 
   logic [JOBS-1:0] next_round_last;
 
+  // Pass timing in the sector period. The last period between two pulses
+  // predicts the next one, and the last pass that ran to its end gives the
+  // pass length. A pass that starts later in a job's last period than that
+  // length and a last-round load before the pulse would only be aborted at
+  // the deadline, and the bank would finish it on padding all the same.
+  localparam int unsigned PERIOD_W = 16;
+  localparam logic [PERIOD_W:0] LAST_LOAD_MARGIN = 256;
+
+  logic [PERIOD_W-1:0] since_pulse_q;
+  logic [PERIOD_W-1:0] period_q;
+  logic [1:0] pulses_seen_q;
+  logic [PERIOD_W-1:0] pass_count_q;
+  logic [PERIOD_W-1:0] pass_cycles_q;
+  logic pass_late_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_pulse_q <= '0;
+      period_q      <= '0;
+      pulses_seen_q <= '0;
+      pass_late_q   <= 1'b0;
+    end else begin
+      if (sector_pulse) begin
+        since_pulse_q <= '0;
+        period_q      <= (since_pulse_q == '1) ? '1 : since_pulse_q + PERIOD_W'(1);
+        if (pulses_seen_q != 2'd2) begin
+          pulses_seen_q <= pulses_seen_q + 2'd1;
+        end
+      end else if (since_pulse_q != '1) begin
+        since_pulse_q <= since_pulse_q + PERIOD_W'(1);
+      end
+      pass_late_q <= (pulses_seen_q == 2'd2) && (pass_cycles_q != '0) &&
+          ({1'b0, since_pulse_q} + {1'b0, pass_cycles_q} + LAST_LOAD_MARGIN > {1'b0, period_q});
+    end
+  end
+
   // Every engine goes to the waiting job with the nearest deadline as soon as
   // it is free. Holding the bank for an earlier job whose round still runs
   // would leave it idle for up to a round, and the bank has no such margin on
-  // a full-rate stream.
-
+  // a full-rate stream. A job whose pass can no longer end in time does not
+  // ask for the bank and meets its deadline waiting.
   always_comb begin
     for (int j = 0; j < JOBS; j++) begin
       next_round_last[j] = (32'(job_q[j].rounds) + 1 >=
                             ((job_q[j].rounds_max == 2'd0) ? 32'd3 : 32'(job_q[j].rounds_max)));
       dec_request[j] = (state_q[j] == JOB_WAIT_DEC);
-      det_request[j] = (state_q[j] == JOB_WAIT_DET);
+      det_request[j] = (state_q[j] == JOB_WAIT_DET) &&
+          !((remain_q[j] == REMAIN_W'(1)) && pass_late_q);
     end
   end
 
@@ -455,6 +492,23 @@ module kr_sched_jobs
       end else if (det_abort) begin
         det_live_q           <= 1'b0;
         sched_ilv_gdet_abort <= 1'b1;
+      end
+    end
+  end
+
+  // Length of the last pass that ran to its end, from grant to done
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_count_q  <= '0;
+      pass_cycles_q <= '0;
+    end else begin
+      if (det_grant) begin
+        pass_count_q <= PERIOD_W'(1);
+      end else if (det_busy_q && (pass_count_q != '1)) begin
+        pass_count_q <= pass_count_q + PERIOD_W'(1);
+      end
+      if (det_done && det_live_q) begin
+        pass_cycles_q <= pass_count_q;
       end
     end
   end

@@ -147,6 +147,7 @@ module tb_kr_sched;
     int          converge_iters;
     int          round_cycles;
     int          pass_cycles;
+    int          second_pass_cycles;
     mark_e       mark;
     int          erasure_percent;
     logic [2:0]  deadline_pulses;
@@ -313,7 +314,10 @@ module tb_kr_sched;
     if (sched_ilv_gdet_start) begin
       if (det_left != 0) fail("global pass started while one runs");
       det_tag <= slot_tag[sched_ilv_gdet_slot];
-      det_left <= plan[slot_tag[sched_ilv_gdet_slot]].pass_cycles;
+      det_left <= (det_start_cycle[slot_tag[sched_ilv_gdet_slot]].size() == 1 &&
+                   plan[slot_tag[sched_ilv_gdet_slot]].second_pass_cycles != 0) ?
+          plan[slot_tag[sched_ilv_gdet_slot]].second_pass_cycles :
+          plan[slot_tag[sched_ilv_gdet_slot]].pass_cycles;
       det_aborted <= 1'b0;
       det_order.push_back(slot_tag[sched_ilv_gdet_slot]);
       det_start_cycle[slot_tag[sched_ilv_gdet_slot]].push_back(cycle);
@@ -682,8 +686,14 @@ module tb_kr_sched;
   // of its reception, when it was framed, or of its pass, and for the global
   // bank from a failed round that was not its last. A free engine must take a
   // waiting job within a few cycles, and it must take the one with the nearest
-  // deadline pulse, the older of two with the same pulse.
+  // deadline pulse, the older of two with the same pulse. A job in its last
+  // period does not wait for the bank once the cycles left to the next pulse,
+  // predicted from the last period, are fewer than the last whole pass and a
+  // last load of 256 cycles. Within a few cycles of that point either outcome
+  // is taken.
   localparam int GRANT_DELAY = 6;
+  localparam int LATE_MARGIN = 256;
+  localparam int LATE_GUARD = 16;
   int round_wait_since[TAGS];
   int pass_wait_since[TAGS];
   int admit_seq[TAGS];
@@ -692,17 +702,37 @@ module tb_kr_sched;
   int bank_idle_cycles;
   int rx_open_tag[$];
   int order_checks;
+  int pulse_cycles[$];
+  int pass_start_seen;
+  int whole_pass_cycles;
+
+  // -1 when the job can still use the bank, 1 when its pass is too late, 0
+  // near the point between
+  function automatic int pass_too_late(input int tag);
+    int left;
+    if (deadline_pulse[tag] != pulse_count + 1 || pulse_cycles.size() < 2 || whole_pass_cycles == 0)
+      return -1;
+    left = (pulse_cycles[$] - pulse_cycles[$-1]) - (int'(cycle) - pulse_cycles[$]);
+    if (whole_pass_cycles + LATE_MARGIN > left + LATE_GUARD) return 1;
+    if (whole_pass_cycles + LATE_MARGIN < left - LATE_GUARD) return -1;
+    return 0;
+  endfunction
 
   function automatic bit comes_first(input int tag, input int other);
     return (deadline_pulse[tag] < deadline_pulse[other]) ||
         ((deadline_pulse[tag] == deadline_pulse[other]) && (admit_seq[tag] < admit_seq[other]));
   endfunction
 
-  task automatic check_pick(input string engine, input int tag, input int waits[TAGS]);
+  task automatic check_pick(input string engine, input int tag, input int waits[TAGS],
+                            input bit bank);
+    if (bank && pass_too_late(tag) == 1)
+      fail($sformatf("global bank went to tag %0d too late in its last period", tag));
     for (int u = 0; u < TAGS; u++) begin
       if (u != tag && waits[u] >= 0 && waits[u] <= int'(cycle) - GRANT_DELAY && !comes_first(
               tag, u
-          ))
+          ) && !(bank && pass_too_late(
+              u
+          ) >= 0))
         fail($sformatf(
              "%s went to tag %0d while tag %0d with an earlier deadline waited", engine, tag, u));
     end
@@ -716,7 +746,12 @@ module tb_kr_sched;
       foreach (decoder_idle_cycles[d]) decoder_idle_cycles[d] <= 0;
       bank_idle_cycles <= 0;
       rx_open_tag.delete();
+      pulse_cycles.delete();
+      whole_pass_cycles <= 0;
     end else begin
+      if (ilv_sched_gdet_done && !det_aborted)
+        whole_pass_cycles <= int'(cycle) - pass_start_seen + 1;
+      if (pulse_seen) pulse_cycles.push_back(cycle);
       if (seq_rx_start) begin
         admit_seq[seq_rx_cmd.tag] <= admit_count;
         admit_count <= admit_count + 1;
@@ -737,7 +772,7 @@ module tb_kr_sched;
         if (sched_ldpc_start[d]) begin
           int tag;
           tag = slot_tag[sched_ilv_ldpc_slot[d]];
-          check_pick($sformatf("decoder %0d", d), tag, round_wait_since);
+          check_pick($sformatf("decoder %0d", d), tag, round_wait_since, 1'b0);
           round_wait_since[tag] <= -1;
         end
         decoder_idle_cycles[d] <= (dec_phase[d] == D_IDLE) ? decoder_idle_cycles[d] + 1 : 0;
@@ -745,8 +780,9 @@ module tb_kr_sched;
       if (sched_ilv_gdet_start) begin
         int tag;
         tag = slot_tag[sched_ilv_gdet_slot];
-        check_pick("global bank", tag, pass_wait_since);
+        check_pick("global bank", tag, pass_wait_since, 1'b1);
         pass_wait_since[tag] <= -1;
+        pass_start_seen <= cycle;
       end
       bank_idle_cycles <= (det_left == 0 && !sched_ilv_gdet_start) ? bank_idle_cycles + 1 : 0;
       for (int t = 0; t < TAGS; t++) begin
@@ -755,7 +791,9 @@ module tb_kr_sched;
           pass_wait_since[t]  <= -1;
         end else begin
           if (pass_wait_since[t] >= 0 && pass_wait_since[t] == int'(cycle) - 2 * GRANT_DELAY &&
-              bank_idle_cycles >= 2 * GRANT_DELAY)
+              bank_idle_cycles >= 2 * GRANT_DELAY && pass_too_late(
+                  t
+              ) < 0)
             fail($sformatf("global bank idle while tag %0d waits", t));
           for (int d = 0; d < DECODERS; d++) begin
             if (round_wait_since[t] >= 0 && round_wait_since[t] == int'(cycle) - 2 * GRANT_DELAY &&
@@ -820,8 +858,10 @@ module tb_kr_sched;
     plan_sector(0, 3, 1763, 4600, ST_OK, 3);
     for (int t = 1; t <= 3; t++) plan_sector(t, 1, 521, 4600, ST_OK, 1);
 
-    // Passes too long, so the third pass runs past the deadline pulse
-    plan_sector(4, 0, 1763, 7000, ST_DEADLINE, 2);
+    // The second pass is longer than the first, so it starts before the
+    // last period and runs past the deadline pulse
+    plan_sector(4, 0, 1763, 4600, ST_DEADLINE, 2);
+    plan[4].second_pass_cycles = 7000;
     plan[4].expect_abort = ABORT_PASS;
     plan[4].deadline_pulses = 3'd0;
     for (int t = 5; t <= 6; t++) plan_sector(t, 1, 521, 4600, ST_OK, 1);
@@ -1052,10 +1092,11 @@ module tb_kr_sched;
     // Overload: A and B both fail their first two rounds, and a pass takes
     // about a sector period. B's first pass goes while A decodes its second
     // round, since the bank is never held for a job that does not wait for it.
-    // A's second pass then runs into A's deadline pulse and B's second pass
-    // into B's, so both end DEADLINE after two rounds.
+    // When that pass ends, A is in its last period and its pass could not end
+    // in time, so A does not take the bank and ends DEADLINE after two rounds,
+    // while B gets its second pass and converges in its third round.
     plan_sector(6, 3, 1763, 4600, ST_DEADLINE, 2);
-    plan_sector(7, 3, 1763, 4600, ST_DEADLINE, 2);
+    plan_sector(7, 3, 1763, 4600, ST_OK, 3);
     make_sector(6, 48'h0000_0000_0100);
     make_sector(7, 48'h0000_0000_0101);
     det_order.delete();
@@ -1063,14 +1104,15 @@ module tb_kr_sched;
     sector(7, 1'b1);
     idle_pulses(6);
     wait_all(6, 7);
-    if (det_order.size() != 4 || det_order[0] != 6 || det_order[1] != 7 || det_order[2] != 6 ||
-        det_order[3] != 7)
-      fail($sformatf("global bank order %p, expected A B A B", det_order));
+    if (det_order.size() != 3 || det_order[0] != 6 || det_order[1] != 7 || det_order[2] != 7)
+      fail($sformatf("global bank order %p, expected A B B", det_order));
     $display("%0d: overload done, bank order %p", cycle, det_order);
 
-    // Deadline: C's passes are too long, so its third pass is aborted while
-    // D to G stream; H's first round outlasts its deadline; J fails all rounds
-    plan_sector(8, 0, 1763, 7000, ST_DEADLINE, 2);
+    // Deadline: C's second pass is longer than its first, so it is aborted
+    // while D to G stream; H's first round outlasts its deadline; J fails all
+    // rounds
+    plan_sector(8, 0, 1763, 4600, ST_DEADLINE, 2);
+    plan[8].second_pass_cycles = 7000;
     for (int t = 9; t <= 12; t++) plan_sector(t, 1, 521, 4600, ST_OK, 1);
     plan_sector(13, 1, 30000, 4600, ST_DEADLINE, 0);
     for (int t = 8; t <= 13; t++) make_sector(t, 48'h0000_0200_0000 + 48'(t));
