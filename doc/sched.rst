@@ -92,7 +92,9 @@ the older job (earlier receive start) comes first.
   idle and two jobs waiting, decoder 0 takes the first job and decoder 1 the
   second one a cycle later.
 * The global bank is granted to the first job in WAIT_DET as soon as no pass
-  is running.
+  is running. A job in its last period (the next pulse is its deadline) does
+  not ask for the bank once its pass could no longer end in time, as described
+  below.
 * No grant is made in a cycle in which ``sector_pulse`` is high, so a grant
   and a deadline abort never act on one job in the same cycle.
 
@@ -105,6 +107,25 @@ sector period, and holding the bank left it idle for up to a round while
 other jobs waited. In ``top/sys_full_rate`` that cost three of eight sectors
 their third iteration (DEADLINE where the model decodes), and without it all
 eight decode.
+
+A pass that runs into its job's deadline pulse is aborted there, but the
+interleave buffer still feeds the bank the rest of the sector, so the bank is
+lost for the whole pass. The scheduler therefore predicts when the pass would
+end. It counts the cycles since the last sector pulse, keeps the length of
+the last period between two pulses and the length of the last pass that ran
+to its end (from grant to ``ilv_sched_gdet_done``). A job in its last period
+asks for the bank only while the cycles since the pulse plus that pass length
+plus 256 cycles for the load of its last round do not exceed the last period.
+Otherwise it stays in WAIT_DET, and its deadline pulse ends it with DEADLINE as
+before. Until two pulses and one whole pass have been seen, every job may ask.
+The prediction is only as good as the pulse spacing is regular. A period
+shorter than the last one can still let a pass run into its deadline, and a
+longer one can keep back a pass that would have fit.
+
+In ``make uc4 UC4_SNR=17.76`` this cut the reads that end DEADLINE where the
+model decodes them from four to one. Before, four passes started in their
+jobs' last periods about 2,250 cycles before the deadline pulse, each was
+aborted, and each made the next job in line late in turn.
 
 For example, take sectors A and B one sector period apart that both need
 three global iterations, at full rate on the default build (measured in
@@ -407,17 +428,16 @@ figure to compare with one decoder's capacity.
 Run (default build, 17.76 dB, full rate)    Decoder 0   Decoder 1   Global bank
 ==========================================  ==========  ==========  ===========
 ``top/sys_full_rate``, 8 reads              52.2%       24.4%       76.1%
-``make uc4 UC4_SNR=17.76``, 64 reads        61.1%       32.1%       93.1%
+``make uc4 UC4_SNR=17.76``, 64 reads        61.0%       33.7%       92.5%
 ==========================================  ==========  ==========  ===========
 
 The architecture allows each engine at most 85% on the 64-read stream. The
-decoders meet it with room (93.2% of one decoder's cycles between the two),
+decoders meet it with room (94.7% of one decoder's cycles between the two),
 and the bank misses it. Its pass takes 2,490 cycles instead of about 2,150,
 and the block needs a third global iteration on some sectors that the model
 decodes in two, so the waits grow through the stream. In that run no read was
-refused with OVERFLOW and completions came out in order, but reads 56, 58, 60
-and 62 ended DEADLINE after two iterations where the model decodes them in
-three.
+refused with OVERFLOW and completions came out in order, but read 56 ended
+DEADLINE after two iterations where the model decodes it in three.
 
 Assertions
 ----------
@@ -497,6 +517,8 @@ port). Synthesized alone at the slow corner with
 
    make synth TOP=kr_sched RTL_LIST=syn/kr_sched.f SYN_SDC=syn/kr_sched.sdc BUILD=build/syn_sched
 
-it meets ``clk_ch`` with a worst setup slack of 241.6 ps and no timing
+it meets ``clk_ch`` with a worst setup slack of 325.3 ps and no timing
 exception. The worst path runs from a job's pulses-left count through the
-deadline-order pick and the record's next state into the slot table.
+deadline-order pick and the record's next state into the slot table. The
+same unit with the slot table written through a slot index inside the record
+loop, as before, missed by 66.8 ps in this setup.
