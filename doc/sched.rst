@@ -124,7 +124,7 @@ longer one can keep back a pass that would have fit.
 
 In ``make uc4 UC4_SNR=17.76`` this cut the reads that end DEADLINE where the
 model decodes them from four to one. Before, four passes started in their
-jobs' last periods about 2,250 cycles before the deadline pulse, each was
+jobs' last periods, 793 to 2,257 cycles before the deadline pulse. Each was
 aborted, and each made the next job in line late in turn.
 
 For example, take sectors A and B one sector period apart that both need
