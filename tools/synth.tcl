@@ -1,6 +1,6 @@
 # Synthesis of the whole design and its timing reports, called by tools.mk
 
-array set opt {threads 2 overrides {} macros {} lefs {} dont_use {}}
+array set opt {threads 2 overrides {} macros {} lefs {} dont_use {} params {}}
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> name value]} {
     error "argument $word is not NAME=VALUE"
@@ -59,7 +59,7 @@ if {[llength $opt(lefs)] > 0} {
 set_design_rules -same_polarity
 set_thread_count $opt(threads)
 
-read_rtl -top $opt(top) {*}$files
+read_rtl -top $opt(top) {*}[concat {*}[lmap param $opt(params) {list -parameter $param}]] {*}$files
 read_sdc $opt(sdc)
 synthesize
 
