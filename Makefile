@@ -76,6 +76,8 @@ SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYN_SDC := syn/kr_rdc.sdc
 SYN_RAM_LIST := syn/ram.f
 SYN_THREADS ?= $(JOBS)
+# Parameters of the synthesized top, as NAME=VALUE words
+SYN_PARAMS ?=
 
 LINT_JOBS := $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b)) lint-slang-checkers
 ELAB_JOBS := $(addprefix elab-,$(BUILDS))
@@ -182,7 +184,7 @@ synth:
 	@test -d $(SYN_LIB_DIR) || { echo "synth: no ASAP7 libraries in $(SYN_LIB_DIR)"; exit 1; }
 	@rm -rf $(BUILD)/synth && mkdir -p $(BUILD)/synth
 	@echo "synthesis of $(TOP), log in $(BUILD)/synth/synth.log"
-	@$(call synth_run,$(TOP),$(RTL_LIST),$(SYN_RAM_LIST),$(SYN_SDC),$(SYN_LIBS),$(SYN_MACROS),$(SYN_LEFS),$(SYN_DONT_USE),$(SYN_THREADS),$(BUILD)/synth) \
+	@$(call synth_run,$(TOP),$(RTL_LIST),$(SYN_RAM_LIST),$(SYN_SDC),$(SYN_LIBS),$(SYN_MACROS),$(SYN_LEFS),$(SYN_DONT_USE),$(SYN_THREADS),$(BUILD)/synth,$(SYN_PARAMS)) \
 	  > $(BUILD)/synth/synth.log 2>&1 || { tail -n 40 $(BUILD)/synth/synth.log; exit 1; }
 	@cat $(BUILD)/synth/reports/summary.txt $(BUILD)/synth/reports/clocks.txt $(BUILD)/synth/reports/units.txt
 
