@@ -6,8 +6,9 @@ LLRs and hard decisions. It contains ``DET_CORES`` max-log-MAP cores over a
 16-state trellis for a programmable 5-tap target. The bank cuts the sample
 stream into segments of 256 bits, hands them to the cores round-robin, and
 returns one LLR per sample in stream order. The same unit is instantiated
-twice. The inline bank gets a zero a-priori input, and the global bank gets
-the decoder's extrinsic LLRs.
+twice. The inline bank has 16-lane streams and a zero a-priori input. The
+global bank has 24-lane streams and more cores, and gets the decoder's
+extrinsic LLRs.
 
 This document defines the arithmetic bit for bit and the windowing exactly,
 so that a model written from it can be compared with the RTL. A floating-point
@@ -17,20 +18,24 @@ hard decision and on the LLRs within the rounding described below.
 Parameters
 ----------
 
-=============  =======  =======  ================================================
-Parameter      Default  Range    Meaning
-=============  =======  =======  ================================================
-``LLR_W``      6        5 to 7   LLR width in bits, written ``W`` below
-``DET_CORES``  10       6 to 12  Cores in the bank
-=============  =======  =======  ================================================
+=============  =======  ========  ================================================
+Parameter      Default  Range     Meaning
+=============  =======  ========  ================================================
+``LLR_W``      6        5 to 7    LLR width in bits, written ``W`` below
+``DET_CORES``  10       6 to 24   Cores in the bank
+``IO_LANES``   16       16 or 24  Samples per beat on every stream, written ``L``
+=============  =======  ========  ================================================
+
+The inline bank is built with ``DET_CORES`` of the design (6 to 12) and 16
+lanes, and the global bank with ``GLOBAL_CORES`` (6 to 24) and 24 lanes.
 
 ``LMAX = 2^(W-1) - 1`` is the largest LLR magnitude.
 
 Ports
 -----
 
-Every port is on ``clk``. A beat carries 16 consecutive samples, and lane 0 is
-the earliest in time.
+Every port is on ``clk``. A beat carries ``L`` consecutive samples, and lane 0
+is the earliest in time.
 
 ================  ===  ============  ==============================================================
 Port              Dir  Width         Description
@@ -42,13 +47,13 @@ Port              Dir  Width         Description
 ``llr_scale``     in   8             LLR scale ``S``, unsigned, 5 fraction bits, sampled with the start beat
 ``in_valid``      in   1             Input beat valid
 ``in_ready``      out  1             Input beat accepted
-``in_sample``     in   16 x 8        Equalized samples, two's complement
-``in_erasure``    in   16            Erasure flag per sample
-``in_apriori``    in   16 x W        A-priori LLR per sample, two's complement
+``in_sample``     in   L x 8         Equalized samples, two's complement
+``in_erasure``    in   L             Erasure flag per sample
+``in_apriori``    in   L x W         A-priori LLR per sample, two's complement
 ``out_valid``     out  1             Output beat valid
 ``out_ready``     in   1             Output beat accepted
-``out_llr``       out  16 x W        Extrinsic LLRs, two's complement, ``-LMAX`` to ``LMAX``
-``out_hard``      out  16            Hard decisions, 1 for a bit decided as 1
+``out_llr``       out  L x W         Extrinsic LLRs, two's complement, ``-LMAX`` to ``LMAX``
+``out_hard``      out  L             Hard decisions, 1 for a bit decided as 1
 ================  ===  ============  ==============================================================
 
 Both streams are valid/ready. Data stays stable while valid is high and ready
@@ -60,8 +65,12 @@ Stream
 ------
 
 The input stream is a sequence of whole read records. A record is 37,792
-samples (2,362 beats) counted from the first sample of the read, and sample
-``k`` is record bit ``k``. It holds the 37,712-bit sector (sector format
+samples (4,724 words of 8) counted from the first sample of the read, and
+sample ``k`` is record bit ``k``. Every record starts with a new beat. At 16
+lanes a record is 2,362 beats. At 24 lanes a beat is three words and a record
+is 1,575 beats, so its last beat carries only two words. Lanes 16 to 23 of that
+beat are padding (sample 0, erasure 1, a-priori 0), which the bank ignores
+whatever their value. It holds the 37,712-bit sector (sector format
 specification, section Sector on the media) with the read-gate lead before
 it and the rest of the record after its postamble. The bank does not care
 where the sector lies in the record. ``start`` must be set on the first beat
@@ -71,8 +80,9 @@ itself from reset, and ``start`` only marks where ``target`` and
 the ports change while the record is still in the cores.
 
 The output stream carries exactly one LLR and one hard decision per input
-sample, in the same order and in beats of the same 16 samples, with no gap
-between records. Output beat ``n`` belongs to input beat ``n``.
+sample, in the same order and in beats of the same ``L`` samples, with no gap
+between records. Output beat ``n`` belongs to input beat ``n``. In the last
+beat of a record at 24 lanes, lanes 16 to 23 are 0.
 
 Trellis
 -------
@@ -258,34 +268,49 @@ count as in once the record's last beat is. Each core has two input buffers
 and two output buffers of one segment, so it can take in the next segment
 while it works on the current one.
 
-The input port brings a block in two cycles and a period uses one in 32, so a
-period waits only where the input stream has gaps. For example, a first
-segment that starts with beat 0 finds block 0 in at its first boundary, since
-beats 0 and 1 arrived while period 0 ran.
+The input port brings a block in two cycles (less at 24 lanes) and a period
+uses one in 32, so a period waits only where the input stream has gaps. For
+example, a first segment that starts with beat 0 finds block 0 in at its first
+boundary, since beats 0 and 1 arrived while period 0 ran.
 
 Bank
 ----
 
 The bank numbers segments across sectors and gives segment ``n`` to core
-``n mod DET_CORES``. Each input beat is written to the core of its own
-segment and, for the first two beats of a segment, also to the core of the
-previous segment of the same sector (its warm-up block 8), and for the last
-two beats also to the core of the next segment (its block -1). ``in_ready``
-is low while one of these destinations still holds an older segment in the
-same buffer.
+``n mod DET_CORES``. It counts the input in words of 8 samples, 32 to a
+segment and 4 to a block. Each word is written to the core of its own segment.
+The first four words of a segment also go to the core of the previous segment
+of the same sector (its warm-up block 8), and the last four also to the core
+of the next segment (its block -1). ``in_ready`` is low while one of these
+destinations still holds an older segment in the same buffer.
 
-Each core writes its LLRs by position into its output buffer, so the order
-in which the backward recursion produces them does not matter. The bank reads
-the buffers of the cores in segment order, 16 LLRs per beat, and sends a beat
-as soon as the block that contains it is complete.
+At 16 lanes a beat is two words of one segment. At 24 lanes the segment
+boundaries fall inside beats, since 32 words are 10 2/3 beats. A beat that
+starts at word 30 or 31 of segment ``n`` ends in segment ``n + 1``, and then
+two cores take words from it. For example, a beat of words 30, 31 and 0
+writes words 30 and 31 to core ``n`` as its block 7 and to core ``n + 1`` as
+its block -1, and word 0 to core ``n + 1`` as its block 0 and to core ``n`` as
+its block 8. A beat never reaches more than two cores, and the three words of a
+beat always sit at different places in a block. The segment buffer of a core
+is therefore split into one RAM per word of a block, and a core can take up to
+four words in one cycle.
+
+Each core writes its LLRs by position into its output buffer, a whole block
+per word, so the order in which the backward recursion produces them does not
+matter. The bank reads the buffers of the cores in segment order, one block a
+cycle, as soon as the block is complete, into a queue of 16 words. A beat
+leaves the queue as soon as its words are in. A block read is issued only while
+the queue has room for it and for the block still in flight, so ``out_ready``
+never reaches the read logic.
 
 Throughput and latency
 ----------------------
 
 A core delivers 256 LLRs every 288 cycles while it has work, so a bank with
 all cores busy takes ``DET_CORES * 256 / 288`` samples per cycle (8.9 for 10
-cores, 5.3 for 6 and 10.7 for 12). The input port takes up to 16 samples per
-cycle while the segment buffers have room. With fewer than 9 cores the bank
+cores, 5.3 for 6, 10.7 for 12 and 21.3 for 24). The input port takes up to
+``L`` samples per cycle while the segment buffers have room, and the output
+port sends up to ``L``. With fewer than 9 cores the bank
 cannot keep up with a stream at the media rate of 8 samples per cycle, and
 ``in_ready`` throttles the stream.
 
@@ -308,28 +333,38 @@ ready, the last output beat comes at most
 
 .. code-block:: text
 
-   T = 16p + 288k + 348
+   T = ceil(256p / L) + 288k + 338 + ceil(160 / L)
 
 cycles after the first input beat is taken. The core at position ``p`` can
-start its first segment once beat ``16p + 1`` is in, and it then runs the
-``k`` earlier segments and segment 146 back to back. The 348 cycles are the 320 cycles of segment 146, 13
-cycles to its output buffer, the ten beats of the short last segment and the
-registers at the input and output.
+start its first segment once the beat that holds its block -1 is in, and it
+then runs the ``k`` earlier segments and segment 146 back to back. The 338
+cycles are the 320 cycles of segment 146, 13 cycles to its output buffer and
+the registers at the input and output, and the last term counts the beats of
+the short last segment (10 at 16 lanes, 7 at 24).
 
-=============  ===  ===  ===============
-``DET_CORES``  p    k    Bound (cycles)
-=============  ===  ===  ===============
-6              2    24   7,292
-10             6    14   4,476
-12             2    12   3,836
-=============  ===  ===  ===============
+=============  =====  ===  ===  ===============
+``DET_CORES``  ``L``  p    k    Bound (cycles)
+=============  =====  ===  ===  ===============
+6              16     2    24   7,292
+10             16     6    14   4,476
+12             16     2    12   3,836
+6              24     2    24   7,279
+24             24     2    6    2,095
+=============  =====  ===  ===  ===============
 
-No other hand-out of whole segments does better, because the input arrives
-in stream order. At 10 cores the record is 14 rounds and 8 segments, so eight
-cores take 15 segments each, and the core of segment 146 has six segments of
-input ahead of it. The bound is 15 rounds of 288 cycles, the 96 cycles of
-that input, and the 60 cycles by which a last segment outlasts its round
-(period 9, the LLR pipeline and the short segment's beats).
+No other hand-out of whole segments does much better, because the input
+arrives in stream order. At 10 cores the record is 14 rounds and 8 segments,
+so eight cores take 15 segments each, and the core of segment 146 has six
+segments of input ahead of it. The bound is 15 rounds of 288 cycles, the 96
+cycles of that input, and the 60 cycles by which a last segment outlasts its
+round (period 9, the LLR pipeline and the short segment's beats).
+
+At 24 cores the record is 6 rounds and 4 segments, so four cores take seven
+segments and a pass alone lasts at least 7 x 288 = 2,016 cycles plus that
+tail. The hand-out continues across records, though, so in a stream of records
+every core takes 148/24 segments per record on average. Records that follow
+each other therefore cost the bank ``148 * 288 / DET_CORES`` cycles each, which
+is 1,776 at 24 cores, and that is the figure that sets the global bank's load.
 
 An input gap before a core has started adds to ``T`` cycle for cycle, if the
 core is one that takes ``k + 1`` segments. Once the cores run back to back, a
@@ -348,11 +383,12 @@ Each core has the memories below, all behind the two-port RAM wrapper.
 =========================  =====  =========================  ===================================
 Memory                     Count  Words x bits               Content
 =========================  =====  =========================  ===================================
-Segment buffer bank        3      16 x 16(9 + W)             Blocks ``b`` with ``(b + 1) mod 3``
-                                                             equal to the bank, both segments
+Segment buffer word        12     8 x 8(9 + W)               Word ``q`` of the blocks ``b`` with
+                                                             ``(b + 1) mod 3`` equal to the bank,
+                                                             both segments, for 3 banks of 4 words
 Forward metrics            1      64 x 192                   Two blocks of 16 metrics of 12 bits,
                                                              each relative to its state 0
-Output buffer              1      32 x 16(W + 1)             Two segments of LLR words
+Output buffer              1      16 x 32(W + 1)             Two segments of LLR blocks
 =========================  =====  =========================  ===================================
 
 The three recursions always work on three consecutive blocks, so each reads
@@ -375,7 +411,8 @@ beat after reset is the first beat of a record.
 The path-metric bound of the section Path-metric arithmetic is checked by an
 assertion on every recursion in simulation, as are the stream handshakes,
 ``start`` on the first beat of each record, no output beat ahead of its input
-beat and the symmetric LLR range.
+beat, the symmetric LLR range, the output queue's bounds and the zero
+padding lanes of a record's last beat.
 
 Measured results
 ----------------
@@ -383,22 +420,50 @@ Measured results
 The unit tests ``det`` (noiseless data, every hard decision and LLR sign
 checked) and ``det_exact`` (every LLR and hard decision compared with a
 bit-exact model of this document, on noisy records with erasures and a-priori
-input) measured the figures below. Both run in ``make test``, and
-``det_exact_gaps`` repeats the comparison with input gaps of 120 cycles, which
-make the cores wait at period boundaries.
+input) measured the figures below. Both run in ``make test``. ``det_exact``
+runs at 16 lanes on 6, 10 and 12 cores, and ``det_exact_global`` and
+``det_exact_global6`` at 24 lanes on 24 and 6 cores. ``det_exact_gaps`` and
+``det_exact_global_gaps`` repeat the comparison with input gaps of 120 cycles,
+which make the cores wait at period boundaries, and the stress runs add
+random input gaps and output backpressure. At 24 lanes the padding lanes of
+the last beat are driven with random values in the random phases, and the
+output's padding lanes are checked to be 0.
 
 ==========================================  =========  ==========================================
 Measurement                                 Target     Result
 ==========================================  =========  ==========================================
-Cycles per 256 LLRs per core                288        288.00 at 6, 10 and 12 cores
-LLR and hard-decision mismatches            0          0 of 188,960 samples per configuration
+Cycles per 256 LLRs per core                288        288.00 at 6, 10, 12 and 24 cores
+LLR and hard-decision mismatches            0          0 in every run (377,920 samples in
+                                                       ``det_exact``)
 Hard decisions equal to the float model     \-         99.78% (windowed fixed point against an
                                                        unwindowed floating-point max-log-MAP)
-Last LLR after last input, media rate       about 320  296 cycles at 10 and 12 cores
+Last LLR after last input, media rate       about 320  296 cycles at 10 and 12 cores, 294 at 24
 Last LLR after last input, media rate       \-         545 cycles at 6 cores, which cannot keep up
+                                                       (541 at 24 lanes)
 Pass length, input always valid             ``T``      4,476 cycles at 10 cores, 3,836 at 12 and
-                                                       7,292 at 6, each equal to its bound
+                                                       7,292 at 6 (16 lanes), each equal to its
+                                                       bound, 2,094 at 24 cores and 7,278 at 6
+                                                       (24 lanes), one under the bound
+Pass at 24 cores and 24 lanes               about      2,094 cycles alone, 1,770.7 per record in
+                                            1,764      a stream (``det_exact_global``)
+Cycles per record, records back to back,    1% over    1,770.7 at 24 cores, 4,245.3 at 10, 3,552.0
+input always valid                          148 x      at 12 and 7,104.0 at 6, over three records
+                                            288 / N
+Setup slack of ``kr_det`` alone at 24       0 or more  -17.0 ps, 7 endpoints, all in the
+cores and 24 lanes, slow corner                        branch-metric stage (scale times error),
+                                                       see below
 ==========================================  =========  ==========================================
 
-The architecture budgets about 4,600 cycles for a global pass at 10 cores, and
-the bank's share of it is the 4,476 cycles above.
+The architecture gives a global pass at 24 cores about 2,150 cycles, of which
+about 1,764 are on the cores. A pass alone takes 2,094 cycles, 330 more,
+because four cores take seven segments of the record (section Pass length).
+In a stream the bank costs 1,770.7 cycles per record, within 0.4% of the
+plan's figure, as long as the next record follows without waiting for the last
+LLRs of the one before.
+
+The slack figure comes from ``make synth TOP=kr_det RTL_LIST=syn/kr_det.f
+SYN_SDC=syn/kr_det.sdc SYN_PARAMS="DET_CORES=24 IO_LANES=24"``, with 40% of
+the cycle given to the partners of every port. Its 20 worst endpoints are all
+in the branch-metric stage of the cores, where the scale register fans out to
+32 multipliers. That stage is the same at 16 lanes, and synthesized alone it
+meets the clock with 146.7 ps to spare.
