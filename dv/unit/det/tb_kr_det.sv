@@ -13,10 +13,11 @@ module tb_kr_det;
 
   parameter int unsigned LLR_W = 6;
   parameter int unsigned DET_CORES = 10;
+  parameter int unsigned IO_LANES = 2 * LANES;
 
   localparam real HALF_NS = 1.0415;
-  localparam int unsigned BEAT = 2 * LANES;
-  localparam int unsigned RECORD_BEATS = RECORD_BITS / BEAT;
+  localparam int unsigned BEAT = IO_LANES;
+  localparam int unsigned RECORD_BEATS = (RECORD_BITS + BEAT - 1) / BEAT;
   localparam int unsigned HISTORY = TARGET_TAPS - 1;
   localparam int unsigned WATCHDOG_CYCLES = 200_000;
   localparam logic [31:0] DEFAULT_TARGET = 32'h1028_2810;
@@ -47,7 +48,8 @@ module tb_kr_det;
 
   kr_det #(
       .LLR_W    (LLR_W),
-      .DET_CORES(DET_CORES)
+      .DET_CORES(DET_CORES),
+      .IO_LANES (IO_LANES)
   ) u_dut (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -124,6 +126,15 @@ module tb_kr_det;
         for (int i = 0; i < int'(BEAT); i++) begin
           bit value;
           int magnitude;
+
+          // Padding past the end of the record, garbage that the bank ignores
+          if (b * BEAT + i >= RECORD_BITS) begin
+            samples[i]  = EQ_W'($urandom);
+            erasures[i] = 1'($urandom);
+            priors[i]   = LLR_W'($urandom);
+            continue;
+          end
+
           value = 1'($urandom);
           data_bits.push_back(value);
 
@@ -212,11 +223,20 @@ module tb_kr_det;
     end
     if (rst_n && out_valid && out_ready) begin
       for (int i = 0; i < int'(BEAT); i++) begin
+        int unsigned position;
         int unsigned index;
         int          llr;
         bit          expected;
-        index = out_beats * BEAT + i;
-        llr   = int'($signed(out_llr[i]));
+        position = (out_beats % RECORD_BEATS) * BEAT + i;
+        index = (out_beats / RECORD_BEATS) * RECORD_BITS + position;
+        llr = int'($signed(out_llr[i]));
+        if (position >= RECORD_BITS) begin
+          if (out_llr[i] !== '0 || out_hard[i] !== 1'b0) begin
+            $error("output beat %0d: padding lane %0d is not zero", out_beats, i);
+            errors++;
+          end
+          continue;
+        end
         if (index >= data_bits.size()) begin
           $error("output beat %0d has no input sample", out_beats);
           errors++;
@@ -358,8 +378,9 @@ module tb_kr_det;
     if (!$value$plusargs("reset_beat=%d", reset_beat)) reset_beat = 0;
     if (!$value$plusargs("contrary=%d", contrary_percent)) contrary_percent = 0;
     other_settings = $test$plusargs("other_settings");
-    $display("LLR_W %0d, DET_CORES %0d, %0d sectors, a beat at most every %0d cycles,", LLR_W,
-             DET_CORES, sectors, in_spacing);
+    $display(
+        "LLR_W %0d, DET_CORES %0d, IO_LANES %0d, %0d sectors, a beat at most every %0d cycles,",
+        LLR_W, DET_CORES, IO_LANES, sectors, in_spacing);
     $display("input gaps %0d%%, output stalls %0d%%, erasures %0d%%, a-priori inputs %0d%%",
              in_gap_percent, out_stall_percent, erase_percent, apriori_percent);
 
