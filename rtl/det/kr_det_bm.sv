@@ -103,9 +103,35 @@ module kr_det_bm
     end
   end
 
+  // Three times the scale, for the radix-4 digits of the error
+  logic [SCALE_W+1:0] scale_triple_s2;
+
+  always_ff @(posedge clk) begin
+    if (sample_valid) begin
+      scale_triple_s2 <= (SCALE_W + 2)'(sample_scale) + (SCALE_W + 2)'({sample_scale, 1'b0});
+    end
+  end
+
   // Error times scale. The scale reaches all 32 branches, so we take its
   // product here and multiply by the error once more in the next stage, where
-  // no operand fans out to every multiplier.
+  // no operand fans out to every multiplier. Each radix-4 digit of the error
+  // selects 0, 1, 2 or 3 times the scale, so the scale's fan-out tree feeds
+  // plain selects and not the recoding of a multiplier.
+  function automatic logic [WEIGHTED_W-1:0] scale_times(input logic [ERR_W-1:0] error,
+                                                        input logic [SCALE_W-1:0] scale,
+                                                        input logic [SCALE_W+1:0] scale_triple);
+    logic [WEIGHTED_W-1:0] sum;
+    sum = '0;
+    for (int k = 0; k < ERR_W / 2; k++) begin
+      logic [SCALE_W+1:0] single;
+      logic [SCALE_W+1:0] multiple;
+      single = error[2*k] ? (SCALE_W + 2)'(scale) : '0;
+      multiple = error[2*k+1] ? (error[2*k] ? scale_triple : (SCALE_W + 2)'({scale, 1'b0})) : single;
+      sum = sum + (WEIGHTED_W'(multiple) << (2 * k));
+    end
+    return sum;
+  endfunction
+
   logic        [BRANCHES-1:0][     ERR_W-1:0] err_s3;
   logic        [BRANCHES-1:0][WEIGHTED_W-1:0] weighted_s3;
   logic                                       erased_s3;
@@ -115,7 +141,7 @@ module kr_det_bm
     if (valid_s2) begin
       for (int j = 0; j < BRANCHES; j++) begin
         err_s3[j]      <= err_s2[j];
-        weighted_s3[j] <= WEIGHTED_W'(err_s2[j]) * WEIGHTED_W'(scale_s2);
+        weighted_s3[j] <= scale_times(err_s2[j], scale_s2, scale_triple_s2);
       end
       erased_s3  <= erased_s2;
       apriori_s3 <= apriori_s2;
