@@ -449,9 +449,8 @@ Pass at 24 cores and 24 lanes               about      2,094 cycles alone, 1,770
 Cycles per record, records back to back,    1% over    1,770.7 at 24 cores, 4,245.3 at 10, 3,552.0
 input always valid                          148 x      at 12 and 7,104.0 at 6, over three records
                                             288 / N
-Setup slack of ``kr_det`` alone at 24       0 or more  -17.0 ps, 7 endpoints, all in the
-cores and 24 lanes, slow corner                        branch-metric stage (scale times error),
-                                                       see below
+Setup slack of ``kr_det`` alone at 24       0 or more  -55.7 ps, 25 endpoints, all in the
+cores and 24 lanes, slow corner                        backward recursion of one core, see below
 ==========================================  =========  ==========================================
 
 The architecture gives a global pass at 24 cores about 2,150 cycles, of which
@@ -463,7 +462,12 @@ LLRs of the one before.
 
 The slack figure comes from ``make synth TOP=kr_det RTL_LIST=syn/kr_det.f
 SYN_SDC=syn/kr_det.sdc SYN_PARAMS="DET_CORES=24 IO_LANES=24"``, with 40% of
-the cycle given to the partners of every port. Its 20 worst endpoints are all
-in the branch-metric stage of the cores, where the scale register fans out to
-32 multipliers. That stage is the same at 16 lanes, and synthesized alone it
-meets the clock with 146.7 ps to spare.
+the cycle given to the partners of every port. Every failing endpoint is a
+backward path metric of core 23, on the path from the step's load flag through
+its fan-out tree to the 16 metric selects and the add-compare-select. The same
+logic meets the clock in the other 23 cores, and it is the same at 16 lanes.
+An earlier run of the same flow missed by 17.0 ps in the branch-metric stage
+instead, where the scale fanned out to 32 multipliers. That stage now forms
+the product from selects of one, two and three times the scale, and
+synthesized alone (``TOP=kr_det_bm``) it has 428.9 ps to spare, against 146.7
+ps before.
