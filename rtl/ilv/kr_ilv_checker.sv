@@ -131,10 +131,14 @@ module kr_ilv_checker
         !(gdet_owns && (gdet_slot == sched_ilv_ldpc_slot[d])));
   end
 
-  // The two decoders never name one slot while both are active
-  decoders_apart :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (ldpc_uses[0] && ldpc_uses[1]) |-> (sched_ilv_ldpc_slot[0] != sched_ilv_ldpc_slot[1]));
+  // Two decoders never name one slot while both are active
+  for (genvar d = 1; d < int'(DECODERS); d++) begin : g_decoder_pair
+    for (genvar e = 0; e < d; e++) begin : g_other
+      decoders_apart :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (ldpc_uses[d] && ldpc_uses[e]) |-> (sched_ilv_ldpc_slot[d] != sched_ilv_ldpc_slot[e]));
+    end
+  end
 
   gdet_not_rx :
   assert property (@(posedge clk) disable iff (!rst_n) gdet_owns |-> !rx_owned[gdet_slot]);

@@ -98,6 +98,7 @@ module kr_ilv_fwd
   // Drain
   logic drain_active_q;
   logic [CIRC_W-1:0] drain_circ_q;
+  logic [CIRC_W-1:0] drain_column_q;
   logic [GROUP_W-1:0] drain_group_q;
   logic drain_half;
   logic drain_start;
@@ -114,17 +115,22 @@ module kr_ilv_fwd
     if (!rst_n) begin
       drain_active_q <= 1'b0;
       drain_circ_q   <= '0;
+      drain_column_q <= '0;
       drain_group_q  <= '0;
     end else begin
       if (drain_start) begin
         drain_active_q <= 1'b1;
         drain_circ_q   <= '0;
+        drain_column_q <= '0;
       end else if (drain_active_q) begin
         if (drain_end) begin
           drain_active_q <= 1'b0;
           drain_group_q  <= drain_group_q + 1'b1;
         end else begin
           drain_circ_q <= drain_circ_q + 1'b1;
+          if (drain_circ_q != CIRC_W'(SHORT_CIRC - 1)) begin
+            drain_column_q <= drain_column_q + 1'b1;
+          end
         end
       end
     end
@@ -148,9 +154,6 @@ module kr_ilv_fwd
   // Storage
   logic [LLR_WORD_LANES-1:0][LLR_W-1:0] word_rdata;
   logic [MEDIA_LANES-1:0][LLR_W-1:0] media_rdata_unused;
-  logic [CIRC_W-1:0] drain_column;
-
-  assign drain_column = (drain_circ_q < CIRC_W'(SHORT_CIRC)) ? drain_circ_q : drain_circ_q - 1'b1;
 
   kr_ilv_transpose #(
       .LLR_W      (LLR_W),
@@ -169,7 +172,7 @@ module kr_ilv_fwd
       .word_en    (drain_issue),
       .word_we    (1'b0),
       .word_half  (drain_half),
-      .word_column(drain_column),
+      .word_column(drain_column_q),
       .word_wdata ('0),
       .word_rdata (word_rdata)
   );

@@ -41,41 +41,85 @@ module kr_ilv_media_map
   logic [GROUP_W-1:0] group_q;
   logic block1_q;
 
-  logic signed [POSITION_W-1:0] relative_d;
-  logic signed [LOCAL_W-1:0] local_d;
-  logic [GROUP_W-1:0] group_d;
-  logic block1_d;
-  logic block1_next;
+  typedef struct packed {
+    logic [MEDIA_LANES-1:0] data_mask;
+    logic [MEDIA_LANES-1:0] mark_mask;
+    logic [MEDIA_LANES-1:0] mark_bit;
+    logic                   straddle;
+    logic                   group_end;
+  } lanes_t;
+
+  // The next beat's lanes are found by comparing the current position with
+  // constants, and the first beat's by comparing the data start, so that
+  // no adder sits in front of the lane compares. The handshake only selects
+  // between the candidates.
+  logic block1_step;
+  logic wrap_step;
   logic signed [LOCAL_W-1:0] local_step;
   logic signed [LOCAL_W-1:0] local_next;
+  lanes_t first_lanes;
+  lanes_t step_lanes;
+  logic [MEDIA_LANES-1:0] step_sm1;
+  logic [MEDIA_LANES-1:0] step_sm2;
+  logic [MEDIA_LANES-1:0][MARK_INDEX_W-1:0] step_sm1_index;
+  logic [MEDIA_LANES-1:0][MARK_INDEX_W-1:0] step_sm2_index;
+  logic [MEDIA_LANES-1:0][LOCAL_W-1:0] step_limit;
+  logic [MEDIA_LANES-1:0][MARK_INDEX_W-1:0] first_sm1_index;
 
-  // The first beat whose last lane reaches block 1 steps the media index back by
-  // the mark length
-  assign block1_next = (relative_q + POSITION_W'(NEXT_LAST_LANE) >= POSITION_W'(BLOCK1_FIRST));
-  assign local_step  = (block1_next && !block1_q) ? LOCAL_W'(MEDIA_LANES) - LOCAL_W'(MARK_BITS) :
-      LOCAL_W'(MEDIA_LANES);
+  // The first beat whose last lane reaches block 1 steps the media index back
+  // by the mark length
+  assign block1_step = !block1_q && (relative_q >= $signed(
+      POSITION_W'(BLOCK1_FIRST - NEXT_LAST_LANE)
+  ));
+  assign local_step = block1_step ? LOCAL_W'(MEDIA_LANES - MARK_BITS) : LOCAL_W'(MEDIA_LANES);
   assign local_next = local_q + local_step;
+  assign wrap_step = block1_step ? (local_q >= $signed(
+      LOCAL_W'(GROUP - (MEDIA_LANES - MARK_BITS))
+  )) : (local_q >= $signed(
+      LOCAL_W'(GROUP - MEDIA_LANES)
+  ));
 
-  // Next position
+  // Lane i of the next beat sits MEDIA_LANES + i past the current position
   always_comb begin
-    relative_d = relative_q;
-    local_d    = local_q;
-    group_d    = group_q;
-    block1_d   = block1_q;
-    if (restart) begin
-      relative_d = -POSITION_W'(data_start);
-      local_d    = -LOCAL_W'(data_start);
-      group_d    = '0;
-      block1_d   = 1'b0;
-    end else if (advance) begin
-      relative_d = relative_q + POSITION_W'(MEDIA_LANES);
-      block1_d   = block1_next;
-      if (local_next >= $signed(LOCAL_W'(GROUP))) begin
-        local_d = local_next - $signed(LOCAL_W'(GROUP));
-        group_d = group_q + 1'b1;
-      end else begin
-        local_d = local_next;
+    step_lanes = '0;
+    for (int i = 0; i < MEDIA_LANES; i++) begin
+      step_lanes.data_mask[i] = ((relative_q >= $signed(POSITION_W'(-(MEDIA_LANES + i)))) &&
+                                 (relative_q < $signed(POSITION_W'(SM2_FIRST - (MEDIA_LANES + i)))))
+          || ((relative_q >= $signed(POSITION_W'(BLOCK1_FIRST - (MEDIA_LANES + i)))) &&
+              (relative_q < $signed(POSITION_W'(DATA_END - (MEDIA_LANES + i)))));
+      step_sm1[i] = (relative_q >= $signed(POSITION_W'(-MARK_BITS - (MEDIA_LANES + i)))) &&
+          (relative_q < $signed(POSITION_W'(-(MEDIA_LANES + i))));
+      step_sm2[i] = (relative_q >= $signed(POSITION_W'(SM2_FIRST - (MEDIA_LANES + i)))) &&
+          (relative_q < $signed(POSITION_W'(BLOCK1_FIRST - (MEDIA_LANES + i))));
+      step_sm1_index[i] = MARK_INDEX_W'(-relative_q - POSITION_W'(MEDIA_LANES + i + 1));
+      step_sm2_index[i] = MARK_INDEX_W'(POSITION_W'(BLOCK1_FIRST - 1 - (MEDIA_LANES + i)) -
+                                        relative_q);
+      step_lanes.mark_mask[i] = step_sm1[i] || step_sm2[i];
+      step_lanes.mark_bit[i] = step_sm1[i] ? SYNC_MARK1[step_sm1_index[i]] :
+          step_sm2[i] && SYNC_MARK2[step_sm2_index[i]];
+
+      // Entry local_next + i, which a wrap moves into the next group, where it
+      // can neither cross nor end a group
+      step_limit[i] = block1_step ? LOCAL_W'(GROUP - (MEDIA_LANES - MARK_BITS) - i) :
+          LOCAL_W'(GROUP - MEDIA_LANES - i);
+      if (step_lanes.data_mask[i] && !wrap_step && (local_q >= $signed(step_limit[i]))) begin
+        step_lanes.straddle = 1'b1;
       end
+      if (step_lanes.data_mask[i] && !wrap_step && (local_q == $signed(step_limit[i] - 1'b1))) begin
+        step_lanes.group_end = 1'b1;
+      end
+    end
+  end
+
+  // The first beat starts at most 23 entries into group 0
+  always_comb begin
+    first_lanes = '0;
+    for (int i = 0; i < MEDIA_LANES; i++) begin
+      first_sm1_index[i] = MARK_INDEX_W'(data_start - STREAM_W'(i + 1));
+      first_lanes.data_mask[i] = (data_start <= STREAM_W'(i));
+      first_lanes.mark_mask[i] = (data_start > STREAM_W'(i)) &&
+          (data_start <= STREAM_W'(i + MARK_BITS));
+      first_lanes.mark_bit[i] = first_lanes.mark_mask[i] && SYNC_MARK1[first_sm1_index[i]];
     end
   end
 
@@ -87,73 +131,31 @@ module kr_ilv_media_map
       local_q    <= '0;
       group_q    <= '0;
       block1_q   <= 1'b0;
-    end else begin
-      relative_q <= relative_d;
-      local_q    <= local_d;
-      group_q    <= group_d;
-      block1_q   <= block1_d;
-      if (restart) begin
-        beat_q <= '0;
-        word_q <= '0;
-      end else if (advance) begin
-        beat_q <= beat_q + 1'b1;
-        word_q <= word_q + SAMPLE_WORD_W'(GLOBAL_WORDS);
+      data_mask  <= '0;
+      mark_mask  <= '0;
+      mark_bit   <= '0;
+      straddle   <= 1'b0;
+      group_end  <= 1'b0;
+    end else if (restart) begin
+      beat_q                                                <= '0;
+      word_q                                                <= '0;
+      relative_q                                            <= -POSITION_W'(data_start);
+      local_q                                               <= -LOCAL_W'(data_start);
+      group_q                                               <= '0;
+      block1_q                                              <= 1'b0;
+      {data_mask, mark_mask, mark_bit, straddle, group_end} <= first_lanes;
+    end else if (advance) begin
+      beat_q     <= beat_q + 1'b1;
+      word_q     <= word_q + SAMPLE_WORD_W'(GLOBAL_WORDS);
+      relative_q <= relative_q + POSITION_W'(MEDIA_LANES);
+      block1_q   <= block1_q || block1_step;
+      if (wrap_step) begin
+        local_q <= local_next - $signed(LOCAL_W'(GROUP));
+        group_q <= group_q + 1'b1;
+      end else begin
+        local_q <= local_next;
       end
-    end
-  end
-
-  // Lanes of the next beat, registered so that the handshakes that use them
-  // start from flops
-  logic [MEDIA_LANES-1:0] data_mask_d;
-  logic [MEDIA_LANES-1:0] mark_mask_d;
-  logic [MEDIA_LANES-1:0] mark_bit_d;
-  logic straddle_d;
-  logic group_end_d;
-
-  always_comb begin
-    straddle_d  = 1'b0;
-    group_end_d = 1'b0;
-    for (int i = 0; i < MEDIA_LANES; i++) begin
-      logic signed [POSITION_W-1:0] position;
-      logic [MARK_INDEX_W-1:0] mark_index;
-      position = relative_d + POSITION_W'(i);
-      data_mask_d[i] = ((position >= 0) && (position < POSITION_W'(SM2_FIRST))) ||
-          ((position >= POSITION_W'(BLOCK1_FIRST)) && (position < POSITION_W'(DATA_END)));
-      mark_mask_d[i] = 1'b0;
-      mark_bit_d[i] = 1'b0;
-      mark_index = '0;
-      if ((position >= -$signed(POSITION_W'(MARK_BITS))) && (position < 0)) begin
-        mark_mask_d[i] = 1'b1;
-        mark_index     = MARK_INDEX_W'(-POSITION_W'(1) - position);
-        mark_bit_d[i]  = SYNC_MARK1[mark_index];
-      end else if ((position >= POSITION_W'(SM2_FIRST)) &&
-                   (position < POSITION_W'(BLOCK1_FIRST))) begin
-        mark_mask_d[i] = 1'b1;
-        mark_index     = MARK_INDEX_W'(POSITION_W'(BLOCK1_FIRST - 1) - position);
-        mark_bit_d[i]  = SYNC_MARK2[mark_index];
-      end
-      if (data_mask_d[i] && (local_d + LOCAL_W'(i) >= $signed(LOCAL_W'(GROUP)))) begin
-        straddle_d = 1'b1;
-      end
-      if (data_mask_d[i] && (local_d + LOCAL_W'(i) == $signed(LOCAL_W'(GROUP - 1)))) begin
-        group_end_d = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      data_mask <= '0;
-      mark_mask <= '0;
-      mark_bit  <= '0;
-      straddle  <= 1'b0;
-      group_end <= 1'b0;
-    end else begin
-      data_mask <= data_mask_d;
-      mark_mask <= mark_mask_d;
-      mark_bit  <= mark_bit_d;
-      straddle  <= straddle_d;
-      group_end <= group_end_d;
+      {data_mask, mark_mask, mark_bit, straddle, group_end} <= step_lanes;
     end
   end
 

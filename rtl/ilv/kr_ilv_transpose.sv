@@ -70,19 +70,33 @@ module kr_ilv_transpose
   assign media_mask_wide  = BANKS'(media_mask);
   assign media_wdata_wide = (BANKS * LLR_W)'(media_wdata);
 
-  // Media side: bank k of a half takes lane (k - base) mod 32
+  // Media side: bank k of a half takes lane (k - base) mod 32, at the row of
+  // 32 entries that holds base or the one after it. The row is found with an
+  // incrementer rather than a full add, which keeps the bank enables short.
+  localparam int unsigned ROW_INDEX_W = LOCAL_W - BANK_W;
+  localparam int unsigned LAST_ROW = DEPTH - 1;
+  localparam int unsigned LAST_ROW_BANKS = GROUP - LAST_ROW * BANKS;
+
+  logic signed [HALVES-1:0][LOCAL_W-1:0] media_base;
+
   always_comb begin
     for (int h = 0; h < HALVES; h++) begin
-      logic signed [LOCAL_W-1:0] base;
-      base = (1'(h) == media_half) ? media_local : media_local - $signed(LOCAL_W'(GROUP));
+      media_base[h] = (1'(h) == media_half) ? media_local : media_local - $signed(LOCAL_W'(GROUP));
+    end
+  end
+
+  always_comb begin
+    for (int h = 0; h < HALVES; h++) begin
       for (int k = 0; k < BANKS; k++) begin
         logic [BANK_W-1:0] lane;
-        logic signed [LOCAL_W-1:0] entry;
-        lane = BANK_W'(k) - base[BANK_W-1:0];
-        entry = base + LOCAL_W'(lane);
-        media_addr[h][k] = transpose_address(ENTRY_W'(entry));
-        media_hit[h][k] = media_open[h] && media_mask_wide[lane] && (entry >= 0) &&
-            (entry < $signed(LOCAL_W'(GROUP)));
+        logic signed [ROW_INDEX_W-1:0] row;
+        lane = BANK_W'(k) - media_base[h][BANK_W-1:0];
+        row = $signed(media_base[h][LOCAL_W-1:BANK_W]) +
+            $signed(ROW_INDEX_W'(BANK_W'(k) < media_base[h][BANK_W-1:0]));
+        media_addr[h][k] = ADDR_W'(row);
+        media_hit[h][k] = media_open[h] && media_mask_wide[lane] && (row >= 0) &&
+            ((row < $signed(ROW_INDEX_W'(LAST_ROW))) ||
+             ((row == $signed(ROW_INDEX_W'(LAST_ROW))) && (k < LAST_ROW_BANKS)));
         media_bank_en[h][k] = media_en && media_hit[h][k];
         media_bank_wdata[h][k] = media_wdata_wide[lane];
       end
@@ -102,20 +116,20 @@ module kr_ilv_transpose
     end
   end
 
-  // Bank ports
+  // Bank ports. Only one side of a transposer writes, so the write data
+  // follows that side whichever side holds the bank.
   always_comb begin
     for (int h = 0; h < HALVES; h++) begin
       for (int k = 0; k < BANKS; k++) begin
+        bank_wdata[h][k] = media_we ? media_bank_wdata[h][k] : word_bank_wdata[k];
         if (media_hit[h][k]) begin
-          bank_en[h][k]    = media_bank_en[h][k];
-          bank_we[h][k]    = media_we;
-          bank_addr[h][k]  = media_addr[h][k];
-          bank_wdata[h][k] = media_bank_wdata[h][k];
+          bank_en[h][k]   = media_bank_en[h][k];
+          bank_we[h][k]   = media_we;
+          bank_addr[h][k] = media_addr[h][k];
         end else begin
-          bank_en[h][k]    = word_bank_en[k] && (1'(h) == word_half);
-          bank_we[h][k]    = word_we;
-          bank_addr[h][k]  = word_addr[k];
-          bank_wdata[h][k] = word_bank_wdata[k];
+          bank_en[h][k]   = word_bank_en[k] && (1'(h) == word_half);
+          bank_we[h][k]   = word_we;
+          bank_addr[h][k] = word_addr[k];
         end
       end
     end

@@ -333,6 +333,7 @@ module tb_kr_ilv;
   int last_in;
   int last_out;
   int starved;
+  int held;
 
   function automatic int apriori_of(int slot, int n);
     int rel, d, c, o;
@@ -412,6 +413,9 @@ module tb_kr_ilv;
       end
       gdet_out_beats++;
     end
+    if (gdet_ilv_valid && !gdet_ilv_ready && gdet_running) begin
+      held++;
+    end
     m = gdet_out_beats;
     if (gdet_mode != BANK_RANDOM) begin
       send = gdet_running && (m < gdet_in_beats) &&
@@ -446,6 +450,7 @@ module tb_kr_ilv;
     credit = 0;
     first_data_in = -1;
     starved = 0;
+    held = 0;
     @(posedge clk);
     sched_ilv_gdet_slot  <= SLOT_W'(slot);
     sched_ilv_gdet_start <= 1'b1;
@@ -465,8 +470,8 @@ module tb_kr_ilv;
     end
     if (mode != BANK_RANDOM) begin
       $display(
-          "global pass %0d cycles: start to first data beat %0d, first data beat to last input %0d (%0d cycles without input), last output to done %0d, start to done %0d",
-          pass, first_data_in - pass_start, last_in - first_data_in, starved,
+          "global pass %0d cycles: start to first data beat %0d, first data beat to last input %0d (%0d cycles without input), %0d cycles with an output beat held, last output to done %0d, start to done %0d",
+          pass, first_data_in - pass_start, last_in - first_data_in, starved, held,
           done_cycle - last_out, done_cycle - pass_start);
     end
     errors += gdet_apriori_wrong;
