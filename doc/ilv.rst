@@ -506,7 +506,10 @@ a-priori values), while the other decoder exports into and loads a second
 slot and a last-round export is dropped. Both decoders then export into two
 slots at once and load them back at once. Two more global passes run with
 the bank models of the table above, one beside a decoder load of another
-slot, and each is checked through a load. Last, two receptions run at full
+slot, and each is checked through a load. A fourth pass is aborted in group
+3 while a decoder takes its slot and exports into it at once. The bank must
+get blank beats from some beat on to the end of the sector, and the load
+that follows must see only the decoder's export. Last, two receptions run at full
 rate, and the second sector's framed beats must follow the first sector's
 last beat within 8 cycles, with each slot loaded by its own decoder. The
 bench runs with ``DEC_CPC = 2`` and ``LLR_W = 6`` only.

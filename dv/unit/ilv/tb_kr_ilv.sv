@@ -325,23 +325,36 @@ module tb_kr_ilv;
   // new LLRs. At the cores' rate it returns each beat BANK_LATENCY cycles
   // after its input, and with random stalls it answers 40 beats behind.
   localparam int LAG = 40;
-  int gdet_slot_tag;
-  int in_take_cycle [GLOBAL_BEATS];
+  int in_take_cycle[GLOBAL_BEATS];
   int credit = 0;
   int pass_start;
   int first_data_in;
   int last_in;
   int last_out;
   int starved;
+  bit gdet_abort_sent = 1'b0;
+  bit gdet_aborted = 1'b0;
+  int gdet_abort_beat;
   int held;
 
-  function automatic int apriori_of(int slot, int n);
+  // Slot contents at the start of the pass, which the a-priori input carries
+  int pass_llr[CODE_CIRCS][CIRC_BITS];
+
+  task automatic snapshot(int slot);
+    for (int c = 0; c < CODE_CIRCS; c++) begin
+      for (int o = 0; o < CIRC_BITS; o++) begin
+        pass_llr[c][o] = expect_llr[slot][c][o];
+      end
+    end
+  endtask
+
+  function automatic int apriori_of(int n);
     int rel, d, c, o;
     rel = n - DATA_START;
     if ((rel >= 0 && rel < 1152) || (rel >= 1176 && rel < 1176 + 36288)) begin
       d = (rel < 1152) ? rel : rel - 24;
       place(d, c, o);
-      return expect_llr[slot][c][o];
+      return pass_llr[c][o];
     end
     if (rel >= -24 && rel < 0) return SYNC_MARK1[-1-rel] ? -LMAX : LMAX;
     if (rel >= 1152 && rel < 1176) return SYNC_MARK2[1175-rel] ? -LMAX : LMAX;
@@ -371,21 +384,36 @@ module tb_kr_ilv;
         $error("global start flag wrong at beat %0d", gdet_in_beats);
         errors++;
       end
+      // After an abort the pass sends zero samples with their flags set and
+      // zero a-priori LLRs, from some beat on and to the end of the sector
+      if (gdet_abort_sent && !gdet_aborted && (ilv_gdet_erasure == '1) &&
+          (ilv_gdet_sample == '0) && (ilv_gdet_apriori == '0)) begin
+        gdet_aborted = 1'b1;
+        gdet_abort_beat = gdet_in_beats;
+      end
       for (int i = 0; i < GLOBAL_LANES; i++) begin
         int n;
         logic [EQ_W-1:0] sample;
         logic flag;
         n = GLOBAL_LANES * gdet_in_beats + i;
+        if (gdet_aborted) begin
+          if ((ilv_gdet_sample[i] !== '0) || (ilv_gdet_erasure[i] !== 1'b1) ||
+              (ilv_gdet_apriori[i] !== '0)) begin
+            $error("aborted pass: stream bit %0d not blank", n);
+            errors++;
+          end
+          continue;
+        end
         sample = (n < 8 * WORDS) ? sample_of(n) : '0;
-        flag = (n < 8 * WORDS) ? erased(n) : 1'b1;
+        flag   = (n < 8 * WORDS) ? erased(n) : 1'b1;
         if ((ilv_gdet_sample[i] !== sample) || (ilv_gdet_erasure[i] !== flag)) begin
           $error("global sample %0d wrong", n);
           errors++;
         end
-        if (sext(ilv_gdet_apriori[i]) != apriori_of(gdet_slot_tag, n)) begin
+        if (sext(ilv_gdet_apriori[i]) != apriori_of(n)) begin
           if (gdet_apriori_wrong < 10) begin
             $error("a-priori of stream bit %0d is %0d, expected %0d", n, sext(ilv_gdet_apriori[i]),
-                   apriori_of(gdet_slot_tag, n));
+                   apriori_of(n));
           end
           gdet_apriori_wrong++;
         end
@@ -444,7 +472,7 @@ module tb_kr_ilv;
     gdet_in_beats = 0;
     gdet_out_beats = 0;
     gdet_apriori_wrong = 0;
-    gdet_slot_tag = slot;
+    snapshot(slot);
     gdet_pass = pass;
     gdet_mode = mode;
     credit = 0;
@@ -479,6 +507,51 @@ module tb_kr_ilv;
       place(d, c, o);
       expect_llr[slot][c][o] = global_of(pass, stream_of(d));
     end
+  endtask
+
+  // A pass aborted after some input beats: it must still feed and drain the
+  // bank to the end of the sector, and write nothing more into the slot,
+  // which the scheduler gives to a decoder at once
+  task automatic aborted_pass(int slot, int pass, int beats_before, int decoder, int tag);
+    gdet_in_beats = 0;
+    gdet_out_beats = 0;
+    gdet_apriori_wrong = 0;
+    snapshot(slot);
+    gdet_pass = pass;
+    gdet_mode = BANK_RANDOM;
+    first_data_in = -1;
+    gdet_abort_sent = 1'b0;
+    gdet_aborted = 1'b0;
+    @(posedge clk);
+    sched_ilv_gdet_slot  <= SLOT_W'(slot);
+    sched_ilv_gdet_start <= 1'b1;
+    gdet_running = 1'b1;
+    @(posedge clk);
+    sched_ilv_gdet_start <= 1'b0;
+    while (gdet_in_beats < beats_before) @(posedge clk);
+    sched_ilv_gdet_abort <= 1'b1;
+    gdet_abort_sent = 1'b1;
+    @(posedge clk);
+    sched_ilv_gdet_abort <= 1'b0;
+    fork
+      export_all(decoder, slot, tag, 1'b1);
+      begin
+        while (!ilv_sched_gdet_done) @(posedge clk);
+        gdet_running = 1'b0;
+      end
+    join
+    while (gdet_running) @(posedge clk);
+    $display(
+        "aborted pass on slot %0d: %0d beats in, %0d out, blank from beat %0d, %0d wrong a-priori LLRs",
+        slot, gdet_in_beats, gdet_out_beats, gdet_abort_beat, gdet_apriori_wrong);
+    if ((gdet_in_beats != GLOBAL_BEATS) || (gdet_out_beats != GLOBAL_BEATS) || !gdet_aborted) begin
+      $error("aborted pass took %0d beats in and %0d out, blank %0d", gdet_in_beats,
+             gdet_out_beats, gdet_aborted);
+      errors++;
+    end
+    errors += gdet_apriori_wrong;
+    gdet_abort_sent = 1'b0;
+    gdet_aborted = 1'b0;
   endtask
 
   initial begin
@@ -552,6 +625,10 @@ module tb_kr_ilv;
     // The buffer's own rate, with a bank that never stalls
     global_pass(2, 3, BANK_FREE);
     load_and_check("free global", 0, 2);
+
+    // A pass aborted in group 3, whose slot goes to a decoder at once
+    aborted_pass(2, 4, 700, 1, 6);
+    load_and_check("after an aborted pass", 0, 2);
 
     // Two receptions at full rate. The second sector's framed beats follow
     // the first sector's last beat while its last group still drains, and
