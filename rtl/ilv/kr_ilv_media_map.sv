@@ -55,8 +55,8 @@ module kr_ilv_media_map
   // between the candidates.
   logic block1_step;
   logic wrap_step;
-  logic signed [LOCAL_W-1:0] local_step;
   logic signed [LOCAL_W-1:0] local_next;
+  logic signed [LOCAL_W-1:0] local_wrapped;
   lanes_t first_lanes;
   lanes_t step_lanes;
   logic [MEDIA_LANES-1:0] step_sm1;
@@ -71,8 +71,11 @@ module kr_ilv_media_map
   assign block1_step = !block1_q && (relative_q >= $signed(
       POSITION_W'(BLOCK1_FIRST - NEXT_LAST_LANE)
   ));
-  assign local_step = block1_step ? LOCAL_W'(MEDIA_LANES - MARK_BITS) : LOCAL_W'(MEDIA_LANES);
-  assign local_next = local_q + local_step;
+  // The sums with and without the wrap are formed side by side
+  assign local_next = block1_step ? local_q + LOCAL_W'(MEDIA_LANES - MARK_BITS) :
+      local_q + LOCAL_W'(MEDIA_LANES);
+  assign local_wrapped = block1_step ? local_q + LOCAL_W'(MEDIA_LANES - MARK_BITS - GROUP) :
+      local_q + LOCAL_W'(MEDIA_LANES - GROUP);
   assign wrap_step = block1_step ? (local_q >= $signed(
       LOCAL_W'(GROUP - (MEDIA_LANES - MARK_BITS))
   )) : (local_q >= $signed(
@@ -150,7 +153,7 @@ module kr_ilv_media_map
       relative_q <= relative_q + POSITION_W'(MEDIA_LANES);
       block1_q   <= block1_q || block1_step;
       if (wrap_step) begin
-        local_q <= local_next - $signed(LOCAL_W'(GROUP));
+        local_q <= local_wrapped;
         group_q <= group_q + 1'b1;
       end else begin
         local_q <= local_next;
