@@ -456,11 +456,12 @@ Transposers, three                     2 x 32 banks x 147 x LLR_W bits          
 The erasure map adds 37,792 bits per slot to the architecture's sample
 figure. The transposers did not grow for 24 lanes, because 24 consecutive
 entries and the 24 rows of a column both still fall in 24 of the 32 banks.
-Their banks stay flops. A bank holds 882 bits, far below the 4,096 bits at
-which the RAM wrappers use the kit's macros, and a transposer needs 24 banks
-with their own addresses on each side in every cycle. Folding the banks into
-macros would take at least 24 of the smallest ones (512 x 8) per transposer
-with two thirds of their bits unused, or two cycles per word.
+Their banks stay flops. A bank holds 882 bits, about a fifth of the kit's
+smallest single-port macro (512 x 8), and a transposer needs 64 such banks,
+24 of them with their own addresses on each side in every cycle. Wider banks
+that the RAM wrappers would map to macros (over 4,096 bits) would hold
+several entries of a column or a row each, so one side would take two or
+more cycles per word.
 
 Assertions
 ----------
@@ -474,8 +475,8 @@ name one slot while both load or export, that no slot bank has two clients
 in a cycle (every LLR bank of every slot, from the receiver, the pass's fill
 and drain, and each decoder's load and export), and that a global sample
 read never meets the writer or the inline reader in its slot. The whole job
-is checked on the top level
-against the scheduler's slot table, which names the owner of every slot from
+is checked on the top level against the scheduler's slot table, which names
+the owner of every slot from
 receive start to release (receiver, decoder round, global pass, or the job
 between engines). A second checker, bound to the top level because it needs
 both units, asserts that every sample write, inline read, erasure-map read
@@ -485,8 +486,8 @@ read and write of a pass in a slot of the pass. A decoder may still touch
 its slot in the cycle of its ``sched_ldpc_abort`` and the one after, and the
 pass in the cycle of ``sched_ilv_gdet_abort``, as the scheduler contract
 above allows, while the table frees the slot in the cycle of the abort
-pulse. The checker also asserts that a reception
-or a pass starts only on a slot that no other owner holds, that the word
+pulse. The checker also asserts that a reception or a pass starts only on
+a slot that no other owner holds, that the word
 side of each transposer never uses a bank that the media side holds, that
 the framed beats arrive in index order, that the inline reader never meets
 the writer in a bank, and that a load sends no more than ``196 / DEC_CPC``
@@ -509,7 +510,7 @@ the bank models of the table above, one beside a decoder load of another
 slot, and each is checked through a load. A fourth pass is aborted in group
 3 while a decoder takes its slot and exports into it at once. The bank must
 get blank beats from some beat on to the end of the sector, and the load
-that follows must see only the decoder's export. Last, two receptions run at full
-rate, and the second sector's framed beats must follow the first sector's
+that follows must see only the decoder's export. Last, two receptions run
+at full rate, and the second sector's framed beats must follow the first sector's
 last beat within 8 cycles, with each slot loaded by its own decoder. The
 bench runs with ``DEC_CPC = 2`` and ``LLR_W = 6`` only.
