@@ -397,8 +397,9 @@ At the cores' rate the buffer never leaves the bank without a beat once the
 data has started, so the cores set the pace. Without the model's 320 cycles
 of bank latency the pass takes about 2,165 cycles, close to the
 architecture's 2,150. With a bank that is always ready the buffer sends a
-beat every cycle within a group but loses 32 cycles over the pass at the
-group boundaries, 23.5 lanes a cycle on average. A half is free
+beat every cycle within a group but loses 32 cycles over the pass, 2 at the
+first group boundary and 5 at each later one, so it averages 23.5 lanes a
+cycle. A half is free
 for the next group only after the media side has read the old group's last
 entry, and the fill then needs 196 cycles plus 4 of latency for the 195
 cycles that the media side spends on the other half. A third part in each
