@@ -410,7 +410,7 @@ between the engines is 1 to 3 cycles per hand-over.
 On the smallest build (``DET_CORES`` 6, ``GLOBAL_CORES`` 6, ``DEC_CPC`` 1) the
 same chain is too long for full rate, so its test ``top/sys_small_spaced``
 spaces the sector pulses by 10,000 cycles. Its sector that converges only in
-round 3 completes 34,321 cycles after its gate, before its deadline pulse at
+round 3 completes 34,328 cycles after its gate, before its deadline pulse at
 40,000 cycles after its own pulse.
 
 Engine loads
