@@ -66,8 +66,6 @@ module kr_sched_jobs
 );
 
   localparam int unsigned REMAIN_W = 3;
-  localparam int unsigned RX_ORDER = 4;
-  localparam int unsigned WORD_COUNT_W = $clog2(RECORD_WORDS);
   localparam int unsigned COUNT_W = $clog2(RESULT_BUFFERS + 1);
 
   typedef enum logic [3:0] {
@@ -157,78 +155,34 @@ module kr_sched_jobs
   assign deadline = (seq_rx_profile.deadline_pulses == '0) ? REMAIN_W'(4) :
       seq_rx_profile.deadline_pulses;
 
-  // Reception order
-  logic [RX_ORDER-1:0][JOB_W-1:0] rx_order_q;
-  logic [2:0] rx_push_q;
-  logic [2:0] rx_decide_q;
-  logic [2:0] rx_end_q;
+  // Reception order and erasure count
   logic decide_event;
-  logic rx_end_event;
   logic [JOB_W-1:0] decide_job;
+  logic rx_end_event;
   logic [JOB_W-1:0] rx_end_job;
-
-  assign decide_event = sync_sched_done && (rx_decide_q != rx_push_q);
-  assign rx_end_event = ilv_sched_rx_done && (rx_end_q != rx_push_q);
-  assign decide_job   = rx_order_q[rx_decide_q[1:0]];
-  assign rx_end_job   = rx_order_q[rx_end_q[1:0]];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rx_order_q  <= '0;
-      rx_push_q   <= '0;
-      rx_decide_q <= '0;
-      rx_end_q    <= '0;
-    end else begin
-      if (seq_rx_start) begin
-        rx_order_q[rx_push_q[1:0]] <= alloc_job;
-        rx_push_q <= rx_push_q + 3'd1;
-      end
-      if (decide_event) begin
-        rx_decide_q <= rx_decide_q + 3'd1;
-      end
-      if (rx_end_event) begin
-        rx_end_q <= rx_end_q + 3'd1;
-      end
-    end
-  end
-
-  // Erased samples of the sector being written
-  logic erasure_active_q;
-  logic [WORD_COUNT_W-1:0] erasure_words_q;
-  logic [15:0] erasure_sum_q;
-  logic [JOB_W-1:0] erasure_job_q;
-  logic [3:0] erasure_word;
   logic erasure_end;
+  logic [JOB_W-1:0] erasure_job;
+  logic [15:0] erasure_total;
 
-  always_comb begin
-    erasure_word = '0;
-    for (int i = 0; i < LANES; i++) begin
-      erasure_word = erasure_word + 4'(fe_eq_erasure[i]);
-    end
-  end
-
-  assign erasure_end = erasure_active_q && fe_eq_valid &&
-      (erasure_words_q == WORD_COUNT_W'(RECORD_WORDS - 1));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      erasure_active_q <= 1'b0;
-      erasure_words_q  <= '0;
-      erasure_sum_q    <= '0;
-      erasure_job_q    <= '0;
-    end else if (seq_rx_start) begin
-      erasure_active_q <= 1'b1;
-      erasure_words_q  <= '0;
-      erasure_sum_q    <= '0;
-      erasure_job_q    <= alloc_job;
-    end else if (erasure_active_q && fe_eq_valid) begin
-      erasure_words_q <= erasure_words_q + WORD_COUNT_W'(1);
-      erasure_sum_q   <= erasure_sum_q + 16'(erasure_word);
-      if (erasure_end) begin
-        erasure_active_q <= 1'b0;
-      end
-    end
-  end
+  kr_sched_rx #(
+      .JOBS(JOBS)
+  ) u_rx (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .seq_rx_start     (seq_rx_start),
+      .alloc_job        (alloc_job),
+      .sync_sched_done  (sync_sched_done),
+      .ilv_sched_rx_done(ilv_sched_rx_done),
+      .fe_eq_valid      (fe_eq_valid),
+      .fe_eq_erasure    (fe_eq_erasure),
+      .decide_event     (decide_event),
+      .decide_job       (decide_job),
+      .rx_end_event     (rx_end_event),
+      .rx_end_job       (rx_end_job),
+      .erasure_end      (erasure_end),
+      .erasure_job      (erasure_job),
+      .erasure_total    (erasure_total)
+  );
 
   // Deadline pulse
   logic [JOBS-1:0] expire;
@@ -247,57 +201,24 @@ module kr_sched_jobs
   logic [JOB_W-1:0] dec_pick;
   logic det_pick_valid;
   logic [JOBS-1:0] det_pick_hot;
+  logic det_grant;
+  logic [JOBS-1:0] det_pass_done;
+  logic pass_late;
 
   logic [JOBS-1:0] next_round_last;
-
-  // Pass timing in the sector period. The last period between two pulses
-  // predicts the next one, and the last pass that ran to its end gives the
-  // pass length. A pass that starts later in a job's last period than that
-  // length and a last-round load before the pulse would only be aborted at
-  // the deadline, and the bank would finish it on padding all the same.
-  localparam int unsigned PERIOD_W = 16;
-  localparam logic [PERIOD_W:0] LAST_LOAD_MARGIN = 256;
-
-  logic [PERIOD_W-1:0] since_pulse_q;
-  logic [PERIOD_W-1:0] period_q;
-  logic [1:0] pulses_seen_q;
-  logic [PERIOD_W-1:0] pass_count_q;
-  logic [PERIOD_W-1:0] pass_cycles_q;
-  logic pass_late_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      since_pulse_q <= '0;
-      period_q      <= '0;
-      pulses_seen_q <= '0;
-      pass_late_q   <= 1'b0;
-    end else begin
-      if (sector_pulse) begin
-        since_pulse_q <= '0;
-        period_q      <= (since_pulse_q == '1) ? '1 : since_pulse_q + PERIOD_W'(1);
-        if (pulses_seen_q != 2'd2) begin
-          pulses_seen_q <= pulses_seen_q + 2'd1;
-        end
-      end else if (since_pulse_q != '1) begin
-        since_pulse_q <= since_pulse_q + PERIOD_W'(1);
-      end
-      pass_late_q <= (pulses_seen_q == 2'd2) && (pass_cycles_q != '0) &&
-          ({1'b0, since_pulse_q} + {1'b0, pass_cycles_q} + LAST_LOAD_MARGIN > {1'b0, period_q});
-    end
-  end
 
   // Every engine goes to the waiting job with the nearest deadline as soon as
   // it is free. Holding the bank for an earlier job whose round still runs
   // would leave it idle for up to a round, and the bank has no such margin on
-  // a full-rate stream. A job whose pass can no longer end in time does not
-  // ask for the bank and meets its deadline waiting.
+  // a full-rate stream. A job in its last period whose pass can no longer end
+  // in time does not ask for the bank and meets its deadline waiting.
   always_comb begin
     for (int j = 0; j < JOBS; j++) begin
       next_round_last[j] = (32'(job_q[j].rounds) + 1 >=
                             ((job_q[j].rounds_max == 2'd0) ? 32'd3 : 32'(job_q[j].rounds_max)));
       dec_request[j] = (state_q[j] == JOB_WAIT_DEC);
       det_request[j] = (state_q[j] == JOB_WAIT_DET) &&
-          !((remain_q[j] == REMAIN_W'(1)) && pass_late_q);
+          !((remain_q[j] == REMAIN_W'(1)) && pass_late);
     end
   end
 
@@ -454,64 +375,29 @@ module kr_sched_jobs
   end
 
   // Global bank engine
-  logic det_busy_q;
-  logic det_live_q;
-  logic [JOBS-1:0] det_hot_q;
-  logic det_grant;
-  logic det_done;
-  logic det_abort;
 
-  assign det_grant = !det_busy_q && det_pick_valid && !sector_pulse;
-  assign det_done  = det_busy_q && ilv_sched_gdet_done;
-  assign det_abort = det_busy_q && det_live_q && |(det_hot_q & expire) && !ilv_sched_gdet_done;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      det_busy_q           <= 1'b0;
-      det_live_q           <= 1'b0;
-      det_hot_q            <= '0;
-      sched_ilv_gdet_start <= 1'b0;
-      sched_ilv_gdet_abort <= 1'b0;
-      sched_ilv_gdet_slot  <= '0;
-      sched_gdet_target    <= '0;
-      sched_gdet_llr_scale <= '0;
-    end else begin
-      sched_ilv_gdet_start <= 1'b0;
-      sched_ilv_gdet_abort <= 1'b0;
-      if (det_grant) begin
-        det_busy_q           <= 1'b1;
-        det_live_q           <= 1'b1;
-        det_hot_q            <= det_pick_hot;
-        sched_ilv_gdet_start <= 1'b1;
-        sched_ilv_gdet_slot  <= det_pick_slot;
-        sched_gdet_target    <= det_pick_target;
-        sched_gdet_llr_scale <= det_pick_scale;
-      end else if (det_done) begin
-        det_busy_q <= 1'b0;
-        det_live_q <= 1'b0;
-      end else if (det_abort) begin
-        det_live_q           <= 1'b0;
-        sched_ilv_gdet_abort <= 1'b1;
-      end
-    end
-  end
-
-  // Length of the last pass that ran to its end, from grant to done
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pass_count_q  <= '0;
-      pass_cycles_q <= '0;
-    end else begin
-      if (det_grant) begin
-        pass_count_q <= PERIOD_W'(1);
-      end else if (det_busy_q && (pass_count_q != '1)) begin
-        pass_count_q <= pass_count_q + PERIOD_W'(1);
-      end
-      if (det_done && det_live_q) begin
-        pass_cycles_q <= pass_count_q;
-      end
-    end
-  end
+  kr_sched_bank #(
+      .JOBS(JOBS)
+  ) u_bank (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .sector_pulse        (sector_pulse),
+      .pick_valid          (det_pick_valid),
+      .pick_job            (det_pick_hot),
+      .pick_slot           (det_pick_slot),
+      .pick_target         (det_pick_target),
+      .pick_llr_scale      (det_pick_scale),
+      .expire              (expire),
+      .ilv_sched_gdet_done (ilv_sched_gdet_done),
+      .sched_ilv_gdet_start(sched_ilv_gdet_start),
+      .sched_ilv_gdet_slot (sched_ilv_gdet_slot),
+      .sched_ilv_gdet_abort(sched_ilv_gdet_abort),
+      .sched_gdet_target   (sched_gdet_target),
+      .sched_gdet_llr_scale(sched_gdet_llr_scale),
+      .grant               (det_grant),
+      .pass_done           (det_pass_done),
+      .pass_late           (pass_late)
+  );
 
   // Completion register
   logic cpl_valid_q;
@@ -742,7 +628,7 @@ module kr_sched_jobs
             state_next[j]  = JOB_CPL;
             set_status[j]  = 1'b1;
             owner_write[j] = 1'b1;
-          end else if (det_done && det_live_q && det_hot_q[j]) begin
+          end else if (det_pass_done[j]) begin
             state_next[j]  = JOB_WAIT_DEC;
             owner_write[j] = 1'b1;
             owner_next[j]  = SLOT_HELD;
@@ -778,8 +664,8 @@ module kr_sched_jobs
         if (sector_pulse && (remain_q[j] != '0)) begin
           remain_q[j] <= remain_q[j] - REMAIN_W'(1);
         end
-        if (erasure_end && (erasure_job_q == JOB_W'(j))) begin
-          job_q[j].erasures <= erasure_sum_q + 16'(erasure_word);
+        if (erasure_end && (erasure_job == JOB_W'(j))) begin
+          job_q[j].erasures <= erasure_total;
         end
         if (alloc_now[j]) begin
           job_q[j]            <= '0;
