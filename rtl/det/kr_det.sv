@@ -240,7 +240,7 @@ module kr_det
       logic [1:0] place;
       logic [3:0] block;
       place = 2'(beat_word_position[w]);
-      block = 4'(beat_word_position[w] / BLOCK_WORDS) + 1'b1;
+      block = 4'(beat_word_position[w][WORD_W-1:2]) + 1'b1;
       if (beat_word_wrap[w]) begin
         own_cmd.en[place] = 1'b1;
         own_cmd.block[place] = BLOCK_AFTER;
