@@ -427,7 +427,7 @@ Function                              Result
 ====================================  ==================================================
 ``sample_bank(w)``                    Sample bank of front-end word ``w``, ``w mod 4``
 ``sample_address(w)``                 Its address, ``w div 4``
-``column_circ(p)``                    Circulant of media column ``p``, skipping 171
+``circ_column(c)``                    Media column of circulant ``c``, none for 171
 ``word_bank(c, b)``                   LLR bank of word ``(c, b)``, ``2b + c mod 2``
 ``word_address(c)``                   Its address, ``c div 2``
 ``transpose_bank(l)``                 Transposer bank of group entry ``l``, ``l mod 32``

@@ -64,9 +64,10 @@ package kr_ilv_pkg;
     return SAMPLE_ADDR_W'(word >> SAMPLE_BANK_W);
   endfunction
 
-  // Media column p (0 to 194) and its circulant, which skips the shortened one
-  function automatic logic [CIRC_W-1:0] column_circ(input logic [CIRC_W-1:0] column);
-    return (column < CIRC_W'(SHORT_CIRC)) ? column : column + 1'b1;
+  // Media column of circulant c. The shortened circulant has none, and the
+  // columns above it are one lower than their circulants.
+  function automatic logic [CIRC_W-1:0] circ_column(input logic [CIRC_W-1:0] circ);
+    return (circ < CIRC_W'(SHORT_CIRC)) ? circ : circ - 1'b1;
   endfunction
 
   // LLR word (c, b) of a slot: bank 2b + c mod 2, address c div 2

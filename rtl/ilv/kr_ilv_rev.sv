@@ -103,12 +103,9 @@ module kr_ilv_rev
   end
 
   always_ff @(posedge clk) begin
-    write_column_q <= {
-      write_column_q[WRITE_STAGES-2:0],
-      (fill_circ_q < CIRC_W'(SHORT_CIRC)) ? fill_circ_q : fill_circ_q - 1'b1
-    };
-    write_group_q <= {write_group_q[WRITE_STAGES-2:0], fill_group_q};
-    write_last_q <= {write_last_q[WRITE_STAGES-2:0], fill_last};
+    write_column_q <= {write_column_q[WRITE_STAGES-2:0], circ_column(fill_circ_q)};
+    write_group_q  <= {write_group_q[WRITE_STAGES-2:0], fill_group_q};
+    write_last_q   <= {write_last_q[WRITE_STAGES-2:0], fill_last};
   end
 
   logic [LLR_WORD_LANES-1:0][LLR_W-1:0] word_rdata_unused;

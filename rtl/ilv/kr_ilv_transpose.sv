@@ -218,7 +218,7 @@ module kr_ilv_transpose
       if (entry >= $signed(LOCAL_W'(GROUP))) begin
         entry = entry - $signed(LOCAL_W'(GROUP));
       end
-      media_select[i] = bank_rdata[half][entry[BANK_W-1:0]];
+      media_select[i] = bank_rdata[half][transpose_bank(ENTRY_W'(entry))];
     end
   end
 
