@@ -517,7 +517,7 @@ port). Synthesized alone at the slow corner with
 
    make synth TOP=kr_sched RTL_LIST=syn/kr_sched.f SYN_SDC=syn/kr_sched.sdc BUILD=build/syn_sched
 
-it meets ``clk_ch`` with a worst setup slack of 325.3 ps and no timing
+it meets ``clk_ch`` with a worst setup slack of 157.4 ps and no timing
 exception. The worst path runs from a job's pulses-left count through the
 deadline-order pick and the record's next state into the slot table. The
 same unit with the slot table written through a slot index inside the record
