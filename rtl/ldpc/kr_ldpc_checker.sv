@@ -247,12 +247,20 @@ module kr_ldpc_checker
     end
   end
 
-  // A test run with +ldpc_covers fails here if either check was never reached
+  // A test run with +ldpc_covers fails if either check was never reached in any decoder. The hits
+  // are summed over every instance, because a decoder that got no late round is no fault, and the
+  // last checker to report decides.
+  initial kr_ldpc_cover_pkg::checkers++;
+
   final begin
     if ($test$plusargs("ldpc_covers")) begin
-      $display("kr_ldpc_checker: %0d reads in layers with circulant 171, %0d rounds converged late",
+      $display("%m: %0d reads in layers with circulant 171, %0d rounds converged late",
                short_layer_reads_q, converged_rounds_q);
-      if (short_layer_reads_q == 0 || converged_rounds_q == 0) begin
+      kr_ldpc_cover_pkg::short_layer_reads += short_layer_reads_q;
+      kr_ldpc_cover_pkg::converged_rounds += converged_rounds_q;
+      kr_ldpc_cover_pkg::reported++;
+      if (kr_ldpc_cover_pkg::reported == kr_ldpc_cover_pkg::checkers &&
+          (kr_ldpc_cover_pkg::short_layer_reads == 0 || kr_ldpc_cover_pkg::converged_rounds == 0)) begin
         $display("FAIL kr_ldpc_checker: a shortened-circulant or syndrome cover never fired");
       end
     end
