@@ -86,15 +86,16 @@ class RoundResult:
 
 
 # Fixed point
-def normalize(magnitude):
-    """0.75 times a message magnitude, rounded down."""
-    return (3 * magnitude) >> 2
+def normalize(magnitude, width, iteration=1):
+    """7/8 of a message magnitude, rounded down and saturated to `width` bits."""
+    return np.minimum((7 * np.asarray(magnitude, dtype=np.int64)) >> 3, (1 << width) - 1)
 
 
-def check_update(posterior, message_old, width):
+def check_update(posterior, message_old, width, iteration=1, normalization=None):
     """One layer for all its checks: posteriors and old messages of shape (degree, checks).
 
-    Returns the new messages and posteriors in the same shape.
+    Returns the new messages and posteriors in the same shape. A study can pass
+    another normalization, called with the magnitudes, the width and the iteration number.
     """
     _, pmax = limits(width)
     posterior = np.asarray(posterior, dtype=np.int64)
@@ -103,7 +104,7 @@ def check_update(posterior, message_old, width):
     # Variable-to-check messages
     q = np.clip(posterior - message_old, -pmax, pmax)
     sign = q < 0
-    magnitude = normalize(np.abs(q))
+    magnitude = (normalization or normalize)(np.abs(q), width, iteration)
 
     # Minimum, second minimum and parity
     index = np.argmin(magnitude, axis=0)
@@ -133,7 +134,7 @@ def channel_llrs(llr, width):
     return llr
 
 
-def decode_round(llr, width, max_iters, schedule=None):
+def decode_round(llr, width, max_iters, schedule=None, normalization=None):
     """One decoder round on channel LLRs (196, 192) of `width` bits, at most `max_iters` iterations."""
     schedule = schedule or Schedule()
     lmax, _ = limits(width)
@@ -151,7 +152,8 @@ def decode_round(llr, width, max_iters, schedule=None):
             before = posterior[layer.bits]
             if np.any(np.bitwise_xor.reduce(before < 0, axis=0)):
                 failed.append(number)
-            messages[number], after = check_update(before, messages[number], width)
+            messages[number], after = check_update(before, messages[number], width, iteration,
+                                                   normalization)
             changed[layer.bits] |= (after < 0) != (before < 0)
             posterior[layer.bits] = after
         failed_layers.append(failed)

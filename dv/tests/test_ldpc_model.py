@@ -94,7 +94,7 @@ def scalar_round(llr, width, max_iters, base_shift):
                 if sum(posterior[v] < 0 for v in bits) % 2:
                     clean = False
                 q = [max(-pmax, min(pmax, posterior[v] - message.get((j, i, v[0]), 0))) for v in bits]
-                m = [3 * abs(x) // 4 for x in q]
+                m = [min(7 * abs(x) // 8, (1 << width) - 1) for x in q]
                 k = m.index(min(m))
                 min1 = m[k]
                 min2 = min(m[:k] + m[k + 1 :])
@@ -115,45 +115,46 @@ def scalar_round(llr, width, max_iters, base_shift):
 
 # Worked example of the arithmetic section
 def test_document_example_w6():
-    # Column 0 is the example's (P 40, R_old -70), column 1 holds min1 = 9
+    # Column 0 is the example's (P 40, R_old -70), column 1 holds min1 = 10
     posterior = np.array([[40], [-12], [50]])
     old = np.array([[-70], [0], [0]])
     new, after = ldpc.check_update(posterior, old, 6)
-    assert 3 * 110 // 4 == 82
-    assert new[0, 0] == -9
-    assert after[0, 0] == 101
-    # Column 1 gets min2 = 37 from column 2, with sign S xor s = 0
-    assert new[1, 0] == 37 and after[1, 0] == 25
-    assert new[2, 0] == -9 and after[2, 0] == 41
+    assert 7 * 110 // 8 == 96 and ldpc.normalize(110, 6) == 63
+    assert new[0, 0] == -10
+    assert after[0, 0] == 100
+    # Column 1 gets min2 = 43 from column 2, with sign S xor s = 0
+    assert new[1, 0] == 43 and after[1, 0] == 31
+    assert new[2, 0] == -10 and after[2, 0] == 40
 
 
 def test_normalization_rounds_down():
-    assert [int(ldpc.normalize(a)) for a in range(6)] == [0, 0, 1, 2, 3, 3]
+    assert [int(ldpc.normalize(a, 6)) for a in range(10)] == [0, 0, 1, 2, 3, 4, 5, 6, 7, 7]
     for width in WIDTHS:
         _, pmax = ldpc.limits(width)
         magnitudes = np.arange(pmax + 1)
-        assert np.array_equal(ldpc.normalize(magnitudes), np.floor(0.75 * magnitudes).astype(np.int64))
+        expected = np.minimum(np.floor(0.875 * magnitudes), (1 << width) - 1).astype(np.int64)
+        assert np.array_equal(ldpc.normalize(magnitudes, width), expected)
 
 
 def test_limits_match_the_width_table():
     assert ldpc.limits(6) == (31, 127)
-    assert ldpc.normalize(ldpc.limits(6)[1]) == 95
+    assert ldpc.normalize(ldpc.limits(6)[1], 6) == 63
     for width in WIDTHS:
         lmax, pmax = ldpc.limits(width)
-        assert ldpc.normalize(pmax) < 1 << (width + 1)
+        assert ldpc.normalize(pmax, width) == (1 << width) - 1
         assert pmax == (1 << (width + 1)) - 1 and lmax == (1 << (width - 1)) - 1
 
 
 def test_saturation_and_signed_zero():
     # Q saturates at PMAX before normalization
     new, after = ldpc.check_update(np.array([[120], [60], [60]]), np.array([[-70], [0], [0]]), 6)
-    assert new[0, 0] == 45 and after[0, 0] == 127
+    assert new[0, 0] == 52 and after[0, 0] == 127
     new, after = ldpc.check_update(np.array([[120], [127], [127]]), np.array([[-70], [0], [0]]), 6)
-    assert list(new[:, 0]) == [95, 95, 95] and list(after[:, 0]) == [127, 127, 127]
+    assert list(new[:, 0]) == [63, 63, 63] and list(after[:, 0]) == [127, 127, 127]
     # A zero magnitude with a negative sign is an ordinary zero
     new, after = ldpc.check_update(np.array([[0], [-5], [20]]), np.zeros((3, 1), dtype=int), 6)
-    assert list(new[:, 0]) == [-3, 0, 0]
-    assert list(after[:, 0]) == [-3, -5, 20]
+    assert list(new[:, 0]) == [-4, 0, 0]
+    assert list(after[:, 0]) == [-4, -5, 20]
 
 
 def test_iteration_limit_field():

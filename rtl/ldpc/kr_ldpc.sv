@@ -74,7 +74,7 @@ module kr_ldpc
   localparam int unsigned IDX_W = $clog2(LAYER_CYCLES * DEC_CPC);
   localparam int unsigned LAYER_W = $clog2(CODE_ROWS);
   localparam int unsigned POST_W = LLR_W + 2;
-  localparam int unsigned MAG_W = LLR_W + 1;
+  localparam int unsigned MAG_W = LLR_W;
   localparam int unsigned QBUF_W = POST_W + 1;
   localparam int unsigned MINIMA_W = 2 * MAG_W + IDX_W;
   localparam int unsigned OUT_DEPTH = 6;

@@ -5,7 +5,7 @@ module kr_ldpc_cnu
     parameter  int unsigned LLR_W    = 6,
     parameter  int unsigned DEC_CPC  = 2,
     parameter  int unsigned IDX_W    = 5,
-    localparam int unsigned MAG_W    = LLR_W + 1,
+    localparam int unsigned MAG_W    = LLR_W,
     localparam int unsigned MINIMA_W = 2 * MAG_W + IDX_W
 ) (
     input  logic                                           clk,

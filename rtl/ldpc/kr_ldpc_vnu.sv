@@ -5,7 +5,8 @@ module kr_ldpc_vnu
     parameter  int unsigned LLR_W  = 6,
     parameter  int unsigned IDX_W  = 5,
     localparam int unsigned POST_W = LLR_W + 2,
-    localparam int unsigned MAG_W  = LLR_W + 1,
+    localparam int unsigned ABS_W  = LLR_W + 1,
+    localparam int unsigned MAG_W  = LLR_W,
     localparam int unsigned QBUF_W = POST_W + 1
 ) (
     input  logic                             clk,
@@ -47,8 +48,10 @@ module kr_ldpc_vnu
   logic [CIRC_BITS-1:0][POST_W-1:0] q_s4;
   logic [CIRC_BITS-1:0][QBUF_W-1:0] qbuf_q;
   logic [CIRC_BITS-1:0]             changed_q;
-  logic [CIRC_BITS-1:0][ MAG_W-1:0] absolute;
-  logic [CIRC_BITS-1:0][ MAG_W+1:0] triple;
+  logic [CIRC_BITS-1:0][ ABS_W-1:0] absolute;
+  logic [CIRC_BITS-1:0][ ABS_W+2:0] seven;
+  logic [CIRC_BITS-1:0][ ABS_W-1:0] scaled;
+  logic [CIRC_BITS-1:0][ MAG_W-1:0] normalized;
   logic [CIRC_BITS-1:0]             message_negative;
   logic [CIRC_BITS-1:0][POST_W-1:0] message;
   logic [CIRC_BITS-1:0][POST_W-1:0] updated;
@@ -98,18 +101,20 @@ module kr_ldpc_vnu
     end
   end
 
-  // Normalized magnitude, floor(3 |Q| / 4)
+  // Normalized magnitude, floor(7 |Q| / 8) saturated to LLR_W bits
   always_comb begin
     for (int lane = 0; lane < int'(CIRC_BITS); lane++) begin
-      absolute[lane] = q_s4[lane][POST_W-1] ? MAG_W'(-q_s4[lane]) : MAG_W'(q_s4[lane]);
-      triple[lane]   = {1'b0, absolute[lane], 1'b0} + (MAG_W + 2)'(absolute[lane]);
+      absolute[lane]   = q_s4[lane][POST_W-1] ? ABS_W'(-q_s4[lane]) : ABS_W'(q_s4[lane]);
+      seven[lane]      = {absolute[lane], 3'b000} - (ABS_W + 3)'(absolute[lane]);
+      scaled[lane]     = seven[lane][ABS_W+2:3];
+      normalized[lane] = scaled[lane][ABS_W-1] ? '1 : scaled[lane][MAG_W-1:0];
     end
   end
 
   always_ff @(posedge clk) begin
     if (update_en_s4) begin
       for (int lane = 0; lane < int'(CIRC_BITS); lane++) begin
-        magnitude_s5[lane] <= triple[lane][MAG_W+1:2];
+        magnitude_s5[lane] <= normalized[lane];
         sign_s5[lane]      <= q_s4[lane][POST_W-1];
       end
     end
