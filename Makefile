@@ -254,14 +254,24 @@ tr-uc3:
 	$(PYTHON) dv/model/timing_study.py uc3
 
 # Bit-exact detector and decoder chain against the floating-point read model at
-# the use case 1 points, for each LLR width and check-message rounding
+# the use case 1 points, for each LLR width and check normalization, on samples
+# taken through the model's timing loop as the operating points are
+CODEC_SNR ?= 17.62 17.67 17.76
 CODEC_SECTORS ?= 60
-CODEC_RULES ?= up down
+CODEC_WIDTHS ?= 5 6 7
+CODEC_RULES ?= down model
 
-.PHONY: codec-study
+.PHONY: codec-study engine-load
 codec-study:
-	$(PYTHON) dv/model/codec_study.py --sectors $(CODEC_SECTORS) --rules $(CODEC_RULES) \
-	  --jobs $(FIGURE_JOBS) --cache $(BUILD)/codec_study
+	$(PYTHON) dv/model/codec_study.py --snr $(CODEC_SNR) --sectors $(CODEC_SECTORS) --widths $(CODEC_WIDTHS) \
+	  --rules $(CODEC_RULES) --jobs $(FIGURE_JOBS) --cache $(BUILD)/codec_study
+
+# Loads of the global bank and both decoders on a full-rate stream at the 1%
+# point, from the bit-exact chain's iteration counts
+ENGINE_SNR ?= 17.76
+
+engine-load:
+	$(PYTHON) dv/model/engine_load.py --snr $(ENGINE_SNR) --jobs $(FIGURE_JOBS) --cache $(BUILD)/codec_study
 
 tr-lock:
 	@test -s $(BUILD)/operating_points.txt || { echo "tr-lock: run make operating-points first"; exit 1; }

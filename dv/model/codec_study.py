@@ -1,11 +1,13 @@
 #!/usr/bin/env python3
-"""Sector failures of the fixed-point detector and decoder against the floating-point read model."""
+"""Sector failures and iterations of the bit-exact detector and decoder chain against the floating-point
+read model, for each LLR width and check normalization."""
 
 import argparse
 import os
 import sys
 import time
 from concurrent.futures import ProcessPoolExecutor
+from dataclasses import dataclass
 
 import numpy as np
 
@@ -15,117 +17,102 @@ import kr_det_model as det  # noqa: E402
 import kr_ldpc_model as ldpc  # noqa: E402
 import kr_model as codec  # noqa: E402
 import kr_read_model as read_model  # noqa: E402
-import kr_signal_model as signal_model  # noqa: E402
 import operating_points  # noqa: E402
 
 SAMPLE_MIN, SAMPLE_MAX = det.SAMPLE_MIN, det.SAMPLE_MAX
+POINTS = (17.62, 17.67, 17.76)
+CENTRE_CHUNK = 4
 
 
-# Candidate check-message normalizations, 0.75 |Q| in integers
-def round_up(magnitude):
-    return magnitude - (magnitude >> 2)
+@dataclass(frozen=True)
+class Normalization:
+    """Check-message magnitude max(((numerator |Q| + bias) >> shift) - offset, 0), 0 for |Q| up to dead,
+    saturated to LLR_W + extra_bits bits.
+
+    With first set, iteration 1 of every round uses that normalization instead.
+    """
+
+    numerator: int
+    shift: int
+    bias: int = 0
+    offset: int = 0
+    dead: int = 0
+    extra_bits: int = 1
+    first: "Normalization" = None
+
+    def __call__(self, magnitude, width, iteration=1):
+        if iteration == 1 and self.first is not None:
+            return self.first(magnitude, width)
+        magnitude = np.asarray(magnitude, dtype=np.int64)
+        scaled = np.maximum(((self.numerator * magnitude + self.bias) >> self.shift) - self.offset, 0)
+        scaled = np.minimum(scaled, (1 << (width + self.extra_bits)) - 1)
+        return np.where(magnitude > self.dead, scaled, 0)
 
 
-def round_down(magnitude):
-    return (3 * magnitude) >> 2
-
-
-def round_nearest(magnitude):
-    return (3 * magnitude + 2) >> 2
-
-
-def round_down_keep_one(magnitude):
-    return np.maximum((3 * magnitude) >> 2, np.minimum(magnitude, 1))
-
-
-# Rule name: normalization and fraction bits carried by posteriors and messages
+# Candidate normalizations by name; "model" is the decoder model's own, the names ending in "-w"
+# saturate the magnitude to LLR_W bits, and "float" runs the floating-point decoder (0.75) on the
+# bit-exact detector's LLRs, its extrinsic rounded to integers
 RULES = {
-    "up": (round_up, 0),
-    "down": (round_down, 0),
-    "nearest": (round_nearest, 0),
-    "down-keep1": (round_down_keep_one, 0),
-    "down+frac": (round_down, 1),
-    "nearest+frac": (round_nearest, 1),
+    "model": None,
+    "float": None,
+    "down": Normalization(3, 2),
+    "quarter": Normalization(3, 2, bias=1),
+    "nearest": Normalization(3, 2, bias=2),
+    "up": Normalization(3, 2, bias=3),
+    "nearest-1": Normalization(3, 2, bias=2, offset=1),
+    "13/16-down": Normalization(13, 4),
+    "13/16-nearest": Normalization(13, 4, bias=8),
+    "5/8-nearest": Normalization(5, 3, bias=4),
+    "7/8-down": Normalization(7, 3),
+    "nearest-dead1": Normalization(3, 2, bias=2, dead=1),
+    "offset1": Normalization(1, 0, offset=1),
+    "7/8-nearest-1": Normalization(7, 3, bias=4, offset=1),
+    "half-first": Normalization(3, 2, bias=2, first=Normalization(1, 1, bias=1)),
+    "down-first": Normalization(3, 2, bias=2, first=Normalization(3, 2)),
+    "7/8-first": Normalization(3, 2, first=Normalization(7, 3)),
+    "down-w": Normalization(3, 2, extra_bits=0),
+    "13/16-down-w": Normalization(13, 4, extra_bits=0),
+    "7/8-down-w": Normalization(7, 3, extra_bits=0),
+    "15/16-down-w": Normalization(15, 4, extra_bits=0),
+    "offset1-w": Normalization(1, 0, offset=1, extra_bits=0),
 }
 
 
-def decode(llr, width, max_iters, schedule, rule):
-    """Decoder round of the decoder specification with the rule's normalization.
-
-    With fraction bits the posteriors and messages are 2^f times finer: the
-    channel LLRs are shifted up on load, the posterior range grows by f bits,
-    and the extrinsic is shifted back, rounded half away from zero.
-    """
-    normalize, fraction = RULES[rule]
-    _, pmax = ldpc.limits(width + fraction)
-    channel = ldpc.channel_llrs(llr, width) << fraction
-    posterior = channel.reshape(-1).copy()
-    messages = [np.zeros(layer.bits.shape, dtype=np.int64) for layer in schedule.layers]
-    converged = False
-    iterations = 0
-    for iteration in range(1, max_iters + 1):
-        iterations = iteration
-        failed = False
-        changed = False
-        for number, layer in enumerate(schedule.layers):
-            before = posterior[layer.bits]
-            failed |= bool(np.any(np.bitwise_xor.reduce(before < 0, axis=0)))
-            q = np.clip(before - messages[number], -pmax, pmax)
-            sign = q < 0
-            magnitude = normalize(np.abs(q))
-            index = np.argmin(magnitude, axis=0)
-            min1 = np.take_along_axis(magnitude, index[None, :], axis=0)[0]
-            others = magnitude.copy()
-            np.put_along_axis(others, index[None, :], np.iinfo(np.int64).max, axis=0)
-            min2 = others.min(axis=0)
-            parity = np.bitwise_xor.reduce(sign, axis=0)
-            edges = np.arange(magnitude.shape[0])[:, None]
-            new_magnitude = np.where(edges == index[None, :], min2[None, :], min1[None, :])
-            messages[number] = np.where(parity[None, :] ^ sign, -new_magnitude, new_magnitude)
-            after = np.clip(q + messages[number], -pmax, pmax)
-            changed |= bool(np.any((after < 0) != (before < 0)))
-            posterior[layer.bits] = after
-        if not failed and not changed:
-            converged = True
-            break
-    posterior = posterior.reshape(ldpc.CODE_COLS, ldpc.CIRC)
-    hard = (posterior[:ldpc.PAYLOAD_CIRCS] < 0).astype(np.uint8)
-    difference = posterior - channel
-    if fraction:
-        half = 1 << (fraction - 1)
-        difference = np.sign(difference) * ((np.abs(difference) + half) >> fraction)
-    lmax, _ = ldpc.limits(width)
-    extrinsic = np.clip(difference, -lmax, lmax)
-    extrinsic[ldpc.SHORT_CIRC] = 0
-    return converged, iterations, hard, extrinsic
+def decode(channel, width, local_iters, schedule, rule):
+    if rule != "float":
+        return ldpc.decode_round(channel, width, local_iters, schedule, RULES[rule])
+    result = ldpc.decode_round_float(channel, local_iters, schedule)
+    lmax = det.llr_max(width)
+    result.extrinsic = np.clip(np.round(result.extrinsic), -lmax, lmax).astype(np.int64)
+    return result
 
 
 def read_fixed(samples, erasures, profile, lba, width, rules, tables, schedule):
-    """Status and global iterations per rule of the bit-exact chain on equalized samples."""
+    """Status, global iterations and final-round iterations per rule of the bit-exact chain."""
     samples = np.clip(np.round(samples), SAMPLE_MIN, SAMPLE_MAX).astype(np.int64)
     lmax = det.llr_max(width)
     zero = np.zeros(len(samples), dtype=np.int64)
     inline = det.detect(samples, erasures, zero, profile.target, profile.llr_scale, width)
     mark, data_start = read_model.frame(inline.hard, tables)
     if mark == read_model.MARK_NONE:
-        return {rule: (read_model.SYNC_LOST, 0) for rule in rules}
+        return {rule: (read_model.SYNC_LOST, 0, 0) for rule in rules}
     llr = np.where(erasures, 0, inline.llr)
     first = codec.deinterleave(read_model.media_values(llr, data_start).astype(np.int64), tables.ilv_skew)
     status = {}
     for rule in rules:
-        status[rule] = (read_model.DECODE_FAIL, profile.global_iters)
+        status[rule] = (read_model.DECODE_FAIL, profile.global_iters, profile.local_iters)
         channel = first
         for number in range(profile.global_iters):
             if number > 0:
-                apriori = read_model.global_apriori(extrinsic, data_start, tables, lmax)
+                apriori = read_model.global_apriori(result.extrinsic, data_start, tables, lmax)
                 apriori = np.round(apriori).astype(np.int64)
                 passed = det.detect(samples, erasures, apriori, profile.target, profile.llr_scale, width)
                 media = read_model.media_values(passed.llr, data_start).astype(np.int64)
                 channel = codec.deinterleave(media, tables.ilv_skew)
-            converged, _, hard, extrinsic = decode(channel, width, profile.local_iters, schedule, rule)
-            if converged:
-                checked, _ = read_model.check_payload(hard, lba, operating_points.KEY)
-                status[rule] = (checked, number + 1)
+            result = decode(channel, width, profile.local_iters, schedule, rule)
+            if result.converged:
+                checked, _ = read_model.check_payload(result.hard, lba, operating_points.KEY)
+                status[rule] = (checked, number + 1, result.iterations)
                 break
     return status
 
@@ -134,83 +121,109 @@ _worker = {}
 
 
 def _setup():
-    tables = codec.load_tables()
-    equalized, _ = signal_model.profile_with_equalizer()
-    _worker["tables"] = tables
-    _worker["reader"] = read_model.ReadModel(tables)
-    _worker["schedule"] = ldpc.Schedule(tables.base_shift)
-    _worker["profile"] = read_model.ReadProfile(signal=equalized)
+    if not operating_points._worker:
+        operating_points._setup()
+    _worker.update(operating_points._worker)
+    _worker["schedule"] = ldpc.Schedule(_worker["tables"].base_shift)
 
 
-def captured(snr_db, seed, number, cache):
-    """Equalized samples of one sector from the floating-point front end, cached on disk."""
-    path = os.path.join(cache, f"{snr_db:.1f}_{seed}_{number}.npz")
-    if os.path.exists(path):
-        data = np.load(path)
-        return data["samples"], data["erasures"], bytes(data["user"]), int(data["lba"])
-    words, user, lba = operating_points.sector_words(_worker["tables"], snr_db, seed, number)
-    samples, erasures = read_model.front_end(words, _worker["profile"])
-    np.savez(path, samples=samples, erasures=erasures, user=np.frombuffer(user, np.uint8), lba=lba)
-    return samples, erasures, user, lba
+def captured(snr_db, seed, numbers, cache, centres):
+    """Equalized samples, erasures, user data and LBA of a chunk of sectors, cached on disk.
+
+    Through the timing loop a chunk is sampled as one batch, as the operating
+    points are, so a chunk must start where the operating points' chunks do.
+    """
+    sampling = "centres" if centres else "loop"
+    paths = [os.path.join(cache, f"{sampling}_{snr_db:.2f}_{seed}_{number}.npz") for number in numbers]
+    if all(os.path.exists(path) for path in paths):
+        sectors = []
+        for path in paths:
+            data = np.load(path)
+            sectors.append((data["samples"], data["erasures"], bytes(data["user"]), int(data["lba"])))
+        return sectors
+    if centres:
+        reads = [operating_points.sector_words(_worker["tables"], snr_db, seed, number) for number in numbers]
+    else:
+        reads, _ = operating_points.loop_words(_worker["tables"], snr_db, seed, numbers)
+    sectors = []
+    for path, (words, user, lba) in zip(paths, reads):
+        samples, erasures = read_model.front_end(words, _worker["profile"])
+        np.savez(path, samples=samples, erasures=erasures, user=np.frombuffer(user, np.uint8), lba=lba)
+        sectors.append((samples, erasures, user, lba))
+    return sectors
 
 
-def read_one(job):
-    snr_db, seed, number, widths, rules, cache = job
+def read_chunk(job):
+    """Per sector of a chunk: {"float" or (width, rule): (failed, global iterations, final-round iterations)}."""
+    snr_db, seed, numbers, widths, rules, cache, centres = job
     if not _worker:
         _setup()
-    samples, erasures, user, lba = captured(snr_db, seed, number, cache)
     profile = _worker["profile"]
-    reference = _worker["reader"].read_equalized(samples, erasures, profile, lba, operating_points.KEY)
-    if reference.status == read_model.OK and reference.data != user:
-        raise RuntimeError(f"sector {number} at {snr_db} dB: the model delivered wrong data")
-    outcome = {"float": (reference.status != read_model.OK, reference.global_iters)}
-    for width in widths:
-        status = read_fixed(samples, erasures, profile, lba, width, rules, _worker["tables"],
-                            _worker["schedule"])
-        for rule in rules:
-            checked, rounds = status[rule]
-            outcome[(width, rule)] = (checked != read_model.OK, rounds)
-    return number, outcome
+    outcomes = []
+    for number, (samples, erasures, user, lba) in zip(numbers, captured(snr_db, seed, numbers, cache, centres)):
+        reference = _worker["reader"].read_equalized(samples, erasures, profile, lba, operating_points.KEY)
+        if reference.status == read_model.OK and reference.data != user:
+            raise RuntimeError(f"sector {number} at {snr_db} dB: the model delivered wrong data")
+        last = reference.rounds[-1] if reference.rounds else 0
+        outcome = {"float": (reference.status != read_model.OK, reference.global_iters, last)}
+        for width in widths:
+            status = read_fixed(samples, erasures, profile, lba, width, rules, _worker["tables"],
+                                _worker["schedule"])
+            for rule in rules:
+                checked, rounds, iterations = status[rule]
+                outcome[(width, rule)] = (checked != read_model.OK, rounds, iterations)
+        outcomes.append((number, outcome))
+    return outcomes
+
+
+def sector_outcomes(pool, snr_db, sectors, seed, widths, rules, cache, centres=False):
+    """Outcome of sectors 0 to sectors - 1 at snr_db, in sector order."""
+    os.makedirs(cache, exist_ok=True)
+    size = CENTRE_CHUNK if centres else operating_points.LOOP_CHUNK
+    jobs = [(snr_db, seed, list(range(first, min(first + size, sectors))), widths, rules, cache, centres)
+            for first in range(0, sectors, size)]
+    return [outcome for chunk in pool.map(read_chunk, jobs) for _, outcome in chunk]
+
+
+def histogram(values, bins):
+    return " ".join(f"{sum(value == entry for value in values):3d}" for entry in bins)
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--snr", type=float, nargs="+", default=[17.6, 17.7, 18.7])
+    parser.add_argument("--snr", type=float, nargs="+", default=list(POINTS))
     parser.add_argument("--sectors", type=int, default=60)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--widths", type=int, nargs="+", default=[5, 6, 7])
-    parser.add_argument("--rules", nargs="+", default=list(RULES), choices=list(RULES))
-    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--rules", nargs="+", default=["down", "nearest"], choices=list(RULES))
+    parser.add_argument("--centres", action="store_true",
+                        help="sample at the bit centres instead of through the model's timing loop")
+    parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--cache", default="build/codec_study")
     args = parser.parse_args()
 
-    os.makedirs(args.cache, exist_ok=True)
     start = time.monotonic()
-    columns = [(width, rule) for width in args.widths for rule in args.rules]
+    columns = ["float"] + [(width, rule) for width in args.widths for rule in args.rules]
+    sampling = "at the bit centres" if args.centres else "through the model's timing loop"
     with ProcessPoolExecutor(args.jobs) as pool:
         for snr_db in args.snr:
-            jobs = [(snr_db, args.seed, number, args.widths, args.rules, args.cache)
-                    for number in range(args.sectors)]
-            totals = {"float": 0, **{column: 0 for column in columns}}
-            rounds = dict.fromkeys(totals, 0)
-            extra = {column: [] for column in columns}
-            for number, outcome in pool.map(read_one, jobs, chunksize=2):
-                for key, (failed, used) in outcome.items():
-                    totals[key] += failed
-                    rounds[key] += used
-                for column in columns:
-                    if outcome[column][0] and not outcome["float"][0]:
-                        extra[column].append(number)
-            print(f"\n{snr_db:.1f} dB, {args.sectors} sectors, floating-point model fails "
-                  f"{totals['float']}, {rounds['float']} global iterations "
+            outcomes = sector_outcomes(pool, snr_db, args.sectors, args.seed, args.widths, args.rules,
+                                       args.cache, args.centres)
+            failed = {column: [number for number, outcome in enumerate(outcomes) if outcome[column][0]]
+                      for column in columns}
+            print(f"\n{snr_db:.2f} dB, {args.sectors} sectors sampled {sampling} "
                   f"({time.monotonic() - start:.0f} s)")
             print(f"{'LLR_W':>5} {'rule':>13} {'fails':>5} {'more':>4} {'global':>6}  "
-                  "sectors failing only here")
-            for width, rule in columns:
-                more = totals[(width, rule)] - totals["float"]
-                print(f"{width:5d} {rule:>13} {totals[(width, rule)]:5d} {more:+4d} "
-                      f"{rounds[(width, rule)]:6d}  {' '.join(map(str, extra[(width, rule)]))}",
-                      flush=True)
+                  f"{'by global 1 2 3':>15}  {'final round 1 2 3 4':>19}  sectors failing only here")
+            for column in columns:
+                width, rule = ("-", "read model") if column == "float" else column
+                used = [outcome[column][1] for outcome in outcomes]
+                final = [outcome[column][2] for outcome in outcomes]
+                only = sorted(set(failed[column]) - set(failed["float"]))
+                print(f"{width:>5} {rule:>13} {len(failed[column]):5d} "
+                      f"{len(failed[column]) - len(failed['float']):+4d} {sum(used):6d}  "
+                      f"{histogram(used, (1, 2, 3)):>15}  {histogram(final, (1, 2, 3, 4)):>19}  "
+                      f"{' '.join(map(str, only))}", flush=True)
     return 0
 
 
