@@ -132,11 +132,11 @@ Quantity                          Bits         Range
 ================================  ===========  ==============================================
 Channel LLR ``L``                 ``W``        ``-LMAX`` to ``LMAX``, ``LMAX = 2^(W-1) - 1``
 Posterior ``P``, message ``Q``    ``W + 2``    ``-PMAX`` to ``PMAX``, ``PMAX = 2^(W+1) - 1``
-Check message magnitude           ``W + 1``    0 to ``(3 * PMAX) >> 2``
+Check message magnitude           ``W``        0 to ``2^W - 1``
 Extrinsic ``E``                   ``W``        ``-LMAX`` to ``LMAX``
 ================================  ===========  ==============================================
 
-For ``W = 6`` these are 31, 127 and 95. ``satP(x)`` clips an integer to
+For ``W = 6`` these are 31, 127 and 63. ``satP(x)`` clips an integer to
 ``[-PMAX, PMAX]`` and ``satL(x)`` to ``[-LMAX, LMAX]``. Every sum below is
 formed exactly and then clipped.
 
@@ -155,8 +155,9 @@ in iteration 1:
 
 1. For every column ``c`` in ``N(j)``: ``Q_c = satP(P_v - R_old_c)``, the
    sign bit ``s_c = 1`` if ``Q_c < 0`` else 0, and the normalized magnitude
-   ``m_c = (3 * |Q_c|) >> 2``. This is 0.75 times ``|Q_c|`` rounded down,
-   so magnitudes 1, 2, 3 and 4 become 0, 1, 2 and 3.
+   ``m_c = min((7 * |Q_c|) >> 3, 2^W - 1)``. This is 7/8 of ``|Q_c|``
+   rounded down and saturated to ``W`` bits, so magnitudes 1, 2, 8 and 9
+   become 0, 1, 7 and 7, and every magnitude from 1 to 8 loses exactly one.
 2. ``min1`` is the smallest ``m_c``, ``k`` is a column where it occurs, and
    ``min2`` is the smallest ``m_c`` over the columns other than ``k``.
    ``S`` is the XOR of all ``s_c``.
@@ -171,24 +172,35 @@ not matter either, because then ``min2 = min1``. Normalizing each ``|Q_c|``
 before taking the minima is the same as normalizing the minima, since the
 map is monotonic.
 
-The normalization rounds down on purpose. A magnitude of 1 then sends no
-message at all and other small magnitudes lose up to one more step than the
-factor 0.75 alone takes, which acts like a small offset on top of the scale.
-Rounding up or to the nearest value passes the smallest magnitudes at full
-weight, and on the read channel's LLRs the chain of the bit-exact detector and
-decoder then fails far more sectors than the floating-point model (section
-Results). The price is slower convergence, both where most sectors decode
-and where most checks hold a channel LLR of magnitude 1. With ``W = 5``,
-magnitudes drawn evenly from 1 to 15 and 150 weak wrong-sign bits, a round
-needs five or six iterations where the floating-point decoder needs three or
-four.
+The floating-point model scales by 0.75, but the fixed-point decoder cannot
+simply copy that factor. On the read channel's LLRs the smallest magnitudes
+must lose a whole step. A check whose smallest input has magnitude 1 then sends nothing, and
+one at magnitude 2 sends 1. Any rule that passes 1 or 2 at full weight
+(rounding 0.75 up or to the nearest value, or 13/16 to the nearest) fails
+many more sectors than the floating-point model (section Results). Among the
+rules that keep this property, the larger the factor on large magnitudes,
+the fewer global iterations the read chain runs, and 7/8 gives as few as a
+plain offset of one. The price of the dead zone is slower convergence where
+most checks hold a channel LLR of magnitude 1. With ``W = 5``, magnitudes
+drawn evenly from 1 to 15 and 150 weak wrong-sign bits, a round needs more
+than four iterations, so that round of the exact tests (unit tests
+``ldpc_exact_w5_c1`` and ``ldpc_exact_w5_c2``) ends without converging.
+
+The saturation to ``W`` bits is needed for stability, not for storage alone.
+Once posteriors sit at ``PMAX``, a large old message can exceed the
+posterior it is subtracted from, and ``Q`` changes sign. With 7/8 and
+messages of ``W + 1`` bits, strong LLRs with 12 flipped bits (``W = 7``)
+and noisy rounds at 5 dB (``W = 6``) in the model's unit tests
+(``dv/tests/test_ldpc_model.py``) then fail to converge. In one of those
+rounds 30,662 hard decisions change in the third iteration. Messages of
+``W`` bits keep every old message at or below half of ``PMAX``.
 
 A new message is negative for ``S xor s_c = 1`` even when its magnitude is 0,
 and then ``R_new_c = 0`` all the same. Example for ``W = 6``: ``P_v = 40`` and
-``R_old = -70`` give ``Q = satP(110) = 110`` and ``m = 330 >> 2 = 82``. If
-another column of the check holds ``min1 = 9``, this column gets magnitude
-9. With ``S = 1`` and ``s_c = 0`` the new message is ``-9``, and
-``P_v = 101``.
+``R_old = -70`` give ``Q = satP(110) = 110`` and ``m = min(770 >> 3, 63) =
+63``. If another column of the check holds ``min1 = 10``, this column gets
+magnitude 10. With ``S = 1`` and ``s_c = 0`` the new message is ``-10``, and
+``P_v = 100``.
 
 Hard decisions and stopping
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -307,7 +319,7 @@ Memory                         Words x bits                                  Por
 =============================  ============================================  =========
 Posteriors                     ``DEC_CPC`` x (196 / DEC_CPC) x 192(W+2)      1R1W
 Channel LLR copy               ``DEC_CPC`` x (196 / DEC_CPC) x 192W          1RW
-Layer minima                   24 x 192(2(W+1) + index bits)                 1R1W
+Layer minima                   24 x 192(2W + index bits)                     1R1W
 Check-message signs            24 T_L x 192 DEC_CPC                          1R1W
 ``Q`` buffer                   T_L' x 192 DEC_CPC (W+3)                      1R1W
 =============================  ============================================  =========
@@ -382,38 +394,90 @@ Failed round, ``K = 4``, with export      1,665          3,315
 Abort to busy low, longest seen           25             41
 ========================================  =============  =============
 
-The fixed-point loss was measured with ``make codec-study``. Each sector is
-written by the codec model, played through the plant at the bit centres and
-equalized by the floating-point front end. The floating-point read model
-decodes the equalized samples, and so does the chain of the bit-exact detector
-and decoder models after the samples are rounded to 8 bits, with three global
-iterations of four local ones in both. The table gives the sectors that fail
-out of 200 at the three points of use case 1, and the global iterations run
-over the 200 (``make codec-study CODEC_SECTORS=200 CODEC_RULES=down``). Every
-width failed the same sectors with the same iteration counts.
+Fixed-point loss
+~~~~~~~~~~~~~~~~
 
-=========  =================  =================  ====================
-SNR        Floating point     Rounded down,      Global iterations,
-           fails              ``W`` = 5, 6, 7    floating point and
-                                                 rounded down
-=========  =================  =================  ====================
-17.6 dB    49                 38, 38, 38         554 and 560
-17.7 dB    15                 12, 12, 12         514 and 539
-18.7 dB    2                  0, 0, 0            207 and 255
-=========  =================  =================  ====================
+The check normalization was chosen on the read chain with
+``make codec-study``. Each sector is written by the codec model, played
+through the plant, sampled through the floating-point model's timing loop as
+``make operating-points`` samples it, and equalized by the floating-point
+front end. The floating-point read model decodes the equalized samples, and
+so does the chain of the bit-exact detector and decoder models after the
+samples are rounded to 8 bits, with three global iterations of four local
+ones in both. On these samples the floating-point model fails 51, 23 and 3
+of 200 sectors, the counts of the operating points themselves.
 
-Rounding down costs iterations where most sectors decode. At 18.7 dB it runs
-about a fifth more global iterations than the floating-point model, while
-rounding up and rounding to nearest run about as many (65 and 64 against 63
-on the first 60 sectors at ``W = 6``, measured by ``codec_study.py --snr 18.7
---sectors 60 --rules up down nearest --widths 6``). Rounding up failed 60, 58 and 0 of the
-first 60 sectors at the three points, at every width, where the floating-point
-model failed 15, 4 and 0 (``make codec-study``).
+The first table gives failures and global iterations over 200 sectors per
+point for the normalization in use and for the earlier one, 0.75 rounded
+down (``make codec-study CODEC_SECTORS=200 CODEC_RULES="down model"``).
 
-Rounding to the nearest value, and rounding with one fraction bit on the
-posteriors and messages, were only screened on the first 8 sectors at
-17.7 dB (``codec_study.py --snr 17.7 --sectors 8`` with every rule). There the
-floating-point model failed 1, rounding down 0, rounding down with a
-magnitude of 1 kept at 1 failed 3, rounding to nearest 7, and one fraction bit
-2 when rounded down and 4 when rounded to nearest. A fraction bit would also
-widen the posteriors past ``W + 2`` bits.
+=========  ==================  ===================  ===================
+SNR        Floating-point      7/8, saturated,      0.75 rounded down,
+           model               ``W`` = 5, 6, 7      ``W`` = 5, 6, 7
+=========  ==================  ===================  ===================
+17.62 dB   51 fail, 595 it.    36, 36, 36 fail,     35, 35, 35 fail,
+                               600 it. each         599 it. each
+17.67 dB   23 fail, 583 it.    10, 9, 9 fail,       14, 14, 14 fail,
+                               591 it. each         595 it. each
+17.76 dB   3 fail, 523 it.     0, 0, 0 fail,        0, 0, 0 fail,
+                               548 it. each         560 it. each
+=========  ==================  ===================  ===================
+
+The chain fails a sector that the floating-point model decodes only twice:
+sector 93 at 17.62 dB at every width and with both rules, and sector 143 at
+17.67 dB (and sector 72 too at ``W = 5``) with 7/8. Use case 1 allows two
+such sectors per point.
+
+At the 1% point (17.76 dB) the counts per sector are these:
+
+===============================  ==================  ===================  ===================
+Sectors of 200 that used         Floating-point      7/8, saturated,      0.75 rounded down,
+                                 model               ``W`` = 6            ``W`` = 6
+===============================  ==================  ===================  ===================
+2 global iterations              77                  52                   40
+3 global iterations              123                 148                  160
+1 iteration in the final round   0                   0                    0
+2 iterations                     11                  11                   11
+3 iterations                     114                 131                  140
+4 iterations                     75                  58                   49
+===============================  ==================  ===================  ===================
+
+At ``W = 5`` the chain with 7/8 has one more sector at three final-round
+iterations and one fewer at four. The gap that is left comes from the
+detector's fixed-point LLRs rather than from the decoder. The floating-point
+decoder itself, given the bit-exact detector's LLRs and with its extrinsic
+rounded to integers, runs 560 global iterations over the 200 sectors at
+17.76 dB and fails 15 of them (``make codec-study CODEC_SNR=17.76
+CODEC_SECTORS=200 CODEC_WIDTHS=6 CODEC_RULES="float model"``).
+
+The second table compares the candidates over the first 60 sectors of each
+point at ``W = 6`` (``make codec-study CODEC_WIDTHS=6`` with the rules named
+in ``dv/model/codec_study.py``). Rules that pass a magnitude of 1 or 2 at full
+weight fail nearly every sector, and a different rule in the first
+iteration of a round gains nothing.
+
+==============================================  =====================  ==================
+Normalization                                   Fails at 17.62,        Global iterations
+                                                17.67 and 17.76 dB     at 17.76 dB
+==============================================  =====================  ==================
+Floating-point model, 0.75                      14, 3, 1               154
+0.75 rounded down                               6, 2, 0                164
+0.75 to nearest                                 60, 55, 35             179
+0.75 rounded up                                 60, 60, 57             180
+13/16 rounded down                              8, 2, 0                160
+13/16 to nearest                                60, 56, 35             179
+Offset of one, no scale                         6, 2, 0                158
+0.75 to nearest, rounded down in iteration 1    58, 55, 33             178
+0.75 rounded down, 7/8 in iteration 1           8, 2, 0                161
+7/8 rounded down                                6, 2, 0                158
+7/8 rounded down, saturated to ``W`` bits       6, 2, 0                158
+==============================================  =====================  ==================
+
+A fraction bit on the posteriors and messages was not tried again, because
+it would widen the posteriors past ``W + 2`` bits (8 bits at ``W = 6``).
+
+Synthesized alone at the default parameters and the slow corner, with
+``clk`` constrained at 2,046 ps, the decoder meets timing with 305.7 ps of
+worst setup slack (``make synth TOP=kr_ldpc RTL_LIST=syn/kr_ldpc.f
+SYN_SDC=syn/kr_ldpc.sdc``). The worst path runs from the control pipeline
+into the minimum search, not through the normalization.
