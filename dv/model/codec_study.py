@@ -195,7 +195,7 @@ def main():
     parser.add_argument("--sectors", type=int, default=60)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--widths", type=int, nargs="+", default=[5, 6, 7])
-    parser.add_argument("--rules", nargs="+", default=["down", "nearest"], choices=list(RULES))
+    parser.add_argument("--rules", nargs="+", default=["down", "model"], choices=list(RULES))
     parser.add_argument("--centres", action="store_true",
                         help="sample at the bit centres instead of through the model's timing loop")
     parser.add_argument("--jobs", type=int, default=2)
