@@ -223,10 +223,10 @@ uc4:
 	  --sectors $(UC4_SECTORS) --build $(BUILD)/uc4 --jobs $(MODEL_JOBS)
 
 # Use case 6 outside CI: the LMS from the default taps over a live read and
-# UC6_PASSES replays of its capture at each point of UC6_SNR (the 1% point of use
-# case 1 and a high SNR), then one point on a PW50/T 2.8 plant, each against
-# the Wiener solution of the same samples
-UC6_SNR ?= 18.7 30
+# UC6_PASSES replays of its capture at each point of UC6_SNR (the 1% point of
+# use case 1 from make operating-points, and a high SNR), on the nominal plant
+# and on a PW50/T 2.8 plant, each against the Wiener solution of the same samples
+UC6_SNR ?= 17.76 30
 UC6_PASSES ?= 6
 
 .PHONY: uc6

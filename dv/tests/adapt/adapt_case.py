@@ -314,23 +314,30 @@ def case_adapt_reset_replay(case):
 # Use case 6. The profile keeps its reset taps (the default taps). At each
 # SNR point a live read with the capture flag adapts the taps from the profile,
 # then replays of its capture carry the adaptation on, and the taps are logged
-# after every pass. The operating points are the plant's SNR at the 1% point
-# of use case 1 (preliminary, from the timing-recovery model) and a high SNR.
-UC6_SNR = (18.5, 30.0)
+# after every pass. The points are the 1% point of use case 1 (17.76 dB, from
+# make operating-points) and a high SNR.
+UC6_SNR = (17.76, 30.0)
 UC6_PASSES = 6
 UC6_GAP_DB = 0.5
 
+# A live read may leave the taps worse than the default ones by at most this
+UC6_LIVE_DB = 0.5
+
 # The CI version runs on a channel that the default taps do not fit (PW50/T
-# 2.8 against the nominal 2.5), so that the LMS has a gap to close, and
-# requires the default taps to start at least this far from the Wiener solution
-UC6_SHORT_SNR = (30.0,)
+# 2.8 against the nominal 2.5), so that the LMS has a gap to close. At 30 dB
+# the default taps must start at least UC6_SHORT_START_DB from the Wiener
+# solution; at the 1% point the noise hides most of that gap.
+UC6_SHORT_SNR = (30.0, 17.76)
 UC6_SHORT_PASSES = 2
 UC6_SHORT_PW50 = 2.8
 UC6_SHORT_START_DB = 1.0
+UC6_HIGH_SNR = 25.0
 
 # The samples must follow the written bits for the Wiener reference to mean
-# anything; a timing slip in the live read shows as a Wiener error above this
-UC6_WIENER_MAX_DB = -15.0
+# anything. The same bits played by the model plant at the bit centres, at the
+# same SNR and pulse width, give the Wiener error of a read without timing
+# error; a slip shows as an error several dB above it.
+UC6_WIENER_MARGIN_DB = 3.0
 
 # 64-word windows, and a step that the model brings from the default taps to
 # within 0.1 dB of the Wiener solution in one sector on the PW50/T 2.8 plant
@@ -339,10 +346,12 @@ LMS_DECIMATION = 3
 LMS_TAP_MU = 3
 
 
-def case_adapt_lms(case, snr_points=UC6_SHORT_SNR, passes=UC6_SHORT_PASSES, start_db=UC6_SHORT_START_DB):
+def case_adapt_lms(case, snr_points=UC6_SHORT_SNR, passes=UC6_SHORT_PASSES, pw50=UC6_SHORT_PW50,
+                   start_db=UC6_SHORT_START_DB):
     """LMS from the default taps over a live read and its replays; taps logged before and after each pass."""
     control = LMS_TAP_EN | LMS_DECIMATION << DECIMATION_LSB | LMS_TAP_MU << TAP_MU_LSB
-    case.lms = {"control": control, "passes": passes, "snr": list(snr_points), "start_db": start_db}
+    starts = [start_db if start_db is not None and snr_db >= UC6_HIGH_SNR else None for snr_db in snr_points]
+    case.lms = {"control": control, "passes": passes, "snr": list(snr_points), "pw50": pw50, "start_db": starts}
     case.log_taps()
     for point, snr_db in enumerate(snr_points):
         sector = case.new_sector()
@@ -367,11 +376,12 @@ CASES = {
 }
 
 
-def generate(name, case_dir, fir_taps, snr_points=None, passes=None):
+def generate(name, case_dir, fir_taps, snr_points=None, passes=None, pw50=None):
     case = AdaptCase(name, zlib.crc32(name.encode()), fir_taps)
     case.setup(default_taps=name.startswith("adapt_lms"))
     if name == "adapt_lms":
-        case_adapt_lms(case, snr_points or UC6_SNR, passes or UC6_PASSES, start_db=None)
+        case_adapt_lms(case, snr_points or UC6_SNR, passes or UC6_PASSES, pw50 or plant.PlantConfig().pw50,
+                       start_db=None)
     else:
         CASES[name](case)
     case.cpl_none()
@@ -455,6 +465,17 @@ def logged_taps(path, fir_taps):
     return sets
 
 
+def reference_error_db(bits, pw50, snr_db, fir_taps, delays, first, last, seed):
+    """Wiener error of the written bits played by the model plant at the bit centres."""
+    config = plant.PlantConfig(pw50=pw50, awgn_on=1, snr_db=snr_db, seed=seed)
+    source = plant.Plant(config)
+    source.load(bits)
+    words = source.play((len(bits) + config.gate_offset) // adapt.LANES).words
+    samples = adapt.equalizer_input(words, start_word=0).reshape(-1)
+    desired = adapt.ideal_samples(bits)
+    return adapt.wiener(samples, desired, fir_taps, delays, first, min(last, len(samples) - 64)).error_db
+
+
 def uc6_figures(case_dir, spec):
     """Equalizer error of the logged taps against the Wiener solution, per SNR point and pass.
 
@@ -486,23 +507,29 @@ def uc6_figures(case_dir, spec):
         desired = adapt.ideal_samples(bits, read["target"])
         last = min(len(samples), len(desired) + gate_offset) - 64
         solution = adapt.wiener(samples, desired, fir_taps, delays, first, last)
+        reference = reference_error_db(bits, lms["pw50"], snr_db, fir_taps, delays, first, last, point + 1)
         gaps = []
         for taps in [default] + sets[point * per_point:(point + 1) * per_point]:
             delay, mse = adapt.best_delay_mse(samples, desired, adapt.codes_to_taps(taps), delays, first, last)
             gaps.append(10.0 * np.log10(mse / solution.mse))
         final = sets[(point + 1) * per_point - 1]
-        figures.append({"snr_db": snr_db, "wiener_db": solution.error_db, "start_db": gaps[0],
-                        "gaps_db": gaps[1:], "taps": final})
-        print(f"{snr_db:g} dB: Wiener error {solution.error_db:.2f} dB (delay {solution.delay}); dB above it: "
-              f"default taps {gaps[0]:.2f}, after the live read {gaps[1]:.2f}, after each replay "
-              f"{', '.join(f'{gap:.2f}' for gap in gaps[2:])}")
+        figures.append({"snr_db": snr_db, "pw50": lms["pw50"], "wiener_db": solution.error_db,
+                        "reference_db": reference, "start_db": gaps[0], "gaps_db": gaps[1:], "taps": final})
+        print(f"{snr_db:g} dB: Wiener error {solution.error_db:.2f} dB (delay {solution.delay}, "
+              f"{reference:.2f} dB at the bit centres); dB above it: default taps {gaps[0]:.2f}, after the live "
+              f"read {gaps[1]:.2f}, after each replay {', '.join(f'{gap:.2f}' for gap in gaps[2:])}")
         print(f"   last taps {final}, Wiener {[int(round(v * 256)) for v in solution.taps]}")
-        if solution.error_db > UC6_WIENER_MAX_DB:
-            problems.append(f"{snr_db:g} dB: Wiener error {solution.error_db:.2f} dB, the captured samples do "
-                            f"not follow the written bits (above {UC6_WIENER_MAX_DB} dB)")
-        if lms.get("start_db") is not None and gaps[0] < lms["start_db"]:
+        if not solution.error_db <= reference + UC6_WIENER_MARGIN_DB:
+            problems.append(f"{snr_db:g} dB: Wiener error {solution.error_db:.2f} dB, more than "
+                            f"{UC6_WIENER_MARGIN_DB} dB above the {reference:.2f} dB of the same bits at the bit "
+                            f"centres, so the captured samples do not follow the written bits")
+        start_db = lms["start_db"][point]
+        if start_db is not None and gaps[0] < start_db:
             problems.append(f"{snr_db:g} dB: the default taps start {gaps[0]:.2f} dB from the Wiener solution, "
-                            f"less than the {lms['start_db']} dB that this case needs to show adaptation")
+                            f"less than the {start_db} dB that this case needs to show adaptation")
+        if not gaps[1] <= gaps[0] + UC6_LIVE_DB:
+            problems.append(f"{snr_db:g} dB: the live read leaves the taps {gaps[1]:.2f} dB above the Wiener "
+                            f"solution, more than {UC6_LIVE_DB} dB worse than the default taps ({gaps[0]:.2f} dB)")
         if not gaps[-1] <= UC6_GAP_DB:
             problems.append(f"{snr_db:g} dB: LMS taps {gaps[-1]:.2f} dB above the Wiener solution after the "
                             f"live read and {lms['passes']} replays, the limit is {UC6_GAP_DB} dB")
@@ -544,29 +571,28 @@ def uc6_simulate(case_dir, build_dir, seed, sim_args):
 
 
 def uc6(args):
-    """Use case 6 outside CI: the SNR points on the nominal plant, and one point on a wider pulse."""
+    """Use case 6 outside CI: the SNR points on the nominal plant and on a wider pulse."""
     build_dir = Path(args.build).resolve()
     build_dir.mkdir(parents=True, exist_ok=True)
-    runs = [("nominal", None, args.snr), (f"pw50_{args.pw50:g}", args.pw50, [UC6_SHORT_SNR[0]])]
+    runs = [("nominal", plant.PlantConfig().pw50, args.snr), (f"pw50_{args.pw50:g}", args.pw50, args.snr)]
     failed = False
     summary = []
     for number, (name, pw50, snr_points) in enumerate(runs):
         case_dir = build_dir / name
         case_dir.mkdir(parents=True, exist_ok=True)
-        generate("adapt_lms", case_dir, args.taps, snr_points, args.passes)
+        generate("adapt_lms", case_dir, args.taps, snr_points, args.passes, pw50)
         cycles = 100000 + 15000 * (1 + args.passes) * len(snr_points)
-        sim_args = ["+test=adapt_lms", f"+case_dir={case_dir}", f"+max_cycles={cycles}"]
-        if pw50 is not None:
-            sim_args.append(f"+plant_pw50={pw50}")
+        sim_args = ["+test=adapt_lms", f"+case_dir={case_dir}", f"+max_cycles={cycles}", f"+plant_pw50={pw50}"]
         simulated = uc6_simulate(case_dir, build_dir, args.seed + number, sim_args)
         problems = check(case_dir)
         failed |= bool(problems) or not simulated
         figures = json.loads((case_dir / "uc6.json").read_text()) if (case_dir / "uc6.json").exists() else []
         for figure in figures:
-            summary.append(f"{name:<12} {figure['snr_db']:>6g} {figure['wiener_db']:>9.2f} {figure['start_db']:>8.2f} "
+            summary.append(f"{name:<12} {figure['snr_db']:>6g} {figure['wiener_db']:>9.2f} "
+                           f"{figure['reference_db']:>9.2f} {figure['start_db']:>8.2f} "
                            f"{figure['gaps_db'][0]:>10.2f} {figure['gaps_db'][-1]:>12.2f}")
-    print(f"\n{'plant':<12} {'SNR dB':>6} {'Wiener dB':>9} {'default':>8} {'live read':>10} "
-          f"{'last replay':>12}   (dB above the Wiener solution)")
+    print(f"\n{'plant':<12} {'SNR dB':>6} {'Wiener dB':>9} {'centres':>9} {'default':>8} {'live read':>10} "
+          f"{'last replay':>12}   (the last three in dB above the Wiener solution)")
     print("\n".join(summary))
     return 1 if failed else 0
 
