@@ -233,6 +233,13 @@ UC6_PASSES ?= 6
 uc6:
 	$(PYTHON) dv/tests/adapt/adapt_case.py uc6 --snr $(UC6_SNR) --passes $(UC6_PASSES) --build $(BUILD)/uc6
 
+# The same points on the adaptation model, outside CI: the LMS with the timing
+# unit's windowed Viterbi decisions, with the written bits, with TAP_MU 0 and
+# with decisions one word late, on records played at the bit centres
+.PHONY: uc6-model
+uc6-model:
+	$(PYTHON) dv/tests/adapt/lms_study.py --snr $(UC6_SNR)
+
 # Timing-recovery figures on the floating-point model, outside CI. The
 # operating points (SNRs where about 30%, 10% and 1% of 200 sectors fail on the
 # read model through its own timing loop) feed use case 1 and the lock and

@@ -489,11 +489,52 @@ def slicer_decisions(y, target, history):
     return decisions
 
 
-def slicer_loop(samples, control, fir_taps, start_taps, target, first_word, passes=1):
-    """LMS with the slicer's decisions on its own equalized samples, the FIR closed around it.
+def window_decisions(y, target, before=8, after=8):
+    """Decisions (+1 or -1) of the timing unit's windowed Viterbi detector.
 
-    As closed_loop, but each window's decisions come from the slicer, so the
-    LMS sees the decision errors that the block's LMS sees.
+    Each word of y is decided in its own window of `before` samples ahead of
+    it, its 8 samples and `after` samples behind, started from equal state
+    metrics, and the best end state is traced back. Samples outside y read as
+    0. A tie keeps the predecessor whose dropped bit is 0.
+    """
+    y = np.asarray(y, dtype=np.float64)
+    words = len(y) // LANES
+    states = np.arange(16)
+    previous = np.stack([states >> 1, (states >> 1) | 8], axis=1)
+    history = (previous[:, :, None] >> np.arange(4)[None, None, :]) & 1
+    symbols = np.concatenate([np.broadcast_to((states & 1)[:, None, None], (16, 2, 1)), history], axis=2)
+    branch_ideal = (2.0 * symbols - 1.0) @ np.asarray(target, dtype=np.float64)
+    length = before + LANES + after
+    padded = np.concatenate([np.zeros(before), y, np.zeros(after + LANES)])
+    window = padded[np.arange(words)[:, None] * LANES + np.arange(length)[None, :]]
+    metric = np.zeros((words, 16))
+    choices = np.zeros((length, words, 16), dtype=bool)
+    for step in range(length):
+        low = metric[:, previous[:, 0]] + (window[:, step, None] - branch_ideal[None, :, 0]) ** 2
+        high = metric[:, previous[:, 1]] + (window[:, step, None] - branch_ideal[None, :, 1]) ** 2
+        choices[step] = high < low
+        metric = np.where(choices[step], high, low)
+    state = np.argmin(metric, axis=1)
+    bits = np.zeros((words, length), dtype=np.int64)
+    rows = np.arange(words)
+    for step in range(length - 1, -1, -1):
+        bits[:, step] = state & 1
+        state = previous[state, choices[step, rows, state].astype(np.int64)]
+    return (2 * bits[:, before:before + LANES] - 1).reshape(-1)
+
+
+def decision_loop(samples, control, fir_taps, start_taps, target, first_word, decide, passes=1,
+                  lookahead_words=0, late_words=0):
+    """LMS on a recorded equalizer input with decisions made on its own equalized samples.
+
+    Each window's equalized samples come from the taps after the window before,
+    which leaves out the few cycles that a tap load takes to reach the errors.
+    decide(y, n) gives the decisions of the samples y, the first of which is
+    sample n, and y runs lookahead_words past the window with the same taps. With late_words above 0 every word is
+    paired with the decisions of the word that many words earlier, as a
+    misaligned decision port would pair them. Every pass is one replay of the
+    same words with the taps carried over. Returns the taps after each pass
+    and the model, whose saturations count the clamped updates.
     """
     samples = np.asarray(samples, dtype=np.int64).reshape(-1)
     words = len(samples) // LANES
@@ -505,16 +546,56 @@ def slicer_loop(samples, control, fir_taps, start_taps, target, first_word, pass
                         samples.reshape(words, LANES), np.arange(words) >= first_word)
         carry = LmsControl(**{**control.__dict__, "carry": True})
         lms.start(first_word - RUN_DELAY - lms.latency, carry if results else control, taps, target)
-        history = [-1] * 4
         edge = first_word
         while edge < words:
             last = min(words, edge + control.window)
-            y = fir_output(samples, lms.taps()[:fir_taps], edge * LANES, last * LANES)
-            stream.y[edge:last] = y.reshape(-1, LANES)
-            bits = slicer_decisions(y, target, history) > 0
+            ahead = min(words, last + lookahead_words)
+            y = fir_output(samples, lms.taps()[:fir_taps], (edge - late_words) * LANES, ahead * LANES)
+            count = (last - edge) * LANES
+            own = late_words * LANES
+            stream.y[edge:last] = y[own:own + count].reshape(-1, LANES)
+            bits = decide(y, (edge - late_words) * LANES)[:count] > 0
             stream.decision[edge:last] = (bits.reshape(-1, LANES) << np.arange(LANES)).sum(axis=1)
             lms.run(stream, control, edge, last)
             edge = last
         taps = list(lms.taps())
         results.append(tuple(taps))
+    return results, lms
+
+
+def slicer_loop(samples, control, fir_taps, start_taps, target, first_word, passes=1):
+    """LMS with the decision-feedback slicer's decisions, the FIR closed around it."""
+    history = [-1] * 4
+    results, _ = decision_loop(samples, control, fir_taps, start_taps, target, first_word,
+                               lambda y, _: slicer_decisions(y, target, history), passes)
     return results
+
+
+def viterbi_loop(samples, control, fir_taps, start_taps, target, first_word, passes=1, late_words=0):
+    """LMS with the windowed Viterbi's decisions, the FIR closed around it."""
+    return decision_loop(samples, control, fir_taps, start_taps, target, first_word,
+                         lambda y, _: window_decisions(y, target), passes, lookahead_words=2,
+                         late_words=late_words)
+
+
+def plant_capture(pw50, snr_db, bits=12000, seed=11):
+    """FIR input, ideal samples and symbols of a random record played at the bit centres.
+
+    Entry j of each array belongs to sample j, which sits on record bit
+    j - gate_offset; the entries before the record are 0.
+    """
+    import kr_plant_model as plant
+
+    config = plant.PlantConfig(pw50=pw50, awgn_on=1, snr_db=snr_db, seed=seed)
+    data = np.random.default_rng(seed).integers(0, 2, bits, dtype=np.uint8)
+    record = np.concatenate([signal.preamble_bits(), data])
+    source = plant.Plant(config)
+    source.load(record)
+    words = source.play((len(record) + config.gate_offset) // LANES).words
+    samples = equalizer_input(words, start_word=0).reshape(-1)
+    count = len(samples) - config.gate_offset
+    desired = np.zeros(len(samples))
+    desired[config.gate_offset:] = ideal_samples(record)[:count]
+    symbols = np.zeros(len(samples), dtype=np.int64)
+    symbols[config.gate_offset:] = 2 * record[:count].astype(np.int64) - 1
+    return samples, desired, symbols, config.gate_offset

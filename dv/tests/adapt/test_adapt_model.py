@@ -130,28 +130,10 @@ def test_lms_from_a_unit_tap_reaches_the_wiener_solution():
     assert 10 * np.log10(mse / solution.mse) <= 0.5
 
 
-def plant_capture(pw50, snr_db, bits=12000, seed=11):
-    """FIR input and ideal samples of a random record played at the bit centres by the plant model."""
-    import kr_plant_model as plant
-    import kr_signal_model as signal
-
-    config = plant.PlantConfig(pw50=pw50, awgn_on=1, snr_db=snr_db, seed=seed)
-    data = np.random.default_rng(seed).integers(0, 2, bits, dtype=np.uint8)
-    record = np.concatenate([signal.preamble_bits(), data])
-    source = plant.Plant(config)
-    source.load(record)
-    words = source.play((len(record) + config.gate_offset) // 8).words
-    samples = adapt.equalizer_input(words, start_word=0).reshape(-1)
-    desired = np.zeros(len(samples))
-    ideal = adapt.ideal_samples(record)
-    desired[config.gate_offset:] = ideal[:len(samples) - config.gate_offset]
-    return samples, desired, config.gate_offset
-
-
 def test_lms_with_the_slicer_from_the_nominal_taps():
     # Use case 6 on a channel wider than the nominal one, with the decisions of
     # the timing unit's slicer: the step of the use case 6 tests closes the gap
-    samples, desired, offset = plant_capture(2.8, 30.0)
+    samples, desired, _, offset = adapt.plant_capture(2.8, 30.0)
     first, last = offset + 192 + 1024, len(samples) - 64
     delays = range(0, 24)
     solution = adapt.wiener(samples, desired, 12, delays, first, last)
@@ -166,6 +148,52 @@ def test_lms_with_the_slicer_from_the_nominal_taps():
     assert solution.error_db < -15.0
     assert gap(start) > 1.0
     assert gap(results[-1]) <= 0.5
+
+
+def viterbi_gaps(pw50, snr_db, late_words=0):
+    """Default taps and the taps after one sector of LMS on the windowed Viterbi's decisions, in dB above Wiener."""
+    samples, desired, _, offset = adapt.plant_capture(pw50, snr_db)
+    first, last = offset + 192 + 1024, len(samples) - 64
+    delays = range(0, 24)
+    solution = adapt.wiener(samples, desired, 12, delays, first, last)
+    start = adapt.nominal_taps(12)
+    control = adapt.LmsControl(tap_en=True, decimation=3, tap_mu=3)
+    results, lms = adapt.viterbi_loop(samples, control, 12, start, (16, 32, 0, -32, -16), first_word=40,
+                                      late_words=late_words)
+
+    def gap(taps):
+        _, mse = adapt.best_delay_mse(samples, desired, adapt.codes_to_taps(taps[:12]), delays, first, last)
+        return 10 * np.log10(mse / solution.mse)
+
+    return gap(start), gap(results[-1]), results[-1], lms
+
+
+@pytest.mark.parametrize("pw50", [2.5, 2.8])
+def test_lms_with_the_viterbi_at_the_one_percent_point(pw50):
+    # Use case 6 at the 1% point of use case 1 (17.76 dB): the decision errors
+    # of the timing unit's detector there leave the LMS close to the Wiener
+    # solution of the written bits
+    start, final, _, lms = viterbi_gaps(pw50, 17.76)
+    assert final <= 0.5
+    assert final <= start + 0.5
+    assert lms.saturations == 0
+
+
+def test_decisions_a_word_late_collapse_the_taps():
+    # Decisions paired with the word before their own are out of reach of the
+    # FIR's span, so the LMS shrinks every tap toward zero. This is why the
+    # decision port must be aligned exactly.
+    _, final, taps, _ = viterbi_gaps(2.5, 30.0, late_words=1)
+    assert final > 10.0
+    assert max(abs(tap) for tap in taps[:12]) < 64
+
+
+def test_window_decisions_on_clean_samples():
+    # Noiseless ideal samples of the target decide every bit
+    bits = np.random.default_rng(4).integers(0, 2, 800)
+    ideal = adapt.ideal_samples(bits)
+    decisions = adapt.window_decisions(ideal, (16, 32, 0, -32, -16))
+    assert np.array_equal(decisions[8:-8], 2 * bits[8:-8] - 1)
 
 
 def test_integer_front_end_against_the_floating_point_one():
