@@ -81,6 +81,9 @@ LBA_MASK = (1 << 48) - 1
 CPL_TIMEOUT = model_compare.READ_CPL_TIMEOUT
 SNR_DB = 30.0
 
+# The 1% point of use case 1 (17.76 dB, make operating-points) plus 1 dB
+RECOVERY_SNR_DB = 18.76
+
 # A replay of L words keeps the receiver busy for L + 3 cycles, and an empty
 # capture replays FULL_RATE_CYCLES words of zeros
 REPLAY_EXTRA = 3
@@ -184,12 +187,12 @@ class AdaptCase(model_compare.CompareCase):
 CAPTURE_WORDS = min(read_case.READ_GATE, model.FULL_RATE_CYCLES)
 
 
-def case_adapt_target_redecode(case):
+def case_adapt_target_redecode(case, snr_db=SNR_DB):
     """A read under a reversed target fails; software corrects the target and a REDECODE recovers it."""
     sector = case.new_sector()
     case.target = REVERSED_TARGET
     case.set_target(0, case.target)
-    case.read(sector, "read under the reversed target", capture=True, fails=True,
+    case.read(sector, "read under the reversed target", snr_db=snr_db, capture=True, fails=True,
               model_target=list(signal.DEFAULT_TARGET))
     case.adapt_status(STATUS_HELD, CAPTURE_WORDS)
 
@@ -199,6 +202,11 @@ def case_adapt_target_redecode(case):
                   user=sector["user"])
     case.adapt_status(STATUS_HELD, CAPTURE_WORDS)
     case.apb_expect(write_case.ERR_STATUS, 0, write_case.ERR_ALL)
+
+
+def case_adapt_target_redecode_low_snr(case):
+    """The same recovery at 1 dB above the 1% point of use case 1."""
+    case_adapt_target_redecode(case, RECOVERY_SNR_DB)
 
 
 def case_adapt_target_lms(case):
@@ -369,6 +377,7 @@ def case_adapt_lms(case, snr_points=UC6_SHORT_SNR, passes=UC6_SHORT_PASSES, pw50
 CASES = {
     "adapt_lms_short": case_adapt_lms,
     "adapt_target_redecode": case_adapt_target_redecode,
+    "adapt_target_redecode_low_snr": case_adapt_target_redecode_low_snr,
     "adapt_target_lms": case_adapt_target_lms,
     "adapt_capture_held": case_adapt_capture_held,
     "adapt_redecode_empty": case_adapt_redecode_empty,

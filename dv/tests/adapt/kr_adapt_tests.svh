@@ -10,8 +10,8 @@ int adapt_log_fd;
 
 function automatic bit adapt_test_exists(input string name);
   case (name)
-    "adapt_target_redecode", "adapt_target_lms", "adapt_capture_held", "adapt_redecode_empty", "adapt_reset_replay",
-        "adapt_lms", "adapt_lms_short":
+    "adapt_target_redecode", "adapt_target_redecode_low_snr", "adapt_target_lms", "adapt_capture_held",
+        "adapt_redecode_empty", "adapt_reset_replay", "adapt_lms", "adapt_lms_short":
     return 1'b1;
     default: return 1'b0;
   endcase
