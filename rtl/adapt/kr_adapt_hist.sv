@@ -23,15 +23,13 @@ module kr_adapt_hist
   // Bins are 4 codes wide and the last one is open
   localparam int unsigned BIN_SHIFT = 2;
 
-  logic                          valid_s1_q;
-  logic [LANES-1:0][   EQ_W-1:0] error_s1_q;
-  logic [LANES-1:0][   EQ_W-1:0] magnitude;
-  logic                          valid_s2_q;
-  logic [LANES-1:0][  BIN_W-1:0] bin_s2_q;
-  logic                          valid_s3;
-  logic [ BINS-1:0][  HIT_W-1:0] hits_s3;
-  logic [ BINS-1:0][  COUNT_W:0] sum;
-  logic [ BINS-1:0][COUNT_W-1:0] count_q;
+  logic                        valid_s1_q;
+  logic [LANES-1:0][ EQ_W-1:0] error_s1_q;
+  logic [LANES-1:0][ EQ_W-1:0] magnitude;
+  logic                        valid_s2_q;
+  logic [LANES-1:0][BIN_W-1:0] bin_s2_q;
+  logic                        valid_s3;
+  logic [ BINS-1:0][HIT_W-1:0] hits_s3;
 
   // Input register
   always_ff @(posedge clk or negedge rst_n) begin
@@ -91,24 +89,18 @@ module kr_adapt_hist
   );
 
   // Saturating counters
-  always_comb begin
-    for (int bin = 0; bin < BINS; bin++) begin
-      sum[bin] = {1'b0, count_q[bin]} + (COUNT_W + 1)'(hits_s3[bin]);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      count_q <= '0;
-    end else if (hist_clear) begin
-      count_q <= '0;
-    end else if (valid_s3) begin
-      for (int bin = 0; bin < BINS; bin++) begin
-        count_q[bin] <= sum[bin][COUNT_W] ? '1 : sum[bin][COUNT_W-1:0];
-      end
-    end
-  end
-
-  assign hist_count = count_q;
+  kr_adapt_bin_count #(
+      .BINS   (BINS),
+      .HIT_W  (HIT_W),
+      .COUNT_W(COUNT_W)
+  ) u_bin_count (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .hits_valid(valid_s3),
+      .hits      (hits_s3),
+      .clear     (hist_clear),
+      .restart   (1'b0),
+      .count     (hist_count)
+  );
 
 endmodule

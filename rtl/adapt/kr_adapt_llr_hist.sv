@@ -124,11 +124,25 @@ module kr_adapt_llr_hist
   end
 
   // Live counters and snapshots
-  logic [BINS-1:0][     COUNT_W:0] sum;
-  logic [BINS-1:0][   COUNT_W-1:0] count;
   logic [BINS-1:0][   COUNT_W-1:0] count_q;
   logic [BINS-1:0][SNAPSHOT_W-1:0] snapshot_q;
   logic                            snapshot_take;
+
+  assign snapshot_take = end_s3_q && !accumulate;
+
+  kr_adapt_bin_count #(
+      .BINS   (BINS),
+      .HIT_W  (HIT_W),
+      .COUNT_W(COUNT_W)
+  ) u_bin_count (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .hits_valid(valid_s3),
+      .hits      (hits_s3),
+      .clear     (hist_clear),
+      .restart   (snapshot_take),
+      .count     (count_q)
+  );
 
   // The snapshot saturates at 16 bits, so it only needs the low half of the
   // sum and whether the high half is in use
@@ -137,8 +151,6 @@ module kr_adapt_llr_hist
 
   always_comb begin
     for (int bin = 0; bin < BINS; bin++) begin
-      sum[bin] = {1'b0, count_q[bin]} + (COUNT_W + 1)'(valid_s3 ? hits_s3[bin] : '0);
-      count[bin] = sum[bin][COUNT_W] ? '1 : sum[bin][COUNT_W-1:0];
       low_sum[bin] = {1'b0, count_q[bin][SNAPSHOT_W-1:0]} +
           (SNAPSHOT_W + 1)'(valid_s3 ? hits_s3[bin] : '0);
       if (count_q[bin][COUNT_W-1:SNAPSHOT_W] != '0 || low_sum[bin][SNAPSHOT_W]) begin
@@ -149,20 +161,13 @@ module kr_adapt_llr_hist
     end
   end
 
-  assign snapshot_take = end_s3_q && !accumulate;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      count_q <= '0;
       snapshot_q <= '0;
     end else if (hist_clear) begin
-      count_q <= '0;
       snapshot_q <= '0;
     end else if (snapshot_take) begin
-      count_q <= '0;
       snapshot_q <= snapshot;
-    end else if (valid_s3) begin
-      count_q <= count;
     end
   end
 

@@ -1221,9 +1221,9 @@ module kr_adapt_tb #(
     // Saturation from a preset counter
     reg_write(A_CTRL, CTRL_HIST_CLEAR);
     repeat (4) @(negedge clk);
-    force dut.u_hist.count_q = {{(BINS - 6) {32'h0}}, 32'hFFFF_FFF0, {5{32'h0}}};
+    force dut.u_hist.u_bin_count.count_q = {{(BINS - 6) {32'h0}}, 32'hFFFF_FFF0, {5{32'h0}}};
     @(negedge clk);
-    release dut.u_hist.count_q;
+    release dut.u_hist.u_bin_count.count_q;
     foreach (model_bins[b]) model_bins[b] = 0;
     model_bins[5] = 64'hFFFF_FFF0;
     traffic_on = 1;
