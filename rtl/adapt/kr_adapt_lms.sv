@@ -72,11 +72,6 @@ module kr_adapt_lms
   localparam int unsigned TARGET_MOVE_W = WORK_TARGET_W + 2;
   localparam int unsigned TAP_SPLIT = TAP_MOVE_W / 2;
   localparam int unsigned TAP_UPPER = TAP_MOVE_W - TAP_SPLIT;
-  localparam logic signed [TAP_MOVE_W-1:0] TAP_MAX = TAP_MOVE_W'((1 << (TAP_W - 1)) - 1);
-  localparam logic signed [TAP_MOVE_W-1:0] TAP_MIN = -TAP_MAX - 1;
-  localparam logic signed [TARGET_MOVE_W-1:0] TARGET_MAX =
-      TARGET_MOVE_W'((1 << (WORK_TARGET_W - 1)) - 1);
-  localparam logic signed [TARGET_MOVE_W-1:0] TARGET_MIN = -TARGET_MAX - 1;
   localparam logic [TARGET_TAPS-1:0][TARGET_W-1:0] TARGET_RESET = {
     8'hF0, 8'hE0, 8'h00, 8'h20, 8'h10
   };
@@ -170,7 +165,8 @@ module kr_adapt_lms
     return (shift != '0) && value[INDEX_W'(shift)-INDEX_W'(1)];
   endfunction
 
-  // Saturate to a signed step of the given width
+  // Saturate to a signed value of the given width, the one clamp of the steps
+  // and the updates
   function automatic logic [SUM_W-1:0] saturate(input logic [SUM_W-1:0] value,
                                                 input int unsigned width);
     logic signed [SUM_W-1:0] high;
@@ -234,37 +230,27 @@ module kr_adapt_lms
   // bits with the saturation behind it does not fit the channel clock at 16 taps.
   function automatic logic [TAP_W-1:0] tap_step(
       input logic [TAP_W-1:0] value, input logic [TAP_STEP_W-1:0] step, input logic round);
-    logic        [TAP_MOVE_W-1:0] left;
-    logic        [TAP_MOVE_W-1:0] right;
-    logic        [   TAP_SPLIT:0] low;
-    logic        [ TAP_UPPER-1:0] upper_carry;
-    logic        [ TAP_UPPER-1:0] upper_plain;
-    logic signed [TAP_MOVE_W-1:0] moved;
+    logic [TAP_MOVE_W-1:0] left;
+    logic [TAP_MOVE_W-1:0] right;
+    logic [   TAP_SPLIT:0] low;
+    logic [ TAP_UPPER-1:0] upper_carry;
+    logic [ TAP_UPPER-1:0] upper_plain;
+    logic [TAP_MOVE_W-1:0] moved;
     left = TAP_MOVE_W'(signed'(value));
     right = ~TAP_MOVE_W'(signed'(step));
     low = {1'b0, left[TAP_SPLIT-1:0]} + {1'b0, right[TAP_SPLIT-1:0]} + (TAP_SPLIT + 1)'(!round);
     upper_plain = left[TAP_MOVE_W-1:TAP_SPLIT] + right[TAP_MOVE_W-1:TAP_SPLIT];
     upper_carry = left[TAP_MOVE_W-1:TAP_SPLIT] + right[TAP_MOVE_W-1:TAP_SPLIT] + TAP_UPPER'(1);
     moved = {low[TAP_SPLIT] ? upper_carry : upper_plain, low[TAP_SPLIT-1:0]};
-    if (moved > TAP_MAX) begin
-      moved = TAP_MAX;
-    end else if (moved < TAP_MIN) begin
-      moved = TAP_MIN;
-    end
-    return moved[TAP_W-1:0];
+    return TAP_W'(saturate(SUM_W'(signed'(moved)), TAP_W));
   endfunction
 
   function automatic logic [WORK_TARGET_W-1:0] target_step(input logic [WORK_TARGET_W-1:0] value,
                                                            input logic [TARGET_STEP_W-1:0] step,
                                                            input logic round);
-    logic signed [TARGET_MOVE_W-1:0] moved;
+    logic [TARGET_MOVE_W-1:0] moved;
     moved = TARGET_MOVE_W'(signed'(value)) + TARGET_MOVE_W'(signed'(step)) + TARGET_MOVE_W'(round);
-    if (moved > TARGET_MAX) begin
-      moved = TARGET_MAX;
-    end else if (moved < TARGET_MIN) begin
-      moved = TARGET_MIN;
-    end
-    return moved[WORK_TARGET_W-1:0];
+    return WORK_TARGET_W'(saturate(SUM_W'(signed'(moved)), WORK_TARGET_W));
   endfunction
 
   always_comb begin

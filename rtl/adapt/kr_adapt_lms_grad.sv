@@ -46,12 +46,9 @@ module kr_adapt_lms_grad
   localparam int unsigned DECISION_DEPTH = 4;
   localparam int unsigned HISTORY = TARGET_TAPS - 1;
   localparam int unsigned PARTIAL_W = TARGET_W + 2;
-  localparam int unsigned DIFF_W = EQ_W + 4;
   localparam int unsigned A_WINDOW = 3 * LANES;
   localparam int unsigned HALF_W = EQ_W / 2;
   localparam int unsigned HALF_PRODUCT_W = A_W + HALF_W + 1;
-  localparam logic signed [DIFF_W-1:0] ERROR_MAX = DIFF_W'(127);
-  localparam logic signed [DIFF_W-1:0] ERROR_MIN = -DIFF_W'(128);
 
   // Stream alignment
   logic [   START_DEPTH-1:0]                      start_q;
@@ -182,21 +179,15 @@ module kr_adapt_lms_grad
   end
 
   // Slicer error and the step factor, the error itself or its sign
-  logic [LANES-1:0][DIFF_W-1:0] difference;
-  logic [LANES-1:0][  EQ_W-1:0] error;
-  logic [LANES-1:0][  EQ_W-1:0] factor_q;
+  logic [LANES-1:0][           EQ_W-1:0] error;
+  logic [LANES-1:0][VITERBI_IDEAL_W-1:0] ideal;
+  logic [LANES-1:0][           EQ_W-1:0] factor_q;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      difference[lane] = DIFF_W'(signed'(sample_s1_q[lane])) -
-          DIFF_W'(signed'(partial_near_q[lane])) - DIFF_W'(signed'(partial_far_q[lane]));
-      if (signed'(difference[lane]) > ERROR_MAX) begin
-        error[lane] = ERROR_MAX[EQ_W-1:0];
-      end else if (signed'(difference[lane]) < ERROR_MIN) begin
-        error[lane] = ERROR_MIN[EQ_W-1:0];
-      end else begin
-        error[lane] = difference[lane][EQ_W-1:0];
-      end
+      ideal[lane] = VITERBI_IDEAL_W'(signed'(partial_near_q[lane])) +
+          VITERBI_IDEAL_W'(signed'(partial_far_q[lane]));
+      error[lane] = slicer_error(sample_s1_q[lane], ideal[lane]);
     end
   end
 
@@ -204,9 +195,9 @@ module kr_adapt_lms_grad
     for (int lane = 0; lane < LANES; lane++) begin
       if (!sign_error) begin
         factor_q[lane] <= error[lane];
-      end else if (difference[lane][DIFF_W-1]) begin
+      end else if (error[lane][EQ_W-1]) begin
         factor_q[lane] <= '1;
-      end else if (difference[lane] != '0) begin
+      end else if (error[lane] != '0) begin
         factor_q[lane] <= EQ_W'(1);
       end else begin
         factor_q[lane] <= '0;
