@@ -163,7 +163,11 @@ drops the words in the pipeline, so exactly the words sampled after edge
 The pipeline has four stages: the input word is registered, the bin of each
 lane is found, each bin counts its lanes (0 to 8), and each counter adds its
 count. No stage holds more than an 8-bit negate or a 32-bit add of a 4-bit
-value.
+value. Both histograms share the last two stages (``kr_adapt_bin_hits`` and
+``kr_adapt_bin_count``). The counter adds its low 16 bits and picks the high
+half with or without the carry, which was formed in parallel, because a whole
+32-bit carry chain with the saturation behind it came within a few
+picoseconds of the channel clock in the LLR histogram.
 
 LMS adaptation
 --------------
@@ -377,6 +381,67 @@ The error target switch at ``c + 1`` for the last word of window ``m - 1``
 takes ``t`` after window ``m - 2``, which was applied at least ``N - 6``
 edges earlier. This is why ``N`` is at least 8.
 
+Decisions at the operating point
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The LMS learns only as long as each equalized word meets the decisions of its
+own bits. The FIR can absorb an offset of a few samples by moving its taps,
+but not a whole word. With decisions a word late, the cross term of the
+gradient is gone and the update pulls every tap toward zero, because the best
+equalizer for a goal that the input does not predict is no equalizer.
+Decisions that come early ask the causal FIR to predict bits it has not seen,
+which ends the same way. This is how use case 6 failed at every point when
+timing recovery drove its decisions two cycles ahead of ``tr_adapt_valid``.
+The stream must therefore be aligned exactly as the section Stream gives it,
+and the checker asserts it on every word (see Assertions).
+
+Decision errors are much milder. At the 1% point of use case 1 the windowed
+Viterbi detector of timing recovery gets 3% to 5% of the bits wrong on the
+default taps, and each wrong bit pulls its samples toward a wrong ideal
+sample, so the taps settle slightly smaller than the Wiener solution of the
+written bits. On the model this costs at most 0.04 dB. The AGC sits ahead of
+the FIR and regulates the FIR input only, so it does not trade gain with the
+LMS, and the fixed target keeps the scale of the goal. The step size matters
+more: with ``TAP_MU`` 0 the gradient noise of 64-word windows holds the taps
+0.2 to 0.4 dB off, while ``TAP_MU`` 3 settles within 0.05 dB. No update is
+clamped at these points. We run use case 6 with ``DECIMATION`` 3 and
+``TAP_MU`` 3.
+
+The model study below plays a record of 36,000 random bits at the bit centres
+through the plant model and closes the model's LMS around the FIR, starting
+from the default taps, for three passes. The figures are dB above the Wiener
+solution of the written bits after the last pass (``make uc6-model``).
+
+=========  ======  ==========  ========  =========  ===========  ==========  ============
+PW50/T     SNR     Viterbi     Default   Viterbi    Written      Viterbi,    Viterbi a
+           (dB)    bit errors  taps      decisions  bits         TAP_MU 0    word late
+=========  ======  ==========  ========  =========  ===========  ==========  ============
+2.5        17.76   3.15%       0.16      0.03       0.01         0.24        10.85
+2.5        30      0           0.09      0.04       0.04         0.39        22.24
+2.8        17.76   5.08%       0.16      0.04       0.01         0.24        10.33
+2.8        30      0           1.93      0.02       0.02         0.43        21.55
+=========  ======  ==========  ========  =========  ===========  ==========  ============
+
+At the top level, ``make uc6`` runs a live read from the default taps and six
+replays of its capture at each point, with the timing loop's decisions, and
+compares the read-back taps with the Wiener solution of the captured samples.
+A capture whose Wiener error lies more than 3 dB above that of the same bits
+played at the bit centres has slipped and fails the run.
+
+=========  ======  ===========  ===========  ========  =========  ===========
+PW50/T     SNR     Wiener       Bit centres  Default   Live read  Last replay
+           (dB)    error (dB)   (dB)         taps
+=========  ======  ===========  ===========  ========  =========  ===========
+2.5        17.76   -10.77       -10.83       0.25      0.03       0.03
+2.5        30      -22.01       -22.17       0.49      0.16       0.15
+2.8        17.76   -10.23       -10.29       0.24      0.03       0.05
+2.8        30      -21.39       -21.55       2.07      0.19       0.15
+=========  ======  ===========  ===========  ========  =========  ===========
+
+Every point is within the 0.5 dB of use case 6, and no live read leaves the
+taps worse than the default ones. ``top/adapt_lms_short`` runs the PW50/T 2.8
+plant at 30 dB and 17.76 dB with two replays in CI.
+
 LLR histogram
 -------------
 
@@ -414,7 +479,7 @@ which only ``rst_n`` clears. With no LLR at 0 in a sector, for example,
 
 The pipeline matches that of the error histogram: the beat is registered, the
 bin of each LLR is found, each bin counts its LLRs (0 to 16), and each counter
-adds its count.
+adds its count in the shared counter module.
 
 Registers
 ---------
@@ -509,10 +574,10 @@ gap, that the capture length never exceeds 4,736, and that no histogram
 counter decreases except at a clear or, for the LLR histogram in sector mode,
 at a sector's end. For the LMS it asserts that ``adapt_fe_tap_valid`` is high
 only with ``TAP_EN`` set, that ``adapt_rx_target`` and its select never change
-while a sector is open or at a start. The checker does not yet compare the
-unit's error with ``tr_adapt_error``, because timing recovery drives its
-decisions two cycles and its errors one cycle ahead of ``tr_adapt_valid``
-today, against its own specification.
+while a sector is open or at a start, and that the unit's own error of every
+used word equals the ``tr_adapt_error`` sent with it whenever the error target
+is the sector's target and ``SIGN_ERROR`` is clear. A decision port off by
+even one word fails that assertion at once, long before the taps shrink.
 
 Tests
 -----
@@ -520,5 +585,10 @@ Tests
 The unit testbench (``dv/unit/adapt``) drives the ports directly and compares
 the taps, the target, the register reads and both histograms with its own
 records and with the adaptation model, and the top-level tests in
-``dv/tests/adapt`` cover the capture, the replay and use case 6. The test plan
-lists them in its section Adaptation and use case 6.
+``dv/tests/adapt`` cover the capture, the replay and use case 6. Among them,
+``top/adapt_target_redecode_low_snr`` reads a sector under a reversed target
+at 18.76 dB (the 1% point plus 1 dB), which fails, and recovers it on a
+REDECODE of its capture after the target is corrected. The Python tests of the
+model check the LMS on the windowed Viterbi's decisions at the 1% point on
+both plants, and the collapse with decisions a word late. The test plan lists
+the tests in its section Adaptation and use case 6.
