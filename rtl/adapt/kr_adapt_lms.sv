@@ -161,8 +161,10 @@ module kr_adapt_lms
     return SUM_W'(signed'(value) >>> shift);
   endfunction
 
+  // The index wraps to 15 for a shift of 0, which stays inside the sum and is
+  // masked, so no read can pass its end
   function automatic logic round_bit(input logic [SUM_W-1:0] value, input logic [MU_W-1:0] shift);
-    return (shift != '0) && value[INDEX_W'(shift)-INDEX_W'(1)];
+    return (shift != '0) && value[INDEX_W'(shift-MU_W'(1))];
   endfunction
 
   // Saturate to a signed value of the given width, the one clamp of the steps
