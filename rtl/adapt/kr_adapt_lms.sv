@@ -65,7 +65,6 @@ module kr_adapt_lms
   localparam int unsigned WORK_TARGET_W = TARGET_W + TARGET_FRACTION;
   localparam int unsigned SUM_LOW_W = SUM_W / 2;
   localparam int unsigned SUM_HIGH_W = SUM_W - SUM_LOW_W;
-  localparam int unsigned INDEX_W = $clog2(SUM_W);
   localparam int unsigned TAP_STEP_W = TAP_W + 1;
   localparam int unsigned TARGET_STEP_W = WORK_TARGET_W + 1;
   localparam int unsigned TAP_MOVE_W = TAP_W + 2;
@@ -161,10 +160,10 @@ module kr_adapt_lms
     return SUM_W'(signed'(value) >>> shift);
   endfunction
 
-  // The index wraps to 15 for a shift of 0, which stays inside the sum and is
-  // masked, so no read can pass its end
+  // The index keeps the width of the shift, so it wraps to 15 for a shift of 0,
+  // which stays inside the sum and is masked
   function automatic logic round_bit(input logic [SUM_W-1:0] value, input logic [MU_W-1:0] shift);
-    return (shift != '0) && value[INDEX_W'(shift-MU_W'(1))];
+    return (shift != '0) && value[{1'b0, MU_W'(shift-MU_W'(1))}];
   endfunction
 
   // Saturate to a signed value of the given width, the one clamp of the steps
