@@ -226,15 +226,22 @@ uc4:
 	  --sectors $(UC4_SECTORS) --build $(BUILD)/uc4 --jobs $(MODEL_JOBS)
 
 # Use case 6 outside CI: the LMS from the default taps over a live read and
-# UC6_PASSES replays of its capture at each point of UC6_SNR (the 1% point of use
-# case 1 and a high SNR), then one point on a PW50/T 2.8 plant, each against
-# the Wiener solution of the same samples
-UC6_SNR ?= 18.7 30
+# UC6_PASSES replays of its capture at each point of UC6_SNR (the 1% point of
+# use case 1 from make operating-points, and a high SNR), on the nominal plant
+# and on a PW50/T 2.8 plant, each against the Wiener solution of the same samples
+UC6_SNR ?= 17.76 30
 UC6_PASSES ?= 6
 
 .PHONY: uc6
 uc6:
 	$(PYTHON) dv/tests/adapt/adapt_case.py uc6 --snr $(UC6_SNR) --passes $(UC6_PASSES) --build $(BUILD)/uc6
+
+# The same points on the adaptation model, outside CI: the LMS with the timing
+# unit's windowed Viterbi decisions, with the written bits, with TAP_MU 0 and
+# with decisions one word late, on records played at the bit centres
+.PHONY: uc6-model
+uc6-model:
+	$(PYTHON) dv/tests/adapt/lms_study.py --snr $(UC6_SNR)
 
 # Timing-recovery figures on the floating-point model, outside CI. The
 # operating points (SNRs where about 30%, 10% and 1% of 200 sectors fail on the
