@@ -18,11 +18,12 @@ module kr_ilv
     input  logic  [        SLOT_W-1:0]                                        sched_ilv_rx_slot,
     input  logic                                                              sched_ilv_gdet_start,
     input  logic  [        SLOT_W-1:0]                                        sched_ilv_gdet_slot,
-    input  logic                                                              sched_ilv_gdet_abort,
+    input  logic  [ GLOBAL_PASSES-1:0]                                        sched_ilv_gdet_abort,
     input  logic  [      DECODERS-1:0][ SLOT_W-1:0]                           sched_ilv_ldpc_slot,
     input  logic  [      DECODERS-1:0]                                        sched_ilv_ldpc_export,
     output logic                                                              ilv_sched_rx_done,
-    output logic                                                              ilv_sched_gdet_done,
+    output logic                                                              ilv_sched_gdet_ready,
+    output logic  [ GLOBAL_PASSES-1:0]                                        ilv_sched_gdet_done,
     // equalized samples from the front end
     input  logic                                                              fe_eq_valid,
     input  logic  [         LANES-1:0][   EQ_W-1:0]                           fe_eq_sample,
@@ -487,10 +488,16 @@ module kr_ilv
     end
   end
 
-  // Global pass
-  logic gdet_active;
-  logic gdet_owns;
+  // Global pass. The read side works for the newest pass and the write side
+  // for the oldest, each on the slot of its own context.
+  logic [GLOBAL_PASSES-1:0] gdet_owns;
+  logic [GLOBAL_PASSES-1:0][SLOT_W-1:0] gdet_pass_slot_q;
+  logic [GLOBAL_PASS_W-1:0] gdet_start_pass;
+  logic [GLOBAL_PASS_W-1:0] gdet_read_pass;
+  logic [GLOBAL_PASS_W-1:0] gdet_write_pass;
   logic [SLOT_W-1:0] gdet_slot_q;
+  logic [SLOT_W-1:0] gdet_write_slot;
+  logic gdet_read_owns;
   logic gdet_sample_req;
   logic gdet_word_read_req;
   logic [CIRC_W-1:0] gdet_word_read_circ;
@@ -503,13 +510,17 @@ module kr_ilv
   llr_word_t gdet_word_write_llr;
   logic gdet_start;
 
-  assign gdet_start = sched_ilv_gdet_start && !gdet_active;
+  assign gdet_start = sched_ilv_gdet_start && ilv_sched_gdet_ready;
+  assign gdet_write_slot = gdet_pass_slot_q[gdet_write_pass];
+  assign gdet_read_owns = gdet_owns[gdet_read_pass];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gdet_slot_q <= '0;
+      gdet_slot_q      <= '0;
+      gdet_pass_slot_q <= '0;
     end else if (gdet_start) begin
-      gdet_slot_q <= sched_ilv_gdet_slot;
+      gdet_slot_q                       <= sched_ilv_gdet_slot;
+      gdet_pass_slot_q[gdet_start_pass] <= sched_ilv_gdet_slot;
     end
   end
 
@@ -527,9 +538,12 @@ module kr_ilv
       .start           (gdet_start),
       .abort           (sched_ilv_gdet_abort),
       .data_start      (slot_data_start_q[sched_ilv_gdet_slot]),
-      .active          (gdet_active),
+      .ready           (ilv_sched_gdet_ready),
+      .start_pass      (gdet_start_pass),
       .owns_slot       (gdet_owns),
       .done            (ilv_sched_gdet_done),
+      .read_pass       (gdet_read_pass),
+      .write_pass      (gdet_write_pass),
       .sample_req      (gdet_sample_req),
       .sample_word     (gdet_sample_word),
       .sample_data     (slot_wide_read_sample[gdet_slot_q]),
@@ -565,8 +579,9 @@ module kr_ilv
   end
 
   // LLR bank requests of every client. A slot has one owner, so at most one
-  // client asks for a bank, and the global pass keeps its reads and writes on
-  // different circulant parities.
+  // client asks for a bank. The global pass keeps its reads and writes on
+  // different circulant parities, which matters only when both sides work for
+  // one pass.
   localparam int unsigned CLIENT_RX = 0;
   localparam int unsigned CLIENT_PASS_READ = 1;
   localparam int unsigned CLIENT_PASS_WRITE = 2;
@@ -582,11 +597,11 @@ module kr_ilv
       for (int k = 0; k < LLR_BANKS; k++) begin
         llr_request[CLIENT_RX][s][k] = rx_word_valid && (llr_slot == SLOT_W'(s)) &&
             (word_bank(rx_word_circ, rx_word_block) == LLR_BANK_W'(k));
-        llr_request[CLIENT_PASS_READ][s][k] = gdet_word_read_req && gdet_owns &&
+        llr_request[CLIENT_PASS_READ][s][k] = gdet_word_read_req && gdet_read_owns &&
             (gdet_slot_q == SLOT_W'(s)) &&
             (word_bank(gdet_word_read_circ, gdet_word_read_block) == LLR_BANK_W'(k));
         llr_request[CLIENT_PASS_WRITE][s][k] = gdet_word_write_valid &&
-            (gdet_slot_q == SLOT_W'(s)) &&
+            (gdet_write_slot == SLOT_W'(s)) &&
             (word_bank(gdet_word_write_circ, gdet_word_write_block) == LLR_BANK_W'(k));
         for (int d = 0; d < DECODERS; d++) begin
           llr_request[CLIENT_LOAD+d][s][k] = load_issue[d] &&

@@ -16,8 +16,9 @@ module kr_ilv_checker
     input logic                                                               ilv_sched_rx_done,
     input logic                                                               sched_ilv_gdet_start,
     input logic [       SLOT_W-1:0]                                           sched_ilv_gdet_slot,
-    input logic                                                               gdet_owns,
-    input logic [       SLOT_W-1:0]                                           gdet_slot,
+    input logic                                                               ilv_sched_gdet_ready,
+    input logic [GLOBAL_PASSES-1:0]                                           gdet_owns,
+    input logic [GLOBAL_PASSES-1:0][         SLOT_W-1:0]                      gdet_slot,
     input logic [     DECODERS-1:0][         SLOT_W-1:0]                      sched_ilv_ldpc_slot,
     input logic [     DECODERS-1:0]                                           ldpc_ilv_load_req,
     input logic [     DECODERS-1:0]                                           ldpc_ilv_export_valid,
@@ -49,7 +50,7 @@ module kr_ilv_checker
 
   localparam int unsigned LANE_W = $clog2(LANES);
   localparam int unsigned LOAD_BEATS = CODE_CIRCS / DEC_CPC;
-  localparam int unsigned OWNERS_MAX = RX_ENTRIES + 1 + DECODERS;
+  localparam int unsigned OWNERS_MAX = RX_ENTRIES + GLOBAL_PASSES + DECODERS;
   localparam int unsigned OWNER_COUNT_W = $clog2(OWNERS_MAX + 1);
 
   logic [DECODERS-1:0] ldpc_uses;
@@ -57,6 +58,16 @@ module kr_ilv_checker
   logic [RX_ENTRIES-1:0] rx_open;
   logic [SLOTS-1:0] rx_owned;
   logic [SLOTS-1:0][OWNER_COUNT_W-1:0] slot_owners;
+  logic [SLOTS-1:0] gdet_owned;
+
+  always_comb begin
+    gdet_owned = '0;
+    for (int p = 0; p < int'(GLOBAL_PASSES); p++) begin
+      if (gdet_owns[p]) begin
+        gdet_owned[gdet_slot[p]] = 1'b1;
+      end
+    end
+  end
 
   function automatic logic [CLIENTS-1:0] llr_request_of(int slot, int bank);
     logic [CLIENTS-1:0] clients;
@@ -97,8 +108,10 @@ module kr_ilv_checker
         slot_owners[rx_slot[e]] += 1'b1;
       end
     end
-    if (gdet_owns) begin
-      slot_owners[gdet_slot] += 1'b1;
+    for (int p = 0; p < int'(GLOBAL_PASSES); p++) begin
+      if (gdet_owns[p]) begin
+        slot_owners[gdet_slot[p]] += 1'b1;
+      end
     end
     for (int d = 0; d < int'(DECODERS); d++) begin
       if (ldpc_uses[d]) begin
@@ -117,18 +130,18 @@ module kr_ilv_checker
   rx_start_free :
   assert property (@(posedge clk) disable iff (!rst_n)
       sched_ilv_rx_start |-> !rx_owned[sched_ilv_rx_slot] &&
-      !(gdet_owns && (gdet_slot == sched_ilv_rx_slot)) && !ldpc_owned[sched_ilv_rx_slot]);
+      !gdet_owned[sched_ilv_rx_slot] && !ldpc_owned[sched_ilv_rx_slot]);
 
   gdet_start_free :
   assert property (@(posedge clk) disable iff (!rst_n)
       sched_ilv_gdet_start |-> !rx_owned[sched_ilv_gdet_slot] &&
-      !ldpc_owned[sched_ilv_gdet_slot]);
+      !ldpc_owned[sched_ilv_gdet_slot] && !gdet_owned[sched_ilv_gdet_slot]);
 
   for (genvar d = 0; d < int'(DECODERS); d++) begin : g_decoder
     ldpc_not_rx :
     assert property (@(posedge clk) disable iff (!rst_n)
         ldpc_uses[d] |-> !rx_owned[sched_ilv_ldpc_slot[d]] &&
-        !(gdet_owns && (gdet_slot == sched_ilv_ldpc_slot[d])));
+        !gdet_owned[sched_ilv_ldpc_slot[d]]);
   end
 
   // Two decoders never name one slot while both are active
@@ -140,8 +153,19 @@ module kr_ilv_checker
     end
   end
 
-  gdet_not_rx :
-  assert property (@(posedge clk) disable iff (!rst_n) gdet_owns |-> !rx_owned[gdet_slot]);
+  for (genvar p = 0; p < int'(GLOBAL_PASSES); p++) begin : g_pass
+    gdet_not_rx :
+    assert property (@(posedge clk) disable iff (!rst_n) gdet_owns[p] |-> !rx_owned[gdet_slot[p]]);
+  end
+
+  gdet_start_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_ilv_gdet_start |-> ilv_sched_gdet_ready);
+
+  // Two passes in flight never name one slot
+  gdet_passes_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (gdet_owns == '1) |-> (gdet_slot[0] != gdet_slot[GLOBAL_PASSES-1]));
 
   // Framed beats in index order
   framed_order :

@@ -1,11 +1,12 @@
 // Global pass: streams a slot's samples with the slot's LLRs as a-priori input
 // to the global bank, and writes the bank's new channel LLRs back into the
 // slot. The a-priori LLRs come out of the reverse transposer and the new LLRs
-// go through a forward transposer. The reverse fill reads even circulants in
-// even cycles and the forward drain writes them in odd cycles, so the two
-// never meet in a slot bank. After an abort the pass stops touching the slot
-// but still feeds and drains the bank to the end of the sector, because the
-// bank counts beats from reset.
+// go through a forward transposer. Two passes can be in flight: the input side
+// takes the next pass once the last one has issued its final beat, while the
+// output side and the forward transposer still finish the last one, so the
+// bank sees the records back to back. Passes take the two contexts in turn.
+// After an abort a pass stops touching its slot but still feeds and drains
+// the bank to the end of the sector, because the bank counts beats from reset.
 module kr_ilv_gdet
   import kr_pkg::*;
   import kr_ilv_pkg::*;
@@ -17,12 +18,15 @@ module kr_ilv_gdet
     input logic cycle_phase,
 
     // control
-    input  logic                start,
-    input  logic                abort,
-    input  logic [STREAM_W-1:0] data_start,
-    output logic                active,
-    output logic                owns_slot,
-    output logic                done,
+    input  logic                     start,
+    input  logic [GLOBAL_PASSES-1:0] abort,
+    input  logic [     STREAM_W-1:0] data_start,
+    output logic                     ready,
+    output logic [GLOBAL_PASS_W-1:0] start_pass,
+    output logic [GLOBAL_PASSES-1:0] owns_slot,
+    output logic [GLOBAL_PASSES-1:0] done,
+    output logic [GLOBAL_PASS_W-1:0] read_pass,
+    output logic [GLOBAL_PASS_W-1:0] write_pass,
 
     // slot samples, data one cycle after the request
     output logic                               sample_req,
@@ -70,11 +74,26 @@ module kr_ilv_gdet
     logic [MEDIA_LANES-1:0][LLR_W-1:0]        apriori;
   } beat_t;
 
+  // Pass contexts
+  logic [GLOBAL_PASS_W-1:0] start_pass_q;
+  logic [GLOBAL_PASS_W-1:0] in_pass_q;
+  logic [GLOBAL_PASS_W-1:0] out_pass_q;
+  logic [GLOBAL_PASS_W-1:0] out_next_q;
+  logic [GLOBAL_PASS_W-1:0] write_pass_q;
+  logic [GLOBAL_PASSES-1:0] open_q;
+  logic [GLOBAL_PASSES-1:0] aborted_q;
+  logic [GLOBAL_PASSES-1:0] out_pending_q;
+  logic [GLOBAL_PASSES-1:0] out_end_q;
+  logic [GLOBAL_PASSES-1:0] fwd_end_q;
+  logic [GLOBAL_PASSES-1:0][STREAM_W-1:0] data_start_q;
   logic issue_active_q;
   logic drain_active_q;
-  logic aborted_q;
-  logic fwd_done_q;
-  logic pass_open_q;
+  logic in_aborted;
+  logic write_aborted;
+  logic out_restart;
+
+  assign in_aborted = aborted_q[in_pass_q];
+  assign write_aborted = aborted_q[write_pass_q];
 
   // Input side position
   logic [SAMPLE_WORD_W-1:0] in_word;
@@ -104,7 +123,7 @@ module kr_ilv_gdet
   end
 
   assign issue = issue_active_q && ((fifo_count_q + assembly_count) < FIFO_COUNT_W'(FIFO_DEPTH)) &&
-      (aborted_q || (in_data_mask == '0) || rev_ready);
+      (in_aborted || (in_data_mask == '0) || rev_ready);
 
   kr_ilv_media_map u_in_map (
       .clk        (clk),
@@ -140,7 +159,7 @@ module kr_ilv_gdet
       .word_circ      (word_read_circ),
       .word_block     (word_read_block),
       .word_data      (word_read_data),
-      .media_valid    (issue && !aborted_q && (in_data_mask != '0)),
+      .media_valid    (issue && !in_aborted && (in_data_mask != '0)),
       .media_ready    (rev_ready),
       .media_group    (in_group),
       .media_local    (in_local),
@@ -150,7 +169,7 @@ module kr_ilv_gdet
       .media_llr      (rev_llr)
   );
 
-  assign sample_req  = issue && !aborted_q;
+  assign sample_req  = issue && !in_aborted;
   assign sample_word = in_word;
 
   // Beat assembly. The samples come one cycle after the issue and the
@@ -189,7 +208,7 @@ module kr_ilv_gdet
       lanes_q[0] <= '{
           first: in_first,
           last: in_last,
-          aborted: aborted_q,
+          aborted: in_aborted,
           data_mask: in_data_mask,
           mark_mask: in_mark_mask,
           mark_bit: in_mark_bit
@@ -294,8 +313,8 @@ module kr_ilv_gdet
   kr_ilv_media_map u_out_map (
       .clk        (clk),
       .rst_n      (rst_n),
-      .restart    (start),
-      .data_start (data_start),
+      .restart    (out_restart),
+      .data_start (data_start_q[out_next_q]),
       .advance    (out_take),
       .word       (out_word_unused),
       .beat_first (out_first_unused),
@@ -338,51 +357,104 @@ module kr_ilv_gdet
       .idle       (fwd_idle_unused)
   );
 
-  assign word_write_valid = fwd_word_valid && !aborted_q;
+  assign word_write_valid = fwd_word_valid && !write_aborted;
 
-  // Pass control
+  // Input side. A start takes the next context and the input side at once.
+  assign ready = !issue_active_q && !open_q[start_pass_q];
+  assign start_pass = start_pass_q;
+  assign read_pass = in_pass_q;
+  assign write_pass = write_pass_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issue_active_q <= 1'b0;
-      drain_active_q <= 1'b0;
-      aborted_q      <= 1'b0;
-      fwd_done_q     <= 1'b0;
+      start_pass_q   <= '0;
+      in_pass_q      <= '0;
     end else if (start) begin
       issue_active_q <= 1'b1;
-      drain_active_q <= 1'b1;
-      aborted_q      <= 1'b0;
-      fwd_done_q     <= 1'b0;
-    end else begin
-      if (issue && in_last) begin
-        issue_active_q <= 1'b0;
-      end
-      if (out_take && out_last) begin
-        drain_active_q <= 1'b0;
-      end
-      if (fwd_word_valid && fwd_word_last) begin
-        fwd_done_q <= 1'b1;
-      end
-      if (abort && pass_open_q) begin
-        aborted_q <= 1'b1;
-      end
+      start_pass_q   <= start_pass_q + 1'b1;
+      in_pass_q      <= start_pass_q;
+    end else if (issue && in_last) begin
+      issue_active_q <= 1'b0;
     end
   end
+
+  // Output side. It takes the next context once the last one's final beat
+  // is drained. The forward transposer runs on across passes, and its words
+  // belong to the older pass until that pass's last word.
+  logic out_finish;
+  logic fwd_finish;
+
+  assign out_restart = !drain_active_q && out_pending_q[out_next_q];
+  assign out_finish  = out_take && out_last;
+  assign fwd_finish  = fwd_word_valid && fwd_word_last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pass_open_q <= 1'b0;
-    end else if (start) begin
-      pass_open_q <= 1'b1;
-    end else if (done) begin
-      pass_open_q <= 1'b0;
+      drain_active_q <= 1'b0;
+      out_pass_q     <= '0;
+      out_next_q     <= '0;
+      write_pass_q   <= '0;
+    end else begin
+      if (out_restart) begin
+        drain_active_q <= 1'b1;
+        out_pass_q     <= out_next_q;
+        out_next_q     <= out_next_q + 1'b1;
+      end else if (out_finish) begin
+        drain_active_q <= 1'b0;
+      end
+      if (fwd_finish) begin
+        write_pass_q <= write_pass_q + 1'b1;
+      end
     end
   end
 
-  assign active = pass_open_q;
-  assign owns_slot = pass_open_q && !aborted_q;
+  // Context records
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q        <= '0;
+      aborted_q     <= '0;
+      out_pending_q <= '0;
+      out_end_q     <= '0;
+      fwd_end_q     <= '0;
+      data_start_q  <= '0;
+    end else begin
+      for (int p = 0; p < GLOBAL_PASSES; p++) begin
+        if (start && (start_pass_q == GLOBAL_PASS_W'(p))) begin
+          open_q[p]        <= 1'b1;
+          aborted_q[p]     <= 1'b0;
+          out_pending_q[p] <= 1'b1;
+          out_end_q[p]     <= 1'b0;
+          fwd_end_q[p]     <= 1'b0;
+          data_start_q[p]  <= data_start;
+        end else begin
+          if (done[p]) begin
+            open_q[p] <= 1'b0;
+          end
+          if (abort[p] && open_q[p]) begin
+            aborted_q[p] <= 1'b1;
+          end
+          if (out_restart && (out_next_q == GLOBAL_PASS_W'(p))) begin
+            out_pending_q[p] <= 1'b0;
+          end
+          if (out_finish && (out_pass_q == GLOBAL_PASS_W'(p))) begin
+            out_end_q[p] <= 1'b1;
+          end
+          if (fwd_finish && (write_pass_q == GLOBAL_PASS_W'(p))) begin
+            fwd_end_q[p] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
 
-  assign done = pass_open_q && !issue_active_q && !drain_active_q && (assembly_valid_q == '0) &&
-      (fifo_count_q == '0) &&
-      (fwd_done_q || (fwd_word_valid && fwd_word_last));
+  always_comb begin
+    for (int p = 0; p < GLOBAL_PASSES; p++) begin
+      owns_slot[p] = open_q[p] && !aborted_q[p];
+      done[p] = open_q[p] &&
+          (out_end_q[p] || (out_finish && (out_pass_q == GLOBAL_PASS_W'(p)))) &&
+          (fwd_end_q[p] || (fwd_finish && (write_pass_q == GLOBAL_PASS_W'(p))));
+    end
+  end
 
 endmodule

@@ -22,9 +22,11 @@ module kr_ilv_owner_checker
     // global pass
     input logic                            pass_sample_read,
     input logic                            pass_word_read,
+    input logic [  SLOT_W-1:0]             pass_read_slot,
+    input logic                            pass_read_abort,
     input logic                            pass_word_write,
-    input logic [  SLOT_W-1:0]             pass_slot,
-    input logic                            sched_ilv_gdet_abort
+    input logic [  SLOT_W-1:0]             pass_write_slot,
+    input logic                            pass_write_abort
 );
 
   localparam logic [2:0] SLOT_RECEIVER = 3'd1;
@@ -32,14 +34,16 @@ module kr_ilv_owner_checker
   localparam logic [2:0] SLOT_PASS = 3'd4;
 
   // The buffer's contract lets a decoder touch its slot until the cycle
-  // after its sched_ldpc_abort and the pass until the cycle of
+  // after its sched_ldpc_abort and a pass until the cycle of its own
   // sched_ilv_gdet_abort, while the table frees the slot in the cycle of the
-  // abort pulse
+  // abort pulse. The read and write sides of the global path may work for
+  // two different passes.
   logic [DECODERS-1:0] abort_seen_q;
   logic receiver_ok;
   logic [DECODERS-1:0] decoder_ok;
   logic [DECODERS-1:0] export_ok;
-  logic pass_ok;
+  logic pass_read_ok;
+  logic pass_write_ok;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -54,8 +58,10 @@ module kr_ilv_owner_checker
       (!inline_read || (slot_owner[inline_read_slot] == SLOT_RECEIVER)) &&
       (!map_read || (slot_owner[map_read_slot] == SLOT_RECEIVER)) &&
       (!word_write || (slot_owner[word_write_slot] == SLOT_RECEIVER));
-  assign pass_ok = !(pass_sample_read || pass_word_read || pass_word_write) ||
-      (slot_owner[pass_slot] == SLOT_PASS) || sched_ilv_gdet_abort;
+  assign pass_read_ok = !(pass_sample_read || pass_word_read) ||
+      (slot_owner[pass_read_slot] == SLOT_PASS) || pass_read_abort;
+  assign pass_write_ok = !pass_word_write || (slot_owner[pass_write_slot] == SLOT_PASS) ||
+      pass_write_abort;
 
   always_comb begin
     for (int d = 0; d < int'(DECODERS); d++) begin
@@ -74,8 +80,10 @@ module kr_ilv_owner_checker
   assert property (@(posedge clk) disable iff (!rst_n) decoder_ok == '1);
   a_export_owns :
   assert property (@(posedge clk) disable iff (!rst_n) export_ok == '1);
-  a_pass_owns :
-  assert property (@(posedge clk) disable iff (!rst_n) pass_ok);
+  a_pass_read_owns :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_read_ok);
+  a_pass_write_owns :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_write_ok);
   // verilator lint_on SYNCASYNCNET
 
 endmodule

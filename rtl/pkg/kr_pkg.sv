@@ -108,6 +108,9 @@ package kr_pkg;
   localparam int unsigned GLOBAL_LANES = 3 * LANES;
   localparam int unsigned DECODERS = 2;
   localparam int unsigned DECODER_W = $clog2(DECODERS);
+  // Two global passes may be in flight, one filling while the other drains
+  localparam int unsigned GLOBAL_PASSES = 2;
+  localparam int unsigned GLOBAL_PASS_W = $clog2(GLOBAL_PASSES);
   localparam int unsigned GLOBAL_ITERS_MAX = 3;
   localparam int unsigned LOCAL_ITERS_MAX = 4;
 

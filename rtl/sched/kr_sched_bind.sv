@@ -28,6 +28,7 @@ bind kr_sched kr_sched_checker #(
     .job_decoder          (u_jobs.job_decoder),
     .dec_job              (u_jobs.dec_job),
     .det_job_hot          (u_jobs.u_bank.job_q),
+    .det_next             (u_jobs.u_bank.next_q),
     .rbuf_state           (u_rbuf.state_q),
     .seq_sched_data_req   (seq_sched_data_req),
     .seq_sched_data_rbuf  (seq_sched_data_rbuf),

@@ -33,7 +33,8 @@ module kr_sched_checker
     input logic    [          JOBS-1:0][          2:0] job_remain,
     input logic    [          JOBS-1:0][DECODER_W-1:0] job_decoder,
     input logic    [      DECODERS-1:0][    JOB_W-1:0] dec_job,
-    input logic    [          JOBS-1:0]                det_job_hot,
+    input logic    [ GLOBAL_PASSES-1:0][     JOBS-1:0] det_job_hot,
+    input logic    [ GLOBAL_PASS_W-1:0]                det_next,
     input logic    [RESULT_BUFFERS-1:0][          2:0] rbuf_state,
     input logic                                        seq_sched_data_req,
     input logic    [        RBUF_W-1:0]                seq_sched_data_rbuf,
@@ -50,7 +51,7 @@ module kr_sched_checker
     input logic    [RESULT_BUFFERS-1:0][    JOB_W-1:0] rbuf_job,
     input logic    [         SLOTS-1:0][          2:0] slot_owner,
     input logic    [      DECODERS-1:0]                dec_live,
-    input logic                                        det_live,
+    input logic    [ GLOBAL_PASSES-1:0]                det_live,
     input logic    [      DECODERS-1:0]                ldpc_ilv_load_req,
     input logic    [      DECODERS-1:0][   SLOT_W-1:0] sched_ilv_ldpc_slot,
     input logic    [        SLOT_W-1:0]                sched_ilv_gdet_slot,
@@ -60,8 +61,8 @@ module kr_sched_checker
     input logic    [      DECODERS-1:0]                sched_ldpc_abort,
     input logic    [      DECODERS-1:0]                ldpc_sched_done,
     input logic    [      DECODERS-1:0]                ldpc_sched_converged,
-    input logic                                        sched_ilv_gdet_abort,
-    input logic                                        ilv_sched_gdet_done
+    input logic    [ GLOBAL_PASSES-1:0]                sched_ilv_gdet_abort,
+    input logic    [ GLOBAL_PASSES-1:0]                ilv_sched_gdet_done
 );
 
   // State codes of the job, slot and buffer records
@@ -92,7 +93,9 @@ module kr_sched_checker
   // Slot holders by job, and the owner that the job records imply
   logic [SLOTS-1:0][JOBS-1:0] slot_holders;
   logic [SLOTS-1:0][2:0] record_owner;
-  logic [JOB_W-1:0] det_job;
+  logic [GLOBAL_PASSES-1:0][JOB_W-1:0] det_job;
+  logic [GLOBAL_PASSES-1:0][SLOT_W-1:0] det_slot;
+  logic [GLOBAL_PASS_W-1:0] det_started;
 
   always_comb begin
     slot_holders = '0;
@@ -110,12 +113,18 @@ module kr_sched_checker
       end
     end
     det_job = '0;
-    for (int j = 0; j < JOBS; j++) begin
-      if (det_job_hot[j]) begin
-        det_job = det_job | JOB_W'(j);
+    for (int p = 0; p < GLOBAL_PASSES; p++) begin
+      for (int j = 0; j < JOBS; j++) begin
+        if (det_job_hot[p][j]) begin
+          det_job[p] = det_job[p] | JOB_W'(j);
+        end
       end
+      det_slot[p] = job_slot[det_job[p]];
     end
   end
+
+  // The pass that a start belongs to took its context in the cycle before
+  assign det_started = det_next - 1'b1;
 
   // Assertions sample the same reset that the design uses asynchronously
   // verilator lint_off SYNCASYNCNET
@@ -162,9 +171,11 @@ module kr_sched_checker
         dec_live[d] && ldpc_ilv_load_req[d] |-> own_slot);
     f_load_slot :
     assert property (@(posedge clk) !rst_n || !(dec_live[d] && ldpc_ilv_load_req[d]) || own_slot);
-    a_pass_apart :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        on_slot[d] && det_live |-> sched_ilv_ldpc_slot[d] != sched_ilv_gdet_slot);
+    for (genvar p = 0; p < GLOBAL_PASSES; p++) begin : g_pass_apart
+      a_pass_apart :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          on_slot[d] && det_live[p] |-> sched_ilv_ldpc_slot[d] != det_slot[p]);
+    end
     a_decoder_idle :
     assert property (@(posedge clk) disable iff (!rst_n)
         sched_ldpc_start[d] |-> !ldpc_sched_busy[d]);
@@ -187,12 +198,21 @@ module kr_sched_checker
   assert property (@(posedge clk)
       !rst_n || !(on_slot[0] && on_slot[1]) ||
       (sched_ilv_ldpc_slot[0] != sched_ilv_ldpc_slot[1]));
-  a_pass_slot :
+  for (genvar p = 0; p < GLOBAL_PASSES; p++) begin : g_pass
+    a_pass_slot :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        det_live[p] |-> slot_owner[det_slot[p]] == SLOT_PASS);
+    f_pass_slot :
+    assert property (@(posedge clk)
+        !rst_n || !det_live[p] || (slot_owner[det_slot[p]] == SLOT_PASS));
+  end
+
+  // Two passes in flight work for two jobs on two slots
+  a_passes_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
-      det_live |-> slot_owner[sched_ilv_gdet_slot] == SLOT_PASS);
-  f_pass_slot :
-  assert property (@(posedge clk)
-      !rst_n || !det_live || (slot_owner[sched_ilv_gdet_slot] == SLOT_PASS));
+      (det_live == '1) |-> (det_job[0] != det_job[1]) && (det_slot[0] != det_slot[1]));
+  f_passes_apart :
+  assert property (@(posedge clk) !rst_n || (det_live != '1) || (det_slot[0] != det_slot[1]));
 
   // Reads outstanding by tag
   logic [CMD_QUEUE_DEPTH-1:0] outstanding_q;
@@ -240,7 +260,8 @@ module kr_sched_checker
   // Global bank
   a_pass_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sched_ilv_gdet_start |-> job_state[det_job] == JOB_DET);
+      sched_ilv_gdet_start |-> (job_state[det_job[det_started]] == JOB_DET) &&
+      (det_slot[det_started] == sched_ilv_gdet_slot));
 
   // Every read in flight has a free result buffer waiting for it, so a read
   // is started only while the free buffers outnumber the reads in flight
@@ -446,13 +467,16 @@ module kr_sched_checker
         end
       end
       if (sched_ilv_gdet_start) begin
-        $info("sched %0d pass start job %0d slot %0d", cycle_q, det_job, sched_ilv_gdet_slot);
+        $info("sched %0d pass %0d start job %0d slot %0d", cycle_q, det_started,
+              det_job[det_started], sched_ilv_gdet_slot);
       end
-      if (ilv_sched_gdet_done) begin
-        $info("sched %0d pass done job %0d", cycle_q, det_job);
-      end
-      if (sched_ilv_gdet_abort) begin
-        $info("sched %0d pass abort job %0d", cycle_q, det_job);
+      for (int p = 0; p < GLOBAL_PASSES; p++) begin
+        if (ilv_sched_gdet_done[p]) begin
+          $info("sched %0d pass %0d done job %0d", cycle_q, p, det_job[p]);
+        end
+        if (sched_ilv_gdet_abort[p]) begin
+          $info("sched %0d pass %0d abort job %0d", cycle_q, p, det_job[p]);
+        end
       end
     end
   end

@@ -156,7 +156,7 @@ module kr_rdc
   logic [15:0] sync_sched_data_start;
   logic ilv_idet_start;
   logic ilv_gdet_start;
-  logic sched_ilv_gdet_abort;
+  logic [GLOBAL_PASSES-1:0] sched_ilv_gdet_abort;
   logic [DECODERS-1:0] sched_ilv_ldpc_export;
   logic ilv_gdet_valid;
   logic ilv_gdet_ready;
@@ -178,7 +178,8 @@ module kr_rdc
   logic [SLOT_W-1:0] sched_ilv_gdet_slot;
   logic [DECODERS-1:0][SLOT_W-1:0] sched_ilv_ldpc_slot;
   logic ilv_sched_rx_done;
-  logic ilv_sched_gdet_done;
+  logic ilv_sched_gdet_ready;
+  logic [GLOBAL_PASSES-1:0] ilv_sched_gdet_done;
   logic [TARGET_TAPS-1:0][TARGET_W-1:0] sched_gdet_target;
   logic [7:0] sched_gdet_llr_scale;
 
@@ -462,6 +463,7 @@ module kr_rdc
       .sched_ilv_ldpc_slot  (sched_ilv_ldpc_slot),
       .sched_ilv_ldpc_export(sched_ilv_ldpc_export),
       .ilv_sched_rx_done    (ilv_sched_rx_done),
+      .ilv_sched_gdet_ready (ilv_sched_gdet_ready),
       .ilv_sched_gdet_done  (ilv_sched_gdet_done),
       .fe_eq_valid          (fe_eq_valid),
       .fe_eq_sample         (fe_eq_sample),
@@ -555,6 +557,7 @@ module kr_rdc
       .sync_sched_done       (sync_sched_done),
       .sync_sched_mark       (sync_sched_mark),
       .ilv_sched_rx_done     (ilv_sched_rx_done),
+      .ilv_sched_gdet_ready  (ilv_sched_gdet_ready),
       .ilv_sched_gdet_done   (ilv_sched_gdet_done),
       .sched_ilv_rx_start    (sched_ilv_rx_start),
       .sched_ilv_rx_slot     (sched_ilv_rx_slot),

@@ -22,6 +22,9 @@ module tb_kr_ilv;
   localparam int BANK_CORES = 1;
   localparam int BANK_FREE = 2;
   localparam int FREE_LATENCY = 8;
+  // The reverse fill of a pass reads group 0 (196 circulants) and starts on
+  // the next even cycle, and the beats before the data start come ahead of it
+  localparam int OVERLAP_GAP_MAX = 220;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -31,10 +34,12 @@ module tb_kr_ilv;
   logic [SLOT_W-1:0] sched_ilv_rx_slot = '0;
   logic sched_ilv_gdet_start = 1'b0;
   logic [SLOT_W-1:0] sched_ilv_gdet_slot = '0;
-  logic sched_ilv_gdet_abort = 1'b0;
+  logic [GLOBAL_PASSES-1:0] sched_ilv_gdet_abort = '0;
   logic [DECODERS-1:0][SLOT_W-1:0] sched_ilv_ldpc_slot = '0;
   logic [DECODERS-1:0] sched_ilv_ldpc_export = '1;
-  logic ilv_sched_rx_done, ilv_sched_gdet_done;
+  logic ilv_sched_rx_done;
+  logic ilv_sched_gdet_ready;
+  logic [GLOBAL_PASSES-1:0] ilv_sched_gdet_done;
   logic fe_eq_valid = 1'b0;
   logic [LANES-1:0][EQ_W-1:0] fe_eq_sample = '0;
   logic [LANES-1:0] fe_eq_erasure = '0;
@@ -78,18 +83,16 @@ module tb_kr_ilv;
   always @(posedge clk) cycle <= cycle + 1;
 
   // Global bank model state
-  int gdet_in_beats = 0;
-  int gdet_out_beats = 0;
-  int gdet_apriori_wrong = 0;
-  bit gdet_running = 1'b0;
   int gdet_mode = BANK_RANDOM;
-  int gdet_pass = 0;
+  int passes_started = 0;
+  int in_seq = 0;
+  int out_seq = 0;
 
   // Cycle watchdog
   initial begin
     repeat (400000) @(posedge clk);
-    $error("watchdog: test did not finish, global pass at %0d beats in and %0d out", gdet_in_beats,
-           gdet_out_beats);
+    $error("watchdog: test did not finish, %0d global passes started, %0d fed, %0d drained",
+           passes_started, in_seq, out_seq);
     $finish;
   end
 
@@ -323,80 +326,89 @@ module tb_kr_ilv;
 
   // Global bank model: checks the a-priori input and answers each beat with
   // new LLRs. At the cores' rate it returns each beat BANK_LATENCY cycles
-  // after its input, and with random stalls it answers 40 beats behind.
+  // after its input, and with random stalls it answers 40 beats behind. Up
+  // to two passes are in flight. Pass n of the run uses context n mod 2,
+  // which is also its entry in the per-pass arrays below.
   localparam int LAG = 40;
-  int in_take_cycle[GLOBAL_BEATS];
+  localparam int RING = GLOBAL_PASSES;
+  int in_take_cycle[RING][GLOBAL_BEATS];
   int credit = 0;
-  int pass_start;
-  int first_data_in;
-  int last_in;
-  int last_out;
-  int starved;
-  bit gdet_abort_sent = 1'b0;
-  bit gdet_aborted = 1'b0;
-  int gdet_abort_beat;
-  int held;
+  int done_seq = 0;
+  int pass_tag[RING];
+  int pass_slot[RING];
+  int pass_start[RING];
+  int first_data_in[RING];
+  int last_in[RING];
+  int last_out[RING];
+  int done_cycle[RING];
+  int in_beats[RING];
+  int out_beats[RING];
+  int apriori_wrong[RING];
+  int starved[RING];
+  int held[RING];
+  bit done_seen[RING];
+  bit abort_sent[RING];
+  bit aborted[RING];
+  int abort_beat[RING];
 
-  // Slot contents at the start of the pass, which the a-priori input carries
-  int pass_llr[CODE_CIRCS][CIRC_BITS];
+  // Slot contents at the start of each pass, which its a-priori input carries
+  int pass_llr[RING][CODE_CIRCS][CIRC_BITS];
 
-  task automatic snapshot(int slot);
-    for (int c = 0; c < CODE_CIRCS; c++) begin
-      for (int o = 0; o < CIRC_BITS; o++) begin
-        pass_llr[c][o] = expect_llr[slot][c][o];
-      end
-    end
-  endtask
-
-  function automatic int apriori_of(int n);
+  function automatic int apriori_of(int r, int n);
     int rel, d, c, o;
     rel = n - DATA_START;
     if ((rel >= 0 && rel < 1152) || (rel >= 1176 && rel < 1176 + 36288)) begin
       d = (rel < 1152) ? rel : rel - 24;
       place(d, c, o);
-      return pass_llr[c][o];
+      return pass_llr[r][c][o];
     end
     if (rel >= -24 && rel < 0) return SYNC_MARK1[-1-rel] ? -LMAX : LMAX;
     if (rel >= 1152 && rel < 1176) return SYNC_MARK2[1175-rel] ? -LMAX : LMAX;
     return 0;
   endfunction
 
+  // Bank input
   always @(posedge clk) begin
     bit want;
+    int r;
+    r = in_seq % RING;
     if (gdet_mode == BANK_CORES) begin
       credit = (credit < 2 * BEAT_COST) ? credit + CORE_CREDIT : credit;
-      want   = gdet_running && (credit >= BEAT_COST);
+      want   = (in_seq < passes_started) && (credit >= BEAT_COST);
     end else if (gdet_mode == BANK_FREE) begin
-      want = gdet_running;
+      want = (in_seq < passes_started);
     end else begin
-      want = gdet_running && ($urandom_range(0, 2) != 0);
+      want = (in_seq < passes_started) && ($urandom_range(0, 2) != 0);
     end
     ilv_gdet_ready <= want;
-    if (ilv_gdet_ready && !ilv_gdet_valid && gdet_running && (first_data_in >= 0) &&
-        (gdet_in_beats < GLOBAL_BEATS)) begin
-      starved++;
+    if (ilv_gdet_ready && !ilv_gdet_valid && (in_seq < passes_started)) begin
+      starved[r]++;
     end
     if (ilv_gdet_valid && ilv_gdet_ready) begin
+      if (in_seq >= passes_started) begin
+        $error("global input beat with no pass started");
+        errors++;
+      end
       if (gdet_mode == BANK_CORES) begin
         credit -= BEAT_COST;
       end
-      if (ilv_gdet_start != (gdet_in_beats == 0)) begin
-        $error("global start flag wrong at beat %0d", gdet_in_beats);
+      if (ilv_gdet_start != (in_beats[r] == 0)) begin
+        $error("global start flag wrong at beat %0d of pass %0d", in_beats[r], pass_tag[r]);
         errors++;
       end
       // After an abort the pass sends zero samples with their flags set and
       // zero a-priori LLRs, from some beat on and to the end of the sector
-      if (gdet_abort_sent && !gdet_aborted && (ilv_gdet_erasure == '1) &&
-          (ilv_gdet_sample == '0) && (ilv_gdet_apriori == '0)) begin
-        gdet_aborted = 1'b1;
-        gdet_abort_beat = gdet_in_beats;
+      if (abort_sent[r] && !aborted[r] && (ilv_gdet_erasure == '1) && (ilv_gdet_sample == '0) &&
+          (ilv_gdet_apriori == '0)) begin
+        aborted[r] = 1'b1;
+        abort_beat[r] = in_beats[r];
       end
       for (int i = 0; i < GLOBAL_LANES; i++) begin
         int n;
         logic [EQ_W-1:0] sample;
         logic flag;
-        n = GLOBAL_LANES * gdet_in_beats + i;
-        if (gdet_aborted) begin
+        n = GLOBAL_LANES * in_beats[r] + i;
+        if (aborted[r]) begin
           if ((ilv_gdet_sample[i] !== '0) || (ilv_gdet_erasure[i] !== 1'b1) ||
               (ilv_gdet_apriori[i] !== '0)) begin
             $error("aborted pass: stream bit %0d not blank", n);
@@ -410,148 +422,215 @@ module tb_kr_ilv;
           $error("global sample %0d wrong", n);
           errors++;
         end
-        if (sext(ilv_gdet_apriori[i]) != apriori_of(n)) begin
-          if (gdet_apriori_wrong < 10) begin
+        if (sext(ilv_gdet_apriori[i]) != apriori_of(r, n)) begin
+          if (apriori_wrong[r] < 10) begin
             $error("a-priori of stream bit %0d is %0d, expected %0d", n, sext(ilv_gdet_apriori[i]),
-                   apriori_of(n));
+                   apriori_of(r, n));
           end
-          gdet_apriori_wrong++;
+          apriori_wrong[r]++;
         end
       end
-      if ((first_data_in < 0) && (GLOBAL_LANES * (gdet_in_beats + 1) > DATA_START)) begin
-        first_data_in = cycle;
+      if ((first_data_in[r] < 0) && (GLOBAL_LANES * (in_beats[r] + 1) > DATA_START)) begin
+        first_data_in[r] = cycle;
       end
-      in_take_cycle[gdet_in_beats] = cycle;
-      if (gdet_in_beats == GLOBAL_BEATS - 1) begin
-        last_in = cycle;
+      in_take_cycle[r][in_beats[r]] = cycle;
+      in_beats[r]++;
+      if (in_beats[r] == GLOBAL_BEATS) begin
+        last_in[r] = cycle;
+        in_seq++;
       end
-      gdet_in_beats++;
     end
   end
 
-  // The output count is kept in the process that drives the next beat, so
-  // the beat number does not depend on the order in which the simulator
-  // runs the two processes at an edge
+  // Bank output. The output count is kept in the process that drives the
+  // next beat, so the beat number does not depend on the order in which the
+  // simulator runs the two processes at an edge.
   always @(posedge clk) begin
     bit send;
     int m;
+    int r;
     if (gdet_ilv_valid && gdet_ilv_ready) begin
-      if (gdet_out_beats == GLOBAL_BEATS - 1) begin
-        last_out = cycle;
+      r = out_seq % RING;
+      out_beats[r]++;
+      if (out_beats[r] == GLOBAL_BEATS) begin
+        last_out[r] = cycle;
+        out_seq++;
       end
-      gdet_out_beats++;
     end
-    if (gdet_ilv_valid && !gdet_ilv_ready && gdet_running) begin
-      held++;
+    r = out_seq % RING;
+    if (gdet_ilv_valid && !gdet_ilv_ready) begin
+      held[r]++;
     end
-    m = gdet_out_beats;
-    if (gdet_mode != BANK_RANDOM) begin
-      send = gdet_running && (m < gdet_in_beats) &&
-          (cycle >= in_take_cycle[m] + ((gdet_mode == BANK_CORES) ? BANK_LATENCY : FREE_LATENCY));
-    end else begin
-      send = gdet_running && (m < GLOBAL_BEATS) &&
-          ((gdet_in_beats > m + LAG) || (gdet_in_beats == GLOBAL_BEATS)) &&
-          ($urandom_range(0, 3) != 0);
+    m = out_beats[r];
+    send = 1'b0;
+    if (out_seq < passes_started) begin
+      if (gdet_mode != BANK_RANDOM) begin
+        send = (m < in_beats[r]) && (cycle >= in_take_cycle[r][m] +
+            ((gdet_mode == BANK_CORES) ? BANK_LATENCY : FREE_LATENCY));
+      end else begin
+        send = ((in_beats[r] > m + LAG) || (in_beats[r] == GLOBAL_BEATS)) &&
+            ($urandom_range(0, 3) != 0);
+      end
     end
     if (!(gdet_ilv_valid && !gdet_ilv_ready)) begin
       logic [GLOBAL_LANES-1:0][LLR_W-1:0] beat;
       for (int i = 0; i < GLOBAL_LANES; i++) begin
         // The bank's lanes past the record are 0
         beat[i] = (GLOBAL_LANES * m + i < 8 * WORDS) ?
-            LLR_W'(global_of(gdet_pass, GLOBAL_LANES * m + i)) : '0;
+            LLR_W'(global_of(pass_tag[r], GLOBAL_LANES * m + i)) : '0;
       end
       gdet_ilv_valid <= send;
       gdet_ilv_llr   <= beat;
     end
   end
 
-  // One global pass over a slot, checked, with the slot's new contents
-  task automatic global_pass(int slot, int pass, int mode);
-    int c, o;
-    int done_cycle;
-    gdet_in_beats = 0;
-    gdet_out_beats = 0;
-    gdet_apriori_wrong = 0;
-    snapshot(slot);
-    gdet_pass = pass;
-    gdet_mode = mode;
-    credit = 0;
-    first_data_in = -1;
-    starved = 0;
-    held = 0;
+  // Passes end in the order in which they started, one at a time, on the
+  // context of the oldest pass, and only once it has its whole output
+  always @(posedge clk) begin
+    if (rst_n && (ilv_sched_gdet_done != '0)) begin
+      int r;
+      r = done_seq % RING;
+      if ((ilv_sched_gdet_done != GLOBAL_PASSES'(1 << r)) || (done_seq >= passes_started)) begin
+        $error("pass done %b, expected pass %0d on context %0d", ilv_sched_gdet_done, done_seq, r);
+        errors++;
+      end else if (out_beats[r] != GLOBAL_BEATS) begin
+        $error("pass %0d done after %0d output beats", pass_tag[r], out_beats[r]);
+        errors++;
+      end
+      done_cycle[r] = cycle;
+      done_seen[r]  = 1'b1;
+      done_seq++;
+    end
+  end
+
+  // Starts a pass as soon as the buffer is ready and returns its context.
+  // The ready is read one edge later than the last start, which it has not
+  // yet seen in the cycle of that start.
+  task automatic start_pass(input int slot, input int pass, output int r);
     @(posedge clk);
+    while (!ilv_sched_gdet_ready) @(posedge clk);
+    r = passes_started % RING;
+    for (int c = 0; c < CODE_CIRCS; c++) begin
+      for (int o = 0; o < CIRC_BITS; o++) begin
+        pass_llr[r][c][o] = expect_llr[slot][c][o];
+      end
+    end
+    pass_tag[r]      = pass;
+    pass_slot[r]     = slot;
+    in_beats[r]      = 0;
+    out_beats[r]     = 0;
+    apriori_wrong[r] = 0;
+    first_data_in[r] = -1;
+    starved[r]       = 0;
+    held[r]          = 0;
+    done_seen[r]     = 1'b0;
+    abort_sent[r]    = 1'b0;
+    aborted[r]       = 1'b0;
     sched_ilv_gdet_slot  <= SLOT_W'(slot);
     sched_ilv_gdet_start <= 1'b1;
-    gdet_running = 1'b1;
-    pass_start   = cycle + 1;
+    pass_start[r] = cycle + 1;
     @(posedge clk);
+    passes_started++;
     sched_ilv_gdet_start <= 1'b0;
-    while (!ilv_sched_gdet_done) @(posedge clk);
-    done_cycle   = cycle;
-    gdet_running = 1'b0;
-    $display("global pass %0d on slot %0d: %0d beats in, %0d out, %0d wrong a-priori LLRs", pass,
-             slot, gdet_in_beats, gdet_out_beats, gdet_apriori_wrong);
-    if ((gdet_in_beats != GLOBAL_BEATS) || (gdet_out_beats != GLOBAL_BEATS)) begin
-      $error("global pass took %0d beats in and %0d out, expected %0d", gdet_in_beats,
-             gdet_out_beats, GLOBAL_BEATS);
+  endtask
+
+  task automatic abort_pass(int r);
+    sched_ilv_gdet_abort[r] <= 1'b1;
+    abort_sent[r] = 1'b1;
+    @(posedge clk);
+    sched_ilv_gdet_abort[r] <= 1'b0;
+  endtask
+
+  // Waits for the end of a pass and checks it. A pass that ran to its end
+  // leaves the bank's LLRs in its slot.
+  task automatic finish_pass(int r, int mode);
+    int c, o;
+    while (!done_seen[r]) @(posedge clk);
+    $display("global pass %0d on slot %0d: %0d beats in, %0d out, %0d wrong a-priori LLRs",
+             pass_tag[r], pass_slot[r], in_beats[r], out_beats[r], apriori_wrong[r]);
+    if ((in_beats[r] != GLOBAL_BEATS) || (out_beats[r] != GLOBAL_BEATS)) begin
+      $error("global pass took %0d beats in and %0d out, expected %0d", in_beats[r], out_beats[r],
+             GLOBAL_BEATS);
       errors++;
     end
     if (mode != BANK_RANDOM) begin
       $display(
           "global pass %0d cycles: start to first data beat %0d, first data beat to last input %0d (%0d cycles without input), %0d cycles with an output beat held, last output to done %0d, start to done %0d",
-          pass, first_data_in - pass_start, last_in - first_data_in, starved, held,
-          done_cycle - last_out, done_cycle - pass_start);
+          pass_tag[r], first_data_in[r] - pass_start[r], last_in[r] - first_data_in[r], starved[r],
+          held[r], done_cycle[r] - last_out[r], done_cycle[r] - pass_start[r]);
     end
-    errors += gdet_apriori_wrong;
-    for (int d = 0; d < MEDIA_BITS; d++) begin
-      place(d, c, o);
-      expect_llr[slot][c][o] = global_of(pass, stream_of(d));
+    errors += apriori_wrong[r];
+    if (abort_sent[r]) begin
+      $display("aborted pass %0d on slot %0d: blank from input beat %0d", pass_tag[r],
+               pass_slot[r], aborted[r] ? abort_beat[r] : -1);
+    end else begin
+      for (int d = 0; d < MEDIA_BITS; d++) begin
+        place(d, c, o);
+        expect_llr[pass_slot[r]][c][o] = global_of(pass_tag[r], stream_of(d));
+      end
     end
+  endtask
+
+  // One global pass over a slot, checked, with the slot's new contents
+  task automatic global_pass(int slot, int pass, int mode);
+    int r;
+    gdet_mode = mode;
+    credit = 0;
+    start_pass(slot, pass, r);
+    finish_pass(r, mode);
   endtask
 
   // A pass aborted after some input beats: it must still feed and drain the
   // bank to the end of the sector, and write nothing more into the slot,
   // which the scheduler gives to a decoder at once
   task automatic aborted_pass(int slot, int pass, int beats_before, int decoder, int tag);
-    gdet_in_beats = 0;
-    gdet_out_beats = 0;
-    gdet_apriori_wrong = 0;
-    snapshot(slot);
-    gdet_pass = pass;
+    int r;
     gdet_mode = BANK_RANDOM;
-    first_data_in = -1;
-    gdet_abort_sent = 1'b0;
-    gdet_aborted = 1'b0;
-    @(posedge clk);
-    sched_ilv_gdet_slot  <= SLOT_W'(slot);
-    sched_ilv_gdet_start <= 1'b1;
-    gdet_running = 1'b1;
-    @(posedge clk);
-    sched_ilv_gdet_start <= 1'b0;
-    while (gdet_in_beats < beats_before) @(posedge clk);
-    sched_ilv_gdet_abort <= 1'b1;
-    gdet_abort_sent = 1'b1;
-    @(posedge clk);
-    sched_ilv_gdet_abort <= 1'b0;
+    start_pass(slot, pass, r);
+    while (in_beats[r] < beats_before) @(posedge clk);
+    abort_pass(r);
     fork
       export_all(decoder, slot, tag, 1'b1);
-      begin
-        while (!ilv_sched_gdet_done) @(posedge clk);
-        gdet_running = 1'b0;
-      end
+      finish_pass(r, BANK_RANDOM);
     join
-    while (gdet_running) @(posedge clk);
-    $display(
-        "aborted pass on slot %0d: %0d beats in, %0d out, blank from beat %0d, %0d wrong a-priori LLRs",
-        slot, gdet_in_beats, gdet_out_beats, gdet_abort_beat, gdet_apriori_wrong);
-    if ((gdet_in_beats != GLOBAL_BEATS) || (gdet_out_beats != GLOBAL_BEATS) || !gdet_aborted) begin
-      $error("aborted pass took %0d beats in and %0d out, blank %0d", gdet_in_beats,
-             gdet_out_beats, gdet_aborted);
+    if (!aborted[r]) begin
+      $error("aborted pass %0d never went blank", pass);
       errors++;
     end
-    errors += gdet_apriori_wrong;
-    gdet_abort_sent = 1'b0;
-    gdet_aborted = 1'b0;
+  endtask
+
+  // Two passes back to back on two slots. The second starts once the buffer
+  // has fed the first one's record to the bank, while the first still drains.
+  // The second pass's first data beat must follow the first's last input
+  // beat by no more than the reverse fill, and it must reach the bank before
+  // the first pass ends.
+  task automatic overlapped_passes(int first_slot, int second_slot, int pass, int mode);
+    int first, second;
+    int gap;
+    gdet_mode = mode;
+    credit = 0;
+    start_pass(first_slot, pass, first);
+    start_pass(second_slot, pass + 1, second);
+    $display("second pass started %0d cycles after the first",
+             pass_start[second] - pass_start[first]);
+    fork
+      finish_pass(first, mode);
+      finish_pass(second, mode);
+    join
+    gap = first_data_in[second] - last_in[first];
+    $display(
+        "overlapped passes: second's first data beat %0d cycles after the first's last input beat, %0d cycles before the first's done; period (first data beat to first data beat) %0d, done to done %0d",
+        gap, done_cycle[first] - first_data_in[second],
+        first_data_in[second] - first_data_in[first], done_cycle[second] - done_cycle[first]);
+    if (first_data_in[second] >= done_cycle[first]) begin
+      $error("second pass fed the bank only after the first pass ended");
+      errors++;
+    end
+    if ((mode != BANK_RANDOM) && (gap > OVERLAP_GAP_MAX)) begin
+      $error("second pass's input followed the first's by %0d cycles, limit %0d", gap,
+             OVERLAP_GAP_MAX);
+      errors++;
+    end
   endtask
 
   initial begin
@@ -681,6 +760,71 @@ module tb_kr_ilv;
       fork
         load_and_check("first of two", 0, 0);
         load_and_check("second of two", 1, 1);
+      join
+    end
+
+
+    // Two passes in flight on the two slots just received, at the cores' rate and with random stalls
+    overlapped_passes(0, 1, 5, BANK_CORES);
+    fork
+      load_and_check("first of two passes", 0, 0);
+      load_and_check("second of two passes", 1, 1);
+    join
+    overlapped_passes(1, 0, 7, BANK_RANDOM);
+    fork
+      load_and_check("first of two random passes", 0, 1);
+      load_and_check("second of two random passes", 1, 0);
+    join
+
+    // The first pass aborted while it drains and the second is fed. Its slot
+    // goes to a decoder at once, and the second pass must run to its end.
+    begin
+      int first, second;
+      gdet_mode = BANK_CORES;
+      credit = 0;
+      start_pass(0, 9, first);
+      start_pass(1, 10, second);
+      if (done_seen[first]) begin
+        $error("first pass ended before the second started");
+        errors++;
+      end
+      abort_pass(first);
+      fork
+        export_all(0, 0, 7, 1'b1);
+        finish_pass(first, BANK_CORES);
+        finish_pass(second, BANK_CORES);
+      join
+      fork
+        load_and_check("first pass aborted while draining", 1, 0);
+        load_and_check("second pass beside an aborted first", 0, 1);
+      join
+    end
+
+    // The second pass aborted while it is fed and the first still drains
+    begin
+      int first, second;
+      gdet_mode = BANK_CORES;
+      credit = 0;
+      start_pass(0, 11, first);
+      start_pass(1, 12, second);
+      while (in_beats[second] < 60) @(posedge clk);
+      if (done_seen[first]) begin
+        $error("first pass ended before the second was aborted");
+        errors++;
+      end
+      abort_pass(second);
+      fork
+        export_all(1, 1, 8, 1'b1);
+        finish_pass(first, BANK_CORES);
+        finish_pass(second, BANK_CORES);
+      join
+      if (!aborted[second]) begin
+        $error("aborted second pass never went blank");
+        errors++;
+      end
+      fork
+        load_and_check("first pass beside an aborted second", 0, 0);
+        load_and_check("second pass aborted while fed", 1, 1);
       join
     end
 

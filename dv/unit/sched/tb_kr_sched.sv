@@ -42,12 +42,13 @@ module tb_kr_sched;
   logic sync_sched_done;
   mark_e sync_sched_mark;
   logic ilv_sched_rx_done;
-  logic ilv_sched_gdet_done;
+  logic ilv_sched_gdet_ready;
+  logic [GLOBAL_PASSES-1:0] ilv_sched_gdet_done;
   logic sched_ilv_rx_start;
   logic [SLOT_W-1:0] sched_ilv_rx_slot;
   logic sched_ilv_gdet_start;
   logic [SLOT_W-1:0] sched_ilv_gdet_slot;
-  logic sched_ilv_gdet_abort;
+  logic [GLOBAL_PASSES-1:0] sched_ilv_gdet_abort;
   logic [DECODERS-1:0][SLOT_W-1:0] sched_ilv_ldpc_slot;
   logic [DECODERS-1:0] sched_ilv_ldpc_export;
   logic [TARGET_TAPS-1:0][TARGET_W-1:0] sched_gdet_target;
@@ -93,6 +94,7 @@ module tb_kr_sched;
       .sync_sched_done       (sync_sched_done),
       .sync_sched_mark       (sync_sched_mark),
       .ilv_sched_rx_done     (ilv_sched_rx_done),
+      .ilv_sched_gdet_ready  (ilv_sched_gdet_ready),
       .ilv_sched_gdet_done   (ilv_sched_gdet_done),
       .sched_ilv_rx_start    (sched_ilv_rx_start),
       .sched_ilv_rx_slot     (sched_ilv_rx_slot),
@@ -302,38 +304,73 @@ module tb_kr_sched;
     end
   end
 
-  // Global bank stand-in, a pass of programmed length that always runs to its end
-  int det_left;
-  int det_tag;
-  bit det_aborted;
+  // Global bank stand-in. A pass of programmed length always runs to its
+  // end, and the buffer feeds the bank for the first FEED_PERCENT of it. The
+  // next pass may start once the feed has ended, on the other context, so two
+  // passes can be in flight. Passes take the contexts in turn and end in the
+  // order in which they started.
+  localparam int FEED_PERCENT = 80;
+  int det_left[GLOBAL_PASSES];
+  int det_tag[GLOBAL_PASSES];
+  bit det_aborted[GLOBAL_PASSES];
+  int det_feed_left;
+  int det_next;
+  int det_in_flight;
+  int det_overlap_cycles;
   int det_order[$];
   int det_start_cycle[TAGS][$];
 
+  assign ilv_sched_gdet_ready = rst_n && (det_feed_left == 0) && (det_left[det_next] == 0);
+
   always @(posedge clk) begin
-    ilv_sched_gdet_done <= 1'b0;
-    if (sched_ilv_gdet_start) begin
-      if (det_left != 0) fail("global pass started while one runs");
-      det_tag <= slot_tag[sched_ilv_gdet_slot];
-      det_left <= (det_start_cycle[slot_tag[sched_ilv_gdet_slot]].size() == 1 &&
-                   plan[slot_tag[sched_ilv_gdet_slot]].second_pass_cycles != 0) ?
-          plan[slot_tag[sched_ilv_gdet_slot]].second_pass_cycles :
-          plan[slot_tag[sched_ilv_gdet_slot]].pass_cycles;
-      det_aborted <= 1'b0;
-      det_order.push_back(slot_tag[sched_ilv_gdet_slot]);
-      det_start_cycle[slot_tag[sched_ilv_gdet_slot]].push_back(cycle);
-      if (sched_gdet_llr_scale != 8'(8'h20 + slot_tag[sched_ilv_gdet_slot]))
-        fail("pass LLR scale is not the sector's");
-    end else if (det_left > 1) begin
-      det_left <= det_left - 1;
-    end else if (det_left == 1) begin
-      det_left <= 0;
-      ilv_sched_gdet_done <= 1'b1;
-    end
-    if (sched_ilv_gdet_abort) begin
-      if (det_left == 0) fail("pass abort with no pass");
-      det_aborted <= 1'b1;
+    int in_flight;
+    ilv_sched_gdet_done <= '0;
+    if (!rst_n) begin
+      det_feed_left <= 0;
+      det_next <= 0;
+      foreach (det_left[p]) det_left[p] <= 0;
+    end else begin
+      for (int p = 0; p < GLOBAL_PASSES; p++) begin
+        if (sched_ilv_gdet_start && (det_next == p)) begin
+          int length;
+          int tag;
+          tag = slot_tag[sched_ilv_gdet_slot];
+          if (!ilv_sched_gdet_ready) fail("global pass started while the buffer is not ready");
+          length = (det_start_cycle[tag].size() == 1 && plan[tag].second_pass_cycles != 0) ?
+              plan[tag].second_pass_cycles : plan[tag].pass_cycles;
+          det_tag[p] <= tag;
+          det_left[p] <= length;
+          det_feed_left <= (length * FEED_PERCENT) / 100;
+          det_aborted[p] <= 1'b0;
+          det_next <= (det_next + 1) % GLOBAL_PASSES;
+          det_order.push_back(tag);
+          det_start_cycle[tag].push_back(cycle);
+          if (sched_gdet_llr_scale != 8'(8'h20 + tag)) fail("pass LLR scale is not the sector's");
+        end else if (det_left[p] > 1) begin
+          det_left[p] <= det_left[p] - 1;
+        end else if (det_left[p] == 1) begin
+          det_left[p] <= 0;
+          ilv_sched_gdet_done[p] <= 1'b1;
+        end
+        if (sched_ilv_gdet_abort[p]) begin
+          if (det_left[p] == 0) fail($sformatf("abort of pass %0d with no pass", p));
+          det_aborted[p] <= 1'b1;
+        end
+      end
+      if (!sched_ilv_gdet_start && (det_feed_left > 0)) det_feed_left <= det_feed_left - 1;
+      in_flight = 0;
+      foreach (det_left[p]) in_flight += int'(det_left[p] != 0);
+      det_in_flight <= in_flight;
+      if (in_flight == GLOBAL_PASSES) det_overlap_cycles <= det_overlap_cycles + 1;
     end
   end
+
+  function automatic bit det_running(input int tag);
+    for (int p = 0; p < GLOBAL_PASSES; p++) begin
+      if (det_left[p] != 0 && det_tag[p] == tag) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   // Decoder stand-ins, one for each decoder
   typedef enum int {
@@ -595,9 +632,9 @@ module tb_kr_sched;
   always @(posedge clk) begin
     pulse_seen <= sector_pulse;
     pulse_q <= pulse_seen;
-    if (sched_ilv_gdet_abort || sched_ldpc_abort != '0) begin
+    if (sched_ilv_gdet_abort != '0 || sched_ldpc_abort != '0) begin
       if (!pulse_q) fail("abort not two cycles after a sector pulse");
-      if (sched_ilv_gdet_abort) det_aborts++;
+      det_aborts += $countones(sched_ilv_gdet_abort);
       for (int d = 0; d < DECODERS; d++) begin
         if (sched_ldpc_abort[d]) begin
           dec_aborts++;
@@ -605,8 +642,8 @@ module tb_kr_sched;
         end
       end
       if (rx_seq_busy) aborts_while_streaming++;
-      $display("%0d: abort, pass %0b decoders %b, reception open %0b", cycle, sched_ilv_gdet_abort,
-               sched_ldpc_abort, rx_seq_busy);
+      $display("%0d: abort, passes %b decoders %b, reception open %0b", cycle,
+               sched_ilv_gdet_abort, sched_ldpc_abort, rx_seq_busy);
     end
   end
 
@@ -619,14 +656,15 @@ module tb_kr_sched;
   int last_pulse_cycle;
   int own_pulse_cycle[TAGS];
   bit deadline_seen[TAGS];
-  bit want_det_abort;
+  logic [GLOBAL_PASSES-1:0] want_det_abort;
   logic [DECODERS-1:0] want_dec_abort;
   bit check_aborts;
 
   always @(posedge clk) begin
     logic [DECODERS-1:0] want_rounds;
     want_rounds = '0;
-    want_det_abort <= 1'b0;
+    logic [GLOBAL_PASSES-1:0] want_passes;
+    want_passes = '0;
     if (pulse_seen) begin
       pulse_count <= pulse_count + 1;
       last_pulse_cycle <= cycle;
@@ -646,8 +684,13 @@ module tb_kr_sched;
           bit round_running;
           logic [DECODERS-1:0] running_on;
           last_round = (plan[t].global_iters == 0) ? 3 : int'(plan[t].global_iters);
-          pass_running = (det_left != 0 && det_tag == t) ||
+          pass_running = det_running(t) ||
               (sched_ilv_gdet_start && slot_tag[sched_ilv_gdet_slot] == t);
+          for (int p = 0; p < GLOBAL_PASSES; p++) begin
+            if ((det_left[p] != 0 && det_tag[p] == t) ||
+                (sched_ilv_gdet_start && det_next == p && slot_tag[sched_ilv_gdet_slot] == t))
+              want_passes[p] = 1'b1;
+          end
           for (int d = 0; d < DECODERS; d++) begin
             running_on[d] = (dec_tag[d] == t && dec_phase[d] == D_LOAD) ||
                 (dec_tag[d] == t && dec_phase[d] inside {D_RUN, D_EXPORT, D_DONE} &&
@@ -657,7 +700,6 @@ module tb_kr_sched;
           round_running = (running_on != '0);
           want = pass_running ? ABORT_PASS : (round_running ? ABORT_ROUND : ABORT_NONE);
           deadline_seen[t] <= 1'b1;
-          if (pass_running) want_det_abort <= 1'b1;
           want_rounds = want_rounds | running_on;
           $display("%0d: deadline pulse %0d of tag %0d, pass %0b round %0b (round %0d)", cycle,
                    pulse_count + 1, t, pass_running, round_running, rounds_run[t]);
@@ -672,10 +714,11 @@ module tb_kr_sched;
       end
     end
     want_dec_abort <= want_rounds;
+    want_det_abort <= want_passes;
     if (check_aborts && pulse_q) begin
       if (sched_ilv_gdet_abort != want_det_abort)
         fail($sformatf(
-             "pass abort %0b after a pulse, expected %0b", sched_ilv_gdet_abort, want_det_abort));
+             "pass aborts %b after a pulse, expected %b", sched_ilv_gdet_abort, want_det_abort));
       if (sched_ldpc_abort != want_dec_abort)
         fail($sformatf(
              "round aborts %b after a pulse, expected %b", sched_ldpc_abort, want_dec_abort));
@@ -703,7 +746,7 @@ module tb_kr_sched;
   int rx_open_tag[$];
   int order_checks;
   int pulse_cycles[$];
-  int pass_start_seen;
+  int pass_start_seen[GLOBAL_PASSES];
   int whole_pass_cycles;
 
   // -1 when the job can still use the bank, 1 when its pass is too late, 0
@@ -749,8 +792,10 @@ module tb_kr_sched;
       pulse_cycles.delete();
       whole_pass_cycles <= 0;
     end else begin
-      if (ilv_sched_gdet_done && !det_aborted)
-        whole_pass_cycles <= int'(cycle) - pass_start_seen + 1;
+      for (int p = 0; p < GLOBAL_PASSES; p++) begin
+        if (ilv_sched_gdet_done[p] && !det_aborted[p])
+          whole_pass_cycles <= int'(cycle) - pass_start_seen[p] + 1;
+      end
       if (pulse_seen) pulse_cycles.push_back(cycle);
       if (seq_rx_start) begin
         admit_seq[seq_rx_cmd.tag] <= admit_count;
@@ -762,7 +807,9 @@ module tb_kr_sched;
         tag = rx_open_tag.pop_front();
         if (plan[tag].mark != MARK_NONE && !deadline_seen[tag]) round_wait_since[tag] <= cycle;
       end
-      if (ilv_sched_gdet_done && !det_aborted) round_wait_since[det_tag] <= cycle;
+      for (int p = 0; p < GLOBAL_PASSES; p++) begin
+        if (ilv_sched_gdet_done[p] && !det_aborted[p]) round_wait_since[det_tag[p]] <= cycle;
+      end
       for (int d = 0; d < DECODERS; d++) begin
         int last_round;
         last_round = (plan[dec_tag[d]].global_iters == 0) ? 3 : int'(plan[dec_tag[d]].global_iters);
@@ -782,9 +829,9 @@ module tb_kr_sched;
         tag = slot_tag[sched_ilv_gdet_slot];
         check_pick("global bank", tag, pass_wait_since, 1'b1);
         pass_wait_since[tag] <= -1;
-        pass_start_seen <= cycle;
+        pass_start_seen[det_next] <= cycle;
       end
-      bank_idle_cycles <= (det_left == 0 && !sched_ilv_gdet_start) ? bank_idle_cycles + 1 : 0;
+      bank_idle_cycles <= (ilv_sched_gdet_ready && !sched_ilv_gdet_start) ? bank_idle_cycles + 1 : 0;
       for (int t = 0; t < TAGS; t++) begin
         if (deadline_seen[t]) begin
           round_wait_since[t] <= -1;
@@ -929,6 +976,35 @@ module tb_kr_sched;
   // Two decoders: rounds in deadline order without preemption, one job on each
   // decoder, hard decisions of both decoders in the same cycles, an abort and
   // an export on each decoder
+  // A's pass is long, and B and then C wait for the bank while it feeds.
+  // C's deadline is nearer, so C's pass starts as soon as A's feed ends, while
+  // A's pass still runs, and B's once C's feed ends.
+  task automatic two_pass_test();
+    int a_end;
+    plan_sector(0, 2, 521, 12000, ST_OK, 2);
+    plan_sector(1, 2, 521, 4600, ST_OK, 2);
+    plan_sector(2, 2, 521, 4600, ST_OK, 2);
+    plan[0].deadline_pulses = 3'd7;
+    plan[1].deadline_pulses = 3'd7;
+    plan[2].deadline_pulses = 3'd3;
+    for (int t = 0; t <= 2; t++) make_sector(t, 48'h0000_0700_0000 + 48'(t));
+    det_order.delete();
+    for (int t = 0; t <= 2; t++) det_start_cycle[t].delete();
+    for (int t = 0; t <= 2; t++) sector(t, 1'b1);
+    idle_pulses(5);
+    wait_all(0, 2);
+    if (det_order.size() != 3 || det_order[0] != 0 || det_order[1] != 2 || det_order[2] != 1)
+      fail($sformatf("global bank order %p, expected A C B", det_order));
+    if (errors == 0) begin
+      a_end = det_start_cycle[0][0] + plan[0].pass_cycles;
+      if (det_start_cycle[2][0] >= a_end)
+        fail($sformatf(
+             "C's pass started at %0d, after A's ended at %0d", det_start_cycle[2][0], a_end));
+      $display("%0d: two passes done, bank order %p, C from %0d, A ends %0d, B from %0d", cycle,
+               det_order, det_start_cycle[2][0], a_end, det_start_cycle[1][0]);
+    end
+  endtask
+
   task automatic two_decoder_test();
     int start_2;
     int start_3;
@@ -1031,7 +1107,10 @@ module tb_kr_sched;
     seq_rx_cmd = '0;
     seq_rx_profile = '0;
     erasure_tag = -1;
-    det_left = 0;
+    foreach (det_left[p]) det_left[p] = 0;
+    det_feed_left = 0;
+    det_next = 0;
+    det_overlap_cycles = 0;
     stall_cpl = 0;
     completions = 0;
     admitted = 0;
@@ -1160,6 +1239,7 @@ module tb_kr_sched;
     $display("%0d: late pass done, bank order %p", cycle, det_order);
 
     two_decoder_test();
+    two_pass_test();
 
     if (det_aborts == 0 || dec_aborts == 0 || aborts_while_streaming == 0)
       fail($sformatf(
@@ -1168,6 +1248,8 @@ module tb_kr_sched;
            dec_aborts,
            aborts_while_streaming
            ));
+    $display("%0d cycles with two global passes in flight", det_overlap_cycles);
+    if (det_overlap_cycles == 0) fail("no two global passes were ever in flight");
     if (completions != admitted)
       fail($sformatf("%0d completions for %0d reads", completions, admitted));
     if (order_checks < admitted) fail($sformatf("only %0d engine picks checked", order_checks));
