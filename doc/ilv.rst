@@ -69,8 +69,9 @@ Port                        Dir  Width                    Description
 ``sched_ilv_ldpc_export``   in   2                        Each decoder's export writes its slot (low for a last round)
 ``sched_ilv_gdet_start``    in   1                        One-cycle pulse, a global pass over ``sched_ilv_gdet_slot`` starts
 ``sched_ilv_gdet_slot``     in   2                        Slot of the global pass, valid with ``sched_ilv_gdet_start``
-``sched_ilv_gdet_abort``    in   1                        New. One-cycle pulse, the running global pass gives up its slot
-``ilv_sched_gdet_done``     out  1                        One-cycle pulse, the global pass has ended
+``ilv_sched_gdet_ready``    out  1                        New. A global pass may start
+``sched_ilv_gdet_abort``    in   2                        New. One-cycle pulse per pass context, its pass gives up its slot
+``ilv_sched_gdet_done``     out  2                        One-cycle pulse per pass context, its pass has ended
 ``fe_eq_valid``             in   1                        Front-end word valid
 ``fe_eq_sample``            in   8 x 8                    Equalized samples
 ``fe_eq_erasure``           in   8                        Erasure flags
@@ -146,13 +147,23 @@ The two decoders are otherwise independent: both can load, both can export,
 or one can load while the other exports, in the same cycle.
 
 ``sched_ilv_gdet_start`` opens a global pass over ``sched_ilv_gdet_slot``,
-only while no pass is running. The pass owns the slot until the cycle of
-``ilv_sched_gdet_done``. ``sched_ilv_gdet_abort`` ends the ownership at once:
-from the next cycle the pass reads and writes nothing in the slot, but it
-still feeds the global bank the rest of the sector (zero samples, flags set,
-zero a-priori) and drains the bank's output, because the bank counts beats
-from reset and must stay in step. ``ilv_sched_gdet_done`` still pulses at the
-end, and a new pass may start in that cycle.
+only in a cycle in which ``ilv_sched_gdet_ready`` is high. Up to two passes
+are in flight, in two pass contexts that the passes take in turn, context 0
+first after reset. The ready is high while the buffer feeds no pass and the
+context next in turn is free, so the next pass can start as soon as the
+last one has issued its final input beat, while that pass's output still
+comes back from the bank. The ready falls only in the cycle after a start,
+so the scheduler must not start again in the cycle after a start. Passes
+feed the bank, and end, in the order in which they started, and the two
+passes in flight always have different slots.
+
+A pass owns its slot from its start until the cycle of its bit of
+``ilv_sched_gdet_done``. Its bit of ``sched_ilv_gdet_abort`` ends the
+ownership at once: from the next cycle the pass reads and writes nothing in
+the slot, but it still feeds the global bank the rest of the sector (zero
+samples, flags set, zero a-priori) and drains the bank's output, because the
+bank counts beats from reset and must stay in step. Its done bit still
+pulses at the end. An abort of one pass does not touch the other.
 
 Sample region
 -------------
@@ -408,13 +419,33 @@ of flops to each, and the fill's 196 cycles per group would still leave
 one cycle per group. We keep two halves because the cores need only 21.3
 lanes a cycle.
 
-The next pass's fill does not start while the last pass's forward
-transposer drains. The two would touch different slots and different
-transposers, so the buffer could overlap them, but the scheduler contract
-allows one pass at a time with one ``ilv_sched_gdet_done``, and overlapping
-would need a second pass in flight with its own slot, done and abort. It
-would save about 200 cycles a pass (9%), and the bank load at 24 cores is
-below the 85% at which the architecture asks for it.
+Back to back, the passes overlap. The global path has an input side (the
+position tracker, the reverse transposer, the sample reads and the beat
+queue) and an output side (a second position tracker and the forward
+transposer), and each side works for one pass context at a time. A start
+hands the input side to the new pass at once. The output side moves to the
+next pass after the last pass's final output beat, and the forward
+transposer goes on without a break: group 0 of the new pass lands in the
+half that group 6 of the last pass has left, while group 7 still drains,
+and its words go to the last pass's slot until its final word. The two
+sides then work on two different slots, so their circulant parities no
+longer matter. So the fill of pass N+1 and its first beats overlap the
+bank's tail of pass N and the drain of its last group.
+
+With the cores' bank model, two passes started back to back by ``unit/ilv``
+give these figures:
+
+======================================================================  ===========
+Step (24 cores, two passes)                                             Cycles
+======================================================================  ===========
+Last input beat of pass 1 to the first beat with data of pass 2         202
+First beat with data of pass 2 to ``ilv_sched_gdet_done`` of pass 1     322
+Period, first beat with data to first beat with data                    1,958
+Period, done to done                                                    1,958
+======================================================================  ===========
+
+The 202 cycles are the fill of group 0 of the new pass, which cannot start
+before the start. A pass alone still takes 2,485 cycles.
 
 Bank map
 --------
@@ -439,8 +470,8 @@ Function                              Result
 Within a slot each bank has one client per cycle. The writer and the inline
 reader use different sample bank pairs, a global pass reads samples only
 from a slot that nobody writes, and the LLR banks serve the receiver, one
-decoder or the pass. Inside a pass the fill and the drain keep to opposite
-circulant parities.
+decoder or the pass that owns the slot. Inside a pass the fill and the
+drain keep to opposite circulant parities.
 
 Memories
 --------
@@ -468,8 +499,8 @@ Assertions
 ----------
 
 The checker bound to ``kr_ilv`` asserts in every cycle that each slot has at
-most one owner, counting every open reception, the global pass and both
-decoders, so two receptions on one slot are caught as well. A decoder counts
+most one owner, counting every open reception, both global passes and both
+decoders, so two receptions or two passes on one slot are caught as well. A decoder counts
 as an owner only while it loads or exports, because the rest of its round is
 not visible at the buffer's ports. It asserts that the two decoders never
 name one slot while both load or export, that no slot bank has two clients
@@ -483,12 +514,15 @@ between engines). A second checker, bound to the top level because it needs
 both units, asserts that every sample write, inline read, erasure-map read
 and word write of a reception falls in a slot of the receiver, every load
 read and export write of either decoder in a slot of a decoder, and every
-read and write of a pass in a slot of the pass. A decoder may still touch
-its slot in the cycle of its ``sched_ldpc_abort`` and the one after, and the
-pass in the cycle of ``sched_ilv_gdet_abort``, as the scheduler contract
+read and write of a pass in a slot of the pass, the input side and the
+output side each checked against the slot of its own pass. A decoder may
+still touch its slot in the cycle of its ``sched_ldpc_abort`` and the one
+after, and a pass in the cycle of its bit of ``sched_ilv_gdet_abort``, as the scheduler contract
 above allows, while the table frees the slot in the cycle of the abort
 pulse. The checker also asserts that a reception or a pass starts only on
-a slot that no other owner holds, that the word
+a slot that no other owner holds, that a pass starts only while
+``ilv_sched_gdet_ready`` is high, that two passes in flight hold two
+different slots, that the word
 side of each transposer never uses a bank that the media side holds, that
 the framed beats arrive in index order, that the inline reader never meets
 the writer in a bank, and that a load sends no more than ``196 / DEC_CPC``
@@ -511,7 +545,35 @@ the bank models of the table above, one beside a decoder load of another
 slot, and each is checked through a load. A fourth pass is aborted in group
 3 while a decoder takes its slot and exports into it at once. The bank must
 get blank beats from some beat on to the end of the sector, and the load
-that follows must see only the decoder's export. Last, two receptions run
+that follows must see only the decoder's export. Then two receptions run
 at full rate, and the second sector's framed beats must follow the first sector's
-last beat within 8 cycles, with each slot loaded by its own decoder. The
+last beat within 8 cycles, with each slot loaded by its own decoder.
+
+Last, pairs of passes run on those two slots, each second pass started as
+soon as the buffer is ready. The bank model checks every beat against the
+pass it belongs to, and the done bits must come one at a time, in start
+order, on the context of the oldest pass and only after its last output
+beat. With the cores' model the second pass's first data beat must follow
+the first pass's last input beat by at most 220 cycles and come before the
+first pass ends. A pair runs with the random bank, and two pairs with an
+abort: of the first pass while it drains (its slot goes to a decoder that
+exports into it at once) and of the second while it is fed and the first
+still drains. Each slot is then loaded and checked, so the other pass's
+LLRs and the decoder's export are both seen. The
 bench runs with ``DEC_CPC = 2`` and ``LLR_W = 6`` only.
+
+Synthesis
+---------
+
+The unit has its own file list (``syn/kr_ilv.f``) and takes the constraints
+of a channel unit (``syn/kr_unit.sdc``: ``clk_ch`` at 2,046 ps, a fifth of
+the cycle outside every port). Synthesized alone at the slow corner with
+
+.. code-block:: text
+
+   make synth TOP=kr_ilv RTL_LIST=syn/kr_ilv.f SYN_SDC=syn/kr_unit.sdc BUILD=build/syn_ilv
+
+it meets ``clk_ch`` with a worst setup slack of 280.9 ps and no timing
+exception. The worst path runs from the reverse fill's column register to
+a bank address of the reverse transposer. The two pass contexts add only
+registered selects in front of the slot ports.

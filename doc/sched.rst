@@ -313,9 +313,19 @@ beat only while it is high. It is set with ``sched_ilv_ldpc_slot[d]`` and held
 until that decoder's next grant. The two decoders are never given one slot at
 the same time, and neither is given the slot of a running pass.
 
-From ``sched_ilv_gdet_start`` until ``ilv_sched_gdet_done``,
-``sched_gdet_target`` and ``sched_gdet_llr_scale`` hold the job's values. The bank samples them with the pass's
-first beat, which the interleave buffer marks with ``ilv_gdet_start``.
+The global bank engine keeps up to two passes in flight, one job in each of
+the buffer's two pass contexts, which it uses in turn. It grants the bank
+whenever the context next in turn is free and ``ilv_sched_gdet_ready`` is
+high, except in the cycle after a start, when the buffer's ready has not
+yet fallen. So the next pass starts as soon as the buffer has fed the last
+one's record to the bank, and its pick is made then, in deadline order,
+among the jobs waiting at that time. Each pass's abort goes to its own
+context, and its done bit ends its job's pass.
+
+``sched_gdet_target`` and ``sched_gdet_llr_scale`` are set at a start and
+hold the job's values until the next start. The bank samples them with the
+pass's first beat, which the interleave buffer marks with
+``ilv_gdet_start``, and the next start can only come after that beat.
 
 Decoder
 ~~~~~~~
@@ -359,8 +369,9 @@ Port                        Dir  Width               Description
 ``sched_ilv_rx_slot``       out  2                   Its slot
 ``sched_ilv_gdet_start``    out  1                   Global pass starts
 ``sched_ilv_gdet_slot``     out  2                   Its slot
-``sched_ilv_gdet_abort``    out  1                   Running pass gives up its slot
-``ilv_sched_gdet_done``     in   1                   Global pass has ended
+``ilv_sched_gdet_ready``    in   1                   A global pass may start
+``sched_ilv_gdet_abort``    out  2                   Pass of each context gives up its slot
+``ilv_sched_gdet_done``     in   2                   Pass of each context has ended
 ``sched_ilv_ldpc_slot``     out  2 x 2               Slot of each decoder's round
 ``sched_ilv_ldpc_export``   out  2 x 1               The round may export into its slot
 ``sched_gdet_target``       out  5 x 8               Target of the pass
@@ -448,10 +459,12 @@ The checker bound to ``kr_sched`` asserts:
   held by at most one record;
 * a receive start takes a free record and a slot that the table has free;
 * a round starts, and a load reads, only on a slot that the table gives a
-  decoder and that the decoder's own job holds, and a running pass only on a
-  slot that the table gives the pass;
+  decoder and that the decoder's own job holds, and each running pass only
+  on a slot that the table gives the pass, which is its job's slot;
 * the two decoders never run the same job, never work on one slot, and a
-  decoder on its slot never shares it with a running pass;
+  decoder on its slot never shares it with either running pass;
+* two passes in flight belong to two jobs on two slots, and a pass starts
+  for the slot of the job that its context holds;
 * a receive start happens only while the free result buffers outnumber the
   reads in flight, and the reads in flight never outnumber the free buffers;
 * a result buffer is bound to at most one job, a bound buffer is never free,
@@ -478,6 +491,8 @@ The unit tests ``sched``, ``sched_s2`` and ``sched_spacing`` (testbench
 receive path, the two decoders and the global bank. Each decoder stand-in
 converges in a programmed round and sends the scrambled payload as hard
 decisions, and the bank runs passes of programmed length to their end. The
+bank stand-in is fed for the first 80% of a pass and is ready for the next
+pass after that, on the other context, so two passes can be in flight. The
 testbench checks every completion (status, iteration counts, mark, erasures)
 and every data beat against the payload. From the stand-ins' own events it
 also knows which jobs wait for a decoder or for the bank, and it checks that
@@ -501,7 +516,12 @@ covers:
   starts only when a round has ended;
 * hard decisions of both decoders in the same cycles, with two buffers bound
   in one cycle;
-* a deadline abort on each decoder, and exports on each decoder.
+* a deadline abort on each decoder, and exports on each decoder;
+* a long pass of one job while two later jobs wait for the bank, expecting
+  the one with the nearer deadline to start as soon as the first pass's feed
+  ends and before that pass ends (bank order A, C, B).
+
+The run must see two passes in flight for at least one cycle.
 
 It runs at ``DEC_CPC = 2`` only. The ``DEC_CPC = 1`` writer runs in the top
 level tests of the ``small`` parameters and in ``top/sys_small_spaced``.
@@ -517,8 +537,9 @@ port). Synthesized alone at the slow corner with
 
    make synth TOP=kr_sched RTL_LIST=syn/kr_sched.f SYN_SDC=syn/kr_sched.sdc BUILD=build/syn_sched
 
-it meets ``clk_ch`` with a worst setup slack of 157.4 ps and no timing
-exception. The worst path runs from a job's pulses-left count through the
-deadline-order pick and the record's next state into the slot table. The
-same unit with the slot table written through a slot index inside the record
-loop, as before, missed by 66.8 ps in this setup.
+it meets ``clk_ch`` with a worst setup slack of 192.4 ps and no timing
+exception, with the bank engine's two pass contexts. The worst path runs
+from a job's pulses-left count through the deadline-order pick and the
+record's next state into the slot table. The same unit with the slot table
+written through a slot index inside the record loop, as before, missed by
+66.8 ps in this setup.
