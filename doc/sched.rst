@@ -430,25 +430,28 @@ Engine loads
 The system tests count the busy cycles of each engine from the first read
 gate to the last cycle in which any engine was busy, and print each load (busy
 cycles over that window) with their table. A decoder is busy while its
-``ldpc_sched_busy`` is high, and the bank from its grant to
-``ilv_sched_gdet_done``. Because the lowest idle decoder takes the next job,
+``ldpc_sched_busy`` is high, and the bank while at least one pass is in
+flight, from a grant to the done bit of that pass. Because the lowest idle decoder takes the next job,
 decoder 0 carries more rounds than decoder 1, and the sum of the two is the
 figure to compare with one decoder's capacity.
 
 ==========================================  ==========  ==========  ===========
 Run (default build, 17.76 dB, full rate)    Decoder 0   Decoder 1   Global bank
 ==========================================  ==========  ==========  ===========
-``top/sys_full_rate``, 8 reads              52.2%       24.4%       76.1%
-``make uc4 UC4_SNR=17.76``, 64 reads        61.0%       33.7%       92.5%
+``top/sys_full_rate``, 8 reads              50.0%       24.9%       66.8%
+``make uc4 UC4_SNR=17.76``, 64 reads        58.9%       35.3%       79.8%
 ==========================================  ==========  ==========  ===========
 
-The architecture allows each engine at most 85% on the 64-read stream. The
-decoders meet it with room (94.7% of one decoder's cycles between the two),
-and the bank misses it. Its pass takes 2,490 cycles instead of about 2,150,
-and the block needs a third global iteration on some sectors that the model
-decodes in two, so the waits grow through the stream. In that run no read was
-refused with OVERFLOW and completions came out in order, but read 56 ended
-DEADLINE after two iterations where the model decodes it in three.
+The architecture allows each engine at most 85% on the 64-read stream, and
+all three meet it (the decoders with 94.2% of one decoder's cycles between
+the two). A pass on its own still takes 2,490 cycles instead of about 2,150,
+but back to back the passes overlap, and in ``top/sys_full_rate`` (with
+``+sched_trace``) consecutive passes end 1,800 to 1,802 cycles apart, close
+to the bank's 1,771 cycles a record. In the 64-read run no read was refused
+with OVERFLOW, no read ended DEADLINE, and completions came out in order.
+The one read that failed (DECODE_FAIL after three iterations) fails in the
+model too. The block and the model still differ in the iteration count of
+some reads, in both directions.
 
 Assertions
 ----------
