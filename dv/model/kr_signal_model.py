@@ -35,7 +35,7 @@ ACQ_FIT_WORDS = 22
 MM_FIRST_WORD = 24
 HOT_FACTOR = 2
 ANGLE_VARIANCE = 2.0
-FREQUENCY_PRIOR = 16.0
+FREQUENCY_PRIOR = 256.0
 ZONE_PRIOR = 0.0
 HOT_GUARD_WORDS = 1
 START_LIMIT = 10
@@ -686,29 +686,223 @@ class TimingLoop:
         self.code = self.code + move
 
 
+# Acquisition fixed point. The fit state is in 1/4096 codes modulo four bit periods (the
+# preamble's period), measured phases in 1/64 codes, and the gains in 1/1024.
+PHASE_ONE = 4096
+PHASE_MODULO = 4 * CODES_PER_BIT * PHASE_ONE
+MEASURE_ONE = 64
+MEASURE_MODULO = 4 * CODES_PER_BIT * MEASURE_ONE
+GAIN_ONE = 1024
+CODES_PER_RADIAN = 4 * CODES_PER_BIT / (2.0 * math.pi)
+# Octant table of the first angle, indexed by the normalized larger and smaller component
+ANGLE_X_BITS = 6
+ANGLE_Y_BITS = 7
+NORMAL_MSB = 8
+# Rotation: sine and cosine in 1/256, reciprocal amplitude in 1/4096 codes per LSB
+TRIG_ONE = 256
+RECIP_ONE = 4096
+AMPLITUDE_MIN = 32
+AMPLITUDE_MAX = 511
+# Words past the start word before the fit state of the start word reaches the rotation
+ROTATION_FIRST = 4
+# Sine and cosine parts of the angle bias of a preamble word over its sampling error, in codes,
+# from preamble_bias_fit on the default plant, and the share of it that the table removes. The
+# fitted sine also holds some of the ADC rounding, which differs between words: removing all of
+# it left 3.08% T at a 24-bit gate lead, 0.6 of it 2.80% T.
+PREAMBLE_BIAS = (1.28, -0.10)
+BIAS_SHARE = 0.6
+# Words from a fitted word to the word that its code moves
+FIT_AHEAD = ACQ_LATENCY + CODE_TO_WORD
+# The first two fitted words place the target at the bit centre nearest to the code
+CHOOSE_COUNTS = 2
+# Drift used for the extrapolated target, in 1/4096 codes per word: the offset limit of 0.2% plus
+# 2.5%
+DRIFT_LIMIT = 8602
+
+
+def octant_table():
+    """First-octant angle in 1/64 codes at the centre of each normalized cell."""
+    table = np.zeros((1 << ANGLE_X_BITS, 1 << ANGLE_Y_BITS), dtype=np.int64)
+    shift = NORMAL_MSB - ANGLE_X_BITS
+    for x_index in range(1 << ANGLE_X_BITS):
+        x = (1 << NORMAL_MSB) + (x_index << shift) + (1 << (shift - 1))
+        for y_index in range(1 << ANGLE_Y_BITS):
+            y = (y_index << shift) + (1 << (shift - 1))
+            angle = round(math.atan2(y, x) * CODES_PER_RADIAN * MEASURE_ONE)
+            table[x_index, y_index] = min(angle, CODES_PER_BIT // 2 * MEASURE_ONE)
+    return table
+
+
+def trig_table():
+    """Cosine and sine of every whole code of the preamble's turn, in 1/256."""
+    turn = np.arange(4 * CODES_PER_BIT) * 2.0 * math.pi / (4 * CODES_PER_BIT)
+    return (np.round(np.cos(turn) * TRIG_ONE).astype(np.int64),
+            np.round(np.sin(turn) * TRIG_ONE).astype(np.int64))
+
+
+def recip_table():
+    """Codes per radian over the amplitude, in 1/4096, for amplitudes 0 to AMPLITUDE_MAX."""
+    amplitude = np.maximum(np.arange(AMPLITUDE_MAX + 1), AMPLITUDE_MIN)
+    return np.round(RECIP_ONE * CODES_PER_RADIAN / amplitude).astype(np.int64)
+
+
+def gain_codes(known_frequency):
+    """Fit gains in 1/1024 for counts 0 to ACQ_FIT_WORDS, the target gain alpha + 11 beta last."""
+    gains = [(1.0, 0.0)] + fit_gain_table(known_frequency, ACQ_FIT_WORDS + 1)
+    alpha = np.array([round(a * GAIN_ONE) for a, _ in gains], dtype=np.int64)
+    beta = np.array([round(b * GAIN_ONE) for _, b in gains], dtype=np.int64)
+    return alpha, beta, alpha + FIT_AHEAD * beta
+
+
+def preamble_bias_fit(config=None):
+    """Sine and cosine parts of the angle error of preamble words over the sampling error.
+
+    Words of a static preamble are sampled at 128 phases across the bit, and the mean angle error
+    at each phase is fitted with one period of a sine. The part that stays is the aliased third
+    harmonic of the preamble and the ADC rounding of its samples.
+    """
+    phases = np.arange(CODES_PER_BIT) / CODES_PER_BIT - 0.5
+    sampler = Sampler(preamble_bits(400), config=config, start_phase=phases,
+                      freq_ppm=np.zeros(len(phases)), cycles=26)
+    words = np.array([sampler.word(index, np.zeros(len(phases))) for index in range(3, 26)])
+    error = wrap(preamble_error(words) - CODES_PER_BIT * phases[None, :]).mean(axis=0)
+    turn = 2.0 * math.pi * phases
+    basis = np.stack([np.ones_like(turn), np.sin(turn), np.cos(turn)], axis=1)
+    weights = np.linalg.lstsq(basis, error, rcond=None)[0]
+    return float(weights[1]), float(weights[2])
+
+
+def bias_table():
+    """Angle bias of a preamble word by its sampling error, in 1/64 codes."""
+    phase = np.arange(CODES_PER_BIT) * 2.0 * math.pi / CODES_PER_BIT
+    bias = PREAMBLE_BIAS[0] * np.sin(phase) + PREAMBLE_BIAS[1] * np.cos(phase)
+    return np.round(BIAS_SHARE * bias * MEASURE_ONE).astype(np.int64)
+
+
+OCTANT = octant_table()
+COSINE, SINE = trig_table()
+RECIP = recip_table()
+BIAS = bias_table()
+
+
+def preamble_iq_int(raw):
+    """Integer in-phase and quadrature sums, the quadrature signed so that the angle is
+    atan2(quadrature, in-phase)."""
+    raw = np.asarray(raw).astype(np.int64)
+    in_phase = raw[..., 0] - raw[..., 2] + raw[..., 4] - raw[..., 6]
+    quadrature = raw[..., 3] - raw[..., 1] + raw[..., 7] - raw[..., 5]
+    return in_phase, quadrature
+
+
+def table_angle(in_phase, quadrature):
+    """Angle of the pair in 1/64 codes, 512 codes a turn, from the octant table."""
+    x = np.abs(in_phase)
+    y = np.abs(quadrature)
+    swap = y > x
+    large = np.where(swap, y, x)
+    small = np.where(swap, x, y)
+    top = np.zeros(np.shape(large), dtype=np.int64)
+    for bit in range(NORMAL_MSB + 1):
+        top = np.where(large >= (1 << bit), bit, top)
+    large = large << (NORMAL_MSB - top)
+    small = small << (NORMAL_MSB - top)
+    cut = NORMAL_MSB - ANGLE_X_BITS
+    x_index = (large >> cut) & ((1 << ANGLE_X_BITS) - 1)
+    y_index = np.minimum(small >> cut, (1 << ANGLE_Y_BITS) - 1)
+    octant = OCTANT[x_index, y_index]
+    quarter = CODES_PER_BIT * MEASURE_ONE
+    first = np.where(swap, quarter - octant, octant)
+    angle = np.where(in_phase >= 0, np.where(quadrature >= 0, first, 4 * quarter - first),
+                     np.where(quadrature >= 0, 2 * quarter - first, 2 * quarter + first))
+    return angle % MEASURE_MODULO
+
+
+def amplitude_of(in_phase, quadrature):
+    """Larger component plus 3/8 of the smaller, within 7% of the magnitude."""
+    x = np.abs(in_phase)
+    y = np.abs(quadrature)
+    large = np.maximum(x, y)
+    small = np.minimum(x, y)
+    return np.clip(large + ((3 * small) >> 3), 0, AMPLITUDE_MAX)
+
+
+def rotated_phase(in_phase, quadrature, reference, recip):
+    """Media-relative phase of a word from its pair turned back by the reference code.
+
+    The pair is rotated by the reference angle, and the rotated quadrature times the
+    reciprocal amplitude is the small angle left, which is added to the reference. The result
+    is in 1/64 codes modulo the turn.
+    """
+    index = reference % (4 * CODES_PER_BIT)
+    cosine = (COSINE[index] * recip + TRIG_ONE // 2) >> 8
+    sine = (SINE[index] * recip + TRIG_ONE // 2) >> 8
+    turned = quadrature * cosine - in_phase * sine
+    return ((index << 12) + turned + 32 >> 6) % MEASURE_MODULO
+
+
+def table_offset(code_in_force):
+    """Angle of a word sampled at the bit centre by the code in force, in 1/64 codes."""
+    return (CODES_PER_BIT // 2 + np.asarray(code_in_force).astype(np.int64)) * MEASURE_ONE
+
+
+def table_phase(in_phase, quadrature, code_in_force):
+    """Media phase of a word from its table angle, less the bias at its sampling error."""
+    angle = table_angle(in_phase, quadrature)
+    sampled = (angle >> 6) - CODES_PER_BIT // 2
+    return (angle - table_offset(code_in_force) - BIAS[sampled % CODES_PER_BIT]) % MEASURE_MODULO
+
+
+def wrap_int(value, modulo):
+    return (value + modulo // 2) % modulo - modulo // 2
+
+
 class Acquisition:
-    """Preamble detection and the least-squares phase and frequency fit, batched over runs."""
+    """Preamble detection and the phase and frequency fit in fixed point, batched over runs.
+
+    The start word's angle comes from the octant table and gives the first step at once. Each
+    later word is measured against the phase that the fit predicted for it four words earlier:
+    its pair is rotated by that phase and the rotated quadrature, scaled by the reciprocal of
+    the amplitude of the word after the start word, is the small angle left. The first words
+    after the start word come before that prediction and take their table angle. The fit is an
+    alpha-beta filter with the gains of fit_gain_table, and the target of the accumulator is
+    carried in the recursion so that the unit needs no multiply after the gains.
+    """
 
     def __init__(self, profile, runs, zone_frequency=None, latency=ACQ_LATENCY):
         self.profile = profile
         self.runs = runs
         self.latency = latency
         self.known = zone_frequency is not None
-        self.zone = np.broadcast_to(np.asarray(0.0 if zone_frequency is None else zone_frequency,
-                                               dtype=np.float64), (runs,)).copy()
+        zone = 0.0 if zone_frequency is None else zone_frequency
+        self.zone = np.broadcast_to(np.asarray(zone, dtype=np.float64), (runs,)).copy()
+        self.zone_code = np.round(self.zone * PHASE_ONE).astype(np.int64)
         self.start = np.full(runs, -1, dtype=np.int64)
         self.hot_from = np.full(runs, np.iinfo(np.int64).max, dtype=np.int64)
         self.count = np.zeros(runs, dtype=np.int64)
-        self.phase = np.zeros(runs)
-        self.frequency = self.zone.copy()
-        self.centre = np.zeros(runs)
+        self.phase = np.zeros(runs, dtype=np.int64)
+        self.frequency = self.zone_code.copy()
+        self.target = (-FIT_AHEAD * self.zone_code) % PHASE_MODULO
+        self.centre = np.zeros(runs, dtype=np.int64)
+        self.recip = np.zeros(runs, dtype=np.int64)
         self.done = np.zeros(runs, dtype=bool)
-        self.gains = fit_gain_table(self.known)
+        self.alpha, self.beta, self.gamma = gain_codes(self.known)
         self.fallback = np.zeros(runs, dtype=bool)
+        self.pairs = {}
+        self.predicted = {}
+
+    @property
+    def frequency_codes(self):
+        return self.frequency / PHASE_ONE
+
+    @property
+    def fitted(self):
+        """Words fitted after the start word."""
+        return np.maximum(self.count - 1, 0)
 
     def take(self, cycle, raw):
-        """Raw word `cycle`: detection, hot check and its media phase."""
+        """Raw word `cycle`: correlation, detection and hot check."""
         profile = self.profile
+        self.pairs[cycle] = preamble_iq_int(raw)
         hot = hot_word(raw, profile.ta_threshold)
         self.hot_from = np.where(hot & (self.hot_from > cycle), cycle, self.hot_from)
         seen = (preamble_magnitude(raw) >= profile.acq_detect) & ~hot
@@ -722,47 +916,86 @@ class Acquisition:
         self.fallback |= missed
         return missed
 
-    def fit(self, word, media, code):
-        """Fit the angle of `word` where it is clean; returns the runs updated and their target.
+    def predict(self, word, code_in_force=None):
+        """Reference code of `word` from the fit state as it stands one cycle before the word:
+        the state after word - 4, four words on. `code_in_force` is that of word - 3."""
+        started = self.count >= 1
+        ahead = (self.phase + ROTATION_FIRST * self.frequency + PHASE_ONE // 2) >> 12
 
-        The word that started acquisition only gives a first step toward its
-        nearest bit centre. The fit proper starts with the next word, chooses
-        the bit centre once more at its first angle and keeps it from then on.
+        # The start word is fitted in this cycle, so its own table phase gives the reference
+        start = word - ROTATION_FIRST + 1
+        if code_in_force is not None and start in self.pairs:
+            early = (self.count == 0) & (self.start == start) & (self.hot_from > start + HOT_GUARD_WORDS)
+            table = (table_phase(*self.pairs[start], code_in_force) << 6) + (
+                ROTATION_FIRST - 1) * self.zone_code
+            ahead = np.where(early, (table + PHASE_ONE // 2) >> 12, ahead)
+            started = started | early
+        self.predicted[word] = (started, ahead % (4 * CODES_PER_BIT))
+
+    def measure(self, word, code_in_force):
+        """Media phase of `word` in 1/64 codes modulo the turn."""
+        in_phase, quadrature = self.pairs[word]
+        force = np.asarray(code_in_force).astype(np.int64)
+        rotate, reference = self.predicted.pop(word, (np.zeros(self.runs, dtype=bool), 0))
+        turned = rotated_phase(in_phase, quadrature, reference + force + CODES_PER_BIT // 2,
+                               self.recip)
+        table = table_phase(in_phase, quadrature, force)
+
+        # The bias is looked up by the sampling error, the reference's for a rotated word
+        turned = turned - table_offset(force) - BIAS[(reference + force) % CODES_PER_BIT]
+        return np.where(rotate, turned % MEASURE_MODULO, table), in_phase, quadrature
+
+    def fit(self, word, code_in_force, code):
+        """Fit `word` where it is clean; returns the runs updated, their target in codes and their
+        integrator.
+
+        Counts 0 and 1 (the start word and the next) have gains 1 and 0, so they take the word's
+        phase as it is with the zone frequency. The targets of the first CHOOSE_COUNTS words are
+        moved to the bit centre nearest to `code`, the code in the cycle of the load, and the
+        move is kept for the rest of the read.
         """
         clean = self.hot_from > word + HOT_GUARD_WORDS
-        inside = (self.start >= 0) & (word > self.start) & (word <= self.start + ACQ_FIT_WORDS)
-        ended = inside & ~clean & ~self.done
-        short = ended & (self.count < FIT_MIN_WORDS)
+        inside = (self.start >= 0) & (word >= self.start) & (word <= self.start + ACQ_FIT_WORDS)
+        open_fit = ~self.done
+        ended = inside & ~clean & open_fit
+        short = ended & (self.count <= FIT_MIN_WORDS)
         self.fallback |= short
         if self.known:
-            self.frequency = np.where(short, self.zone, self.frequency)
+            self.frequency = np.where(short, self.zone_code, self.frequency)
         self.done |= ended | ((self.start >= 0) & (word >= self.start + ACQ_FIT_WORDS))
-        update = inside & clean
-        count = self.count + update
-        table = np.array([(0.0, 0.0)] + self.gains)
-        alpha = table[np.minimum(count, len(self.gains)), 0]
-        beta = table[np.minimum(count, len(self.gains)), 1]
-        first = update & (self.count == 0)
-        predicted = self.phase + self.frequency
-        residual = wrap(media - predicted)
-        phase = np.where(first, media, predicted + alpha * residual)
-        frequency = np.where(first, self.frequency, self.frequency + beta * residual)
-        ahead = phase + frequency * (self.latency + CODE_TO_WORD)
-        centre = CODES_PER_BIT * np.round((code + ahead) / CODES_PER_BIT)
-        self.centre = np.where(first, centre, self.centre)
+        update = inside & clean & open_fit
+
+        measured, in_phase, quadrature = self.measure(word, code_in_force)
+        measured = measured << 6
+        next_pair = self.pairs.get(word + 1)
+        if next_pair is not None:
+            amplitude = amplitude_of(*next_pair)
+            self.recip = np.where(update & (self.count == 0), RECIP[amplitude], self.recip)
+
+        count = np.minimum(self.count, ACQ_FIT_WORDS)
+        residual = wrap_int(measured - self.phase - self.frequency, PHASE_MODULO) >> 6
+        phase = (self.phase + self.frequency + ((self.alpha[count] * residual + 8) >> 4)) % PHASE_MODULO
+        frequency = self.frequency + ((self.beta[count] * residual + 8) >> 4)
+        target = (self.target - self.frequency - ((self.gamma[count] * residual + 8) >> 4)) % PHASE_MODULO
+
+        # Bit centre
+        placed = (target + self.centre) % PHASE_MODULO
+        code_fixed = (np.asarray(code).astype(np.int64) % (4 * CODES_PER_BIT)) * PHASE_ONE
+        chosen = (code_fixed + wrap_int(placed - code_fixed, CODES_PER_BIT * PHASE_ONE)) % PHASE_MODULO
+        choose = update & (count < CHOOSE_COUNTS)
+        self.centre = np.where(choose, (chosen - target) % PHASE_MODULO, self.centre)
+        placed = np.where(choose, chosen, placed)
+
         self.phase = np.where(update, phase, self.phase)
         self.frequency = np.where(update, frequency, self.frequency)
-        self.count = count
-        return update, self.centre - ahead, -frequency
+        self.target = np.where(update, target, self.target)
+        self.count = self.count + update
+        self.pairs.pop(word - 1, None)
 
-    def first_step(self, word, media, code):
-        """Step of the word that started acquisition, toward the bit centre nearest its angle."""
-        clean = self.hot_from > word + HOT_GUARD_WORDS
-        detection = (self.start >= 0) & (word == self.start) & clean
-        ahead = media + self.zone * (self.latency + CODE_TO_WORD)
-        centre = CODES_PER_BIT * np.round((code + ahead) / CODES_PER_BIT)
-        self.centre = np.where(detection, centre, self.centre)
-        return detection, centre - ahead, -self.zone
+        # The target extrapolates the drift within the offset limit, while the fit keeps its own
+        excess = self.frequency - np.clip(self.frequency, -DRIFT_LIMIT, DRIFT_LIMIT)
+        placed = (placed + FIT_AHEAD * excess) % PHASE_MODULO
+        return update, placed / PHASE_ONE, -self.frequency / PHASE_ONE
 
 
 def tracking_gear(words, fallback, pull_shifts, tracking_shifts, step_words, fallback_words):
@@ -824,7 +1057,6 @@ def run_loop(sampler, profile, cycles=None, closed=True, device=None, zone_frequ
     ideals = np.zeros((runs, cycles * LANES))
     accumulators = np.zeros((runs, cycles))
     integrators = np.zeros((runs, cycles))
-    media = {}
     used = np.zeros(runs, dtype=np.int64)
     block_count = np.zeros(runs, dtype=np.int64)
     block_error = np.zeros(runs)
@@ -849,9 +1081,7 @@ def run_loop(sampler, profile, cycles=None, closed=True, device=None, zone_frequ
         raw = sampler.word(cycle, steps)
         words[:, cycle] = raw
         front.step(raw)
-        error = preamble_error(raw)
-        angle_error[:, cycle] = error
-        media[cycle] = wrap(error - loop.code_in_force(cycle))
+        angle_error[:, cycle] = preamble_error(raw)
         missed = acquisition.take(cycle, raw)
         loop.integrator = np.where(missed, -acquisition.zone, loop.integrator)
 
@@ -918,27 +1148,25 @@ def run_loop(sampler, profile, cycles=None, closed=True, device=None, zone_frequ
             kicked_until = np.where(kick, cycle + 1 + CODE_TO_WORD, kicked_until)
             at_limit |= use & (np.abs(loop.integrator) >= FREQ_LIMIT)
         loop.advance(cycle)
-        first_word = cycle - acquisition.latency + 1
-        if first_word >= 0:
-            update, target, integrator = acquisition.first_step(first_word, media[first_word],
-                                                                loop.code)
-            loop.accumulator = np.where(update, target, loop.accumulator)
-            loop.integrator = np.where(update, integrator, loop.integrator)
         if fit_word >= 0:
             short = acquisition.fallback.copy()
-            update, target, integrator = acquisition.fit(fit_word, media[fit_word], loop.code)
+            update, target, integrator = acquisition.fit(fit_word, loop.code_in_force(fit_word),
+                                                         loop.code)
+            # The phase register of the unit holds the target modulo four bit periods
+            target = loop.code + wrap(target - loop.code, 4 * CODES_PER_BIT)
             loop.accumulator = np.where(update, target, loop.accumulator)
 
             # The fit's own drift is not limited, only the integrator loaded from it
             loop.set_integrator(np.where(update, integrator, loop.integrator))
             short = acquisition.fallback & ~short
-            loop.integrator = np.where(short, -acquisition.frequency, loop.integrator)
+            loop.integrator = np.where(short, -acquisition.frequency_codes, loop.integrator)
+        acquisition.predict(cycle + 1, loop.code_in_force(cycle + 1 - ROTATION_FIRST + 1))
         loop.slew()
 
     stayed = ~acquisition.fallback & ~at_limit & ~monitor_lost
     return LoopResult(codes, sampler.position, angle_error, mm_error, words, decisions, equalized,
                       ideals, accumulators, integrators, mm_used, acquisition.start.copy(),
-                      acquisition.count.copy(), sampler.config.gate_offset, stayed,
+                      acquisition.fitted.copy(), sampler.config.gate_offset, stayed,
                       acquisition.fallback.copy())
 
 

@@ -4,6 +4,8 @@ import os
 import sys
 from dataclasses import replace
 
+import math
+
 import numpy as np
 import pytest
 
@@ -131,6 +133,38 @@ def test_preamble_angle_recovers_a_static_phase():
     # up to 2 codes, and the aliased third harmonic adds about 0.5
     print("largest angle error per phase", np.round(np.abs(miss).max(axis=0), 2))
     assert np.abs(miss).max() < 3.0
+
+
+def test_preamble_bias_table_matches_the_plant():
+    sine, cosine = signal.preamble_bias_fit()
+    assert sine == pytest.approx(signal.PREAMBLE_BIAS[0], abs=0.02)
+    assert cosine == pytest.approx(signal.PREAMBLE_BIAS[1], abs=0.02)
+
+
+def test_table_angle_against_atan2():
+    rng = np.random.default_rng(5)
+    in_phase = rng.integers(-256, 255, 4000)
+    quadrature = rng.integers(-256, 255, 4000)
+    keep = np.abs(in_phase) + np.abs(quadrature) >= 100
+    in_phase, quadrature = in_phase[keep], quadrature[keep]
+    exact = np.arctan2(quadrature, in_phase) * signal.CODES_PER_RADIAN
+    table = signal.table_angle(in_phase, quadrature) / signal.MEASURE_ONE
+    # A cell of the octant table spans 4 LSB of each normalized component
+    assert np.abs(signal.wrap(table - exact, 512)).max() < 0.7
+
+
+def test_rotated_phase_near_its_reference():
+    angles = np.arange(0, 512, 7)
+    turn = angles * 2.0 * math.pi / 512
+    in_phase = np.round(130 * np.cos(turn)).astype(np.int64)
+    quadrature = np.round(130 * np.sin(turn)).astype(np.int64)
+    recip = signal.RECIP[signal.amplitude_of(in_phase, quadrature)]
+    for offset in (-10, 0, 10):
+        measured = signal.rotated_phase(in_phase, quadrature, angles + offset, recip)
+        miss = signal.wrap(measured / signal.MEASURE_ONE - angles, 512)
+        # Within 10 codes of the reference the small angle and the amplitude estimate lose
+        # at most 8% of the offset
+        assert np.abs(miss).max() < 0.5 + 0.08 * abs(offset)
 
 
 # Mueller-Muller detector
