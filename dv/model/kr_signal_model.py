@@ -715,9 +715,6 @@ BIAS_SHARE = 0.6
 FIT_AHEAD = ACQ_LATENCY + CODE_TO_WORD
 # The first two fitted words place the target at the bit centre nearest to the code
 CHOOSE_COUNTS = 2
-# Drift used for the extrapolated target, in 1/4096 codes per word: the offset limit of 0.2% plus
-# 2.5%
-DRIFT_LIMIT = 8602
 
 
 def octant_table():
@@ -978,12 +975,12 @@ class Acquisition:
         frequency = self.frequency + ((self.beta[count] * residual + 8) >> 4)
         target = (self.target - self.frequency - ((self.gamma[count] * residual + 8) >> 4)) % PHASE_MODULO
 
-        # Bit centre
+        # Bit centre, a multiple of a bit kept from the first two words on
         placed = (target + self.centre) % PHASE_MODULO
         code_fixed = (np.asarray(code).astype(np.int64) % (4 * CODES_PER_BIT)) * PHASE_ONE
         chosen = (code_fixed + wrap_int(placed - code_fixed, CODES_PER_BIT * PHASE_ONE)) % PHASE_MODULO
         choose = update & (count < CHOOSE_COUNTS)
-        self.centre = np.where(choose, (chosen - target) % PHASE_MODULO, self.centre)
+        self.centre = np.where(choose, (self.centre + chosen - placed) % PHASE_MODULO, self.centre)
         placed = np.where(choose, chosen, placed)
 
         self.phase = np.where(update, phase, self.phase)
@@ -991,10 +988,6 @@ class Acquisition:
         self.target = np.where(update, target, self.target)
         self.count = self.count + update
         self.pairs.pop(word - 1, None)
-
-        # The target extrapolates the drift within the offset limit, while the fit keeps its own
-        excess = self.frequency - np.clip(self.frequency, -DRIFT_LIMIT, DRIFT_LIMIT)
-        placed = (placed + FIT_AHEAD * excess) % PHASE_MODULO
         return update, placed / PHASE_ONE, -self.frequency / PHASE_ONE
 
 
