@@ -682,7 +682,8 @@ class TimingLoop:
         self.accumulator = accumulator
 
     def slew(self):
-        move = np.clip(np.round(self.accumulator) - self.code, -SLEW_LIMIT, SLEW_LIMIT)
+        # Rounded half up, as the unit does
+        move = np.clip(np.floor(self.accumulator + 0.5) - self.code, -SLEW_LIMIT, SLEW_LIMIT)
         self.code = self.code + move
 
 
@@ -791,21 +792,31 @@ def preamble_iq_int(raw):
     return in_phase, quadrature
 
 
-def table_angle(in_phase, quadrature):
-    """Angle of the pair in 1/64 codes, 512 codes a turn, from the octant table."""
-    x = np.abs(in_phase)
-    y = np.abs(quadrature)
-    swap = y > x
-    large = np.where(swap, y, x)
-    small = np.where(swap, x, y)
-    top = np.zeros(np.shape(large), dtype=np.int64)
+def lead_bit(value):
+    """Highest bit of a signed word that differs from its sign, 0 if none."""
+    word = np.where(value < 0, ~value, value)
+    top = np.zeros(np.shape(value), dtype=np.int64)
     for bit in range(NORMAL_MSB + 1):
-        top = np.where(large >= (1 << bit), bit, top)
-    large = large << (NORMAL_MSB - top)
-    small = small << (NORMAL_MSB - top)
+        top = np.where(word >= (1 << bit), bit, top)
+    return top
+
+
+def table_angle(in_phase, quadrature):
+    """Angle of the pair in 1/64 codes, 512 codes a turn, from the octant table.
+
+    Both components are shifted up together until one of them has its first bit below the sign
+    at NORMAL_MSB, and the octant fold then works on their sizes, limited to NORMAL_MSB + 1 bits.
+    """
+    shift = NORMAL_MSB - np.maximum(lead_bit(in_phase), lead_bit(quadrature))
+    limit = (1 << (NORMAL_MSB + 1)) - 1
+    x = np.minimum(np.abs(in_phase << shift), limit)
+    y = np.minimum(np.abs(quadrature << shift), limit)
+    swap = y > x
+    major = np.where(swap, y, x)
+    minor = np.where(swap, x, y)
     cut = NORMAL_MSB - ANGLE_X_BITS
-    x_index = (large >> cut) & ((1 << ANGLE_X_BITS) - 1)
-    y_index = np.minimum(small >> cut, (1 << ANGLE_Y_BITS) - 1)
+    x_index = (major >> cut) & ((1 << ANGLE_X_BITS) - 1)
+    y_index = np.minimum(minor >> cut, (1 << ANGLE_Y_BITS) - 1)
     octant = OCTANT[x_index, y_index]
     quarter = CODES_PER_BIT * MEASURE_ONE
     first = np.where(swap, quarter - octant, octant)

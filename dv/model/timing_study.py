@@ -56,21 +56,33 @@ def read_points(path):
 
 
 def uc3(args):
+    """Use case 3 sweep, noise-free and with 2% jitter. Every jittered run has a plant seed of
+    its own, so each one sees its own jitter; --draws repeats the jittered sweep with new seeds."""
     profile = default_profile()
-    worst = 0.0
     failed = 0
     print(f"use case 3: RMS over preamble bits {UC3_FIRST} to {UC3_LAST}, limit {100 * UC3_LIMIT:.0f}% T")
-    for jitter in (0.0, JITTER_PCT):
+    phases = np.tile(UC3_PHASES, len(OFFSETS_PPM))
+    offsets = np.repeat(np.asarray(OFFSETS_PPM, dtype=np.float64), len(UC3_PHASES))
+    for jitter, draws in ((0.0, 1), (JITTER_PCT, args.draws)):
         config = plant.PlantConfig(jitter_pct=jitter)
-        result, phases, offsets = signal_model.sweep(profile, UC3_PHASES, OFFSETS_PPM, config=config,
-                                                     cycles=40, device=args.device)
-        rms = result.rms(UC3_FIRST, UC3_LAST)
-        for phase, offset, value in zip(phases, offsets, rms):
-            if value >= UC3_LIMIT or args.verbose:
-                print(f"  jitter {jitter:.0f}%  phase {phase:+.4f} T  {offset:+.0f} ppm  {100 * value:.2f}% T")
-        print(f"jitter {jitter:.0f}%: {len(rms)} runs, {np.count_nonzero(rms >= UC3_LIMIT)} at or above the "
-              f"limit, median {100 * np.median(rms):.2f}% T, worst {100 * rms.max():.2f}% T")
-        worst = max(worst, rms.max())
+        values = []
+        for draw in range(draws):
+            seeds = None if jitter == 0.0 else args.seed * 100003 + draw * len(phases) + np.arange(len(phases))
+            sampler = signal_model.Sampler(signal_model.sector_record(), config=config, start_phase=phases,
+                                           freq_ppm=offsets, cycles=40, seeds=seeds)
+            rms = signal_model.run_loop(sampler, profile, device=args.device).rms(UC3_FIRST, UC3_LAST)
+            for phase, offset, value in zip(phases, offsets, rms):
+                if value >= UC3_LIMIT and args.verbose:
+                    print(f"  jitter {jitter:.0f}%  draw {draw}  phase {phase:+.4f} T  {offset:+.0f} ppm  "
+                          f"{100 * value:.2f}% T")
+            print(f"jitter {jitter:.0f}%, draw {draw}: {len(rms)} runs, {np.count_nonzero(rms >= UC3_LIMIT)} at "
+                  f"or above the limit, median {100 * np.median(rms):.2f}% T, worst {100 * rms.max():.2f}% T")
+            values.append(rms)
+        rms = np.concatenate(values)
+        if draws > 1:
+            print(f"jitter {jitter:.0f}%, all draws: {len(rms)} runs, {np.count_nonzero(rms >= UC3_LIMIT)} at or "
+                  f"above the limit, median {100 * np.median(rms):.2f}% T, 90th percentile "
+                  f"{100 * np.percentile(rms, 90):.2f}% T, worst {100 * rms.max():.2f}% T")
         failed += np.count_nonzero(rms >= UC3_LIMIT)
     return 1 if failed else 0
 
@@ -318,6 +330,7 @@ def main():
     parser.add_argument("--acq", type=int, nargs=3, metavar=("KP", "KI", "BITS"),
                         help="pull-in Kp and Ki shifts and length in bits instead of the defaults")
     parser.add_argument("--verbose", action="store_true")
+    parser.add_argument("--draws", type=int, default=4, help="jittered sweeps of use case 3, each with new seeds")
     args = parser.parse_args()
     args.device = args.devices[0]
     studies = {"uc3": uc3, "lock": lock, "pullin": pullin, "decode": decode, "window": window}
