@@ -373,7 +373,8 @@ Offset   Name         Fields                                                    
 0x48     AGC          [11:0] initial gain, 8 fraction bits, [15:12] loop shift,           0x0040_6100
                       [22:16] target amplitude
 0x4C     BASELINE     [3:0] loop shift                                                    8
-0x50     TIMING_ACQ   [3:0] Kp shift, [7:4] Ki shift, [27:16] acquisition length (bits)   0x0080_0095
+0x50     TIMING_ACQ   [3:0] Kp shift, [7:4] Ki shift, [15:8] start threshold              0x0080_6495
+                      (ACQ_DETECT), [27:16] acquisition length (bits)
 0x54     TIMING_TRK   [3:0] Kp shift, [7:4] Ki shift, [27:16] fallback length (bits)      0x0400_00E8
 0x58     ASPERITY     [6:0] threshold, [15:8] guard before, [23:16] guard after (cycles)  0x0008_0864
 0x5C     PRECOMP_LO   entry n of 0 to 7 at [3n+2:3n]                                      0
@@ -398,7 +399,14 @@ reached by any equalizer.
 The TIMING_ACQ shifts are the tracking loop's pull-in gains, and its length
 sets the step of the gain schedule (see Gain schedule in Timing recovery).
 The preamble fit itself starts on the preamble, so the length no
-longer depends on how far before the sector the gate rises.
+longer depends on how far before the sector the gate rises. ACQ_DETECT is the
+preamble strength ``|I| + |Q|`` that a raw word needs to start acquisition,
+compared with greater or equal (see Start in Timing recovery). Its reset value
+100 lies between the 29 to 97 of a word that holds only the first preamble
+bits and the 116 to 160 of a whole preamble word on the nominal channel. A
+zone whose read-back amplitude differs from the nominal one scales it with
+the amplitude. A threshold of 0 starts acquisition on the first word that is
+not hot.
 
 A profile is copied into an active copy when its sector starts: at the write
 gate for a WRITE, at the read gate for a READ and when replay starts for a

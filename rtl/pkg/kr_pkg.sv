@@ -237,6 +237,7 @@ package kr_pkg;
     logic [3:0] acq_kp_shift;
     logic [3:0] acq_ki_shift;
     logic [11:0] acq_bits;
+    logic [7:0] acq_detect;
     logic [3:0] trk_kp_shift;
     logic [3:0] trk_ki_shift;
     logic [11:0] fallback_bits;

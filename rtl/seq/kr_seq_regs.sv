@@ -114,6 +114,7 @@ module kr_seq_regs #(
         PRF_TIMING_ACQ: begin
           word[3:0]   = profile.acq_kp_shift;
           word[7:4]   = profile.acq_ki_shift;
+          word[15:8]  = profile.acq_detect;
           word[27:16] = profile.acq_bits;
         end
         PRF_TIMING_TRK: begin
@@ -164,6 +165,7 @@ module kr_seq_regs #(
         PRF_TIMING_ACQ: begin
           result.acq_kp_shift = word[3:0];
           result.acq_ki_shift = word[7:4];
+          result.acq_detect = word[15:8];
           result.acq_bits = word[27:16];
         end
         PRF_TIMING_TRK: begin
@@ -206,6 +208,7 @@ module kr_seq_regs #(
     profile.acq_kp_shift = 4'h5;
     profile.acq_ki_shift = 4'h9;
     profile.acq_bits = 12'h080;
+    profile.acq_detect = 8'h64;
     profile.trk_kp_shift = 4'h8;
     profile.trk_ki_shift = 4'hE;
     profile.fallback_bits = 12'h400;
