@@ -109,10 +109,6 @@ module kr_rdc
   // Cycles from an equalized word to its decisions in timing recovery
   localparam int unsigned TR_DECISION_LATENCY = VITERBI_LATENCY + 1;
 
-  // Preamble strength that starts acquisition. The zone profile has no
-  // field for it yet, so every zone takes the default.
-  localparam logic [ADC_W+2:0] TR_ACQ_DETECT = 100;
-
   // Adaptation registers
   logic seq_adapt_reg_valid;
   logic adapt_seq_reg_ready;
@@ -372,7 +368,6 @@ module kr_rdc
       .seq_rx_start     (seq_rx_start),
       .seq_rx_cmd       (seq_rx_cmd),
       .seq_rx_profile   (rx_profile),
-      .acq_detect       (TR_ACQ_DETECT),
       .seq_rx_freq      (seq_rx_freq),
       .seq_rx_freq_known(seq_rx_freq_known),
       .fe_eq_valid      (fe_eq_valid),

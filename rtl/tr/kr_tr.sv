@@ -1,8 +1,9 @@
 // Timing recovery: zero-phase start, Mueller-Muller tracking loop and PI code
 //
-// Each ADC word is correlated with the period-4 preamble and its angle taken
-// by a pipelined CORDIC. A fit of the preamble angles sets the PI code and
-// the loop frequency word by word, and past the preamble the second-order loop
+// Each ADC word is correlated with the period-4 preamble and its phase
+// measured, from a table for the first words and against the fit's own
+// prediction after them. A fit of the preamble phases sets the PI code and the
+// loop frequency word by word, and past the preamble the second-order loop
 // tracks on the Mueller-Muller error of the equalized samples against the
 // windowed Viterbi's decisions.
 module kr_tr
@@ -22,7 +23,6 @@ module kr_tr
     input  rx_cmd_t                               seq_rx_cmd,
     input  profile_t                              seq_rx_profile,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic     [      ADC_W+2:0]            acq_detect,
     input  logic     [ZONE_FREQ_W-1:0]            seq_rx_freq,
     input  logic                                  seq_rx_freq_known,
     input  logic                                  fe_eq_valid,
@@ -36,11 +36,6 @@ module kr_tr
     output logic     [      LANES-1:0][ EQ_W-1:0] tr_adapt_error
 );
 
-  localparam int unsigned IQ_W = ADC_W + 3;
-  localparam int unsigned STRENGTH_W = IQ_W + 1;
-  localparam int unsigned ANGLE_LATENCY = 3;
-  localparam int unsigned RAW_SUM_W = ADC_W + 4;
-  localparam int unsigned HOT_DEPTH = 2;
   localparam int unsigned BLOCK_WORDS_W = 6;
   localparam int unsigned LANE_COUNT_W = $clog2(LANES + 1);
   localparam int unsigned BLOCK_COUNT_W = BLOCK_WORDS_W + LANE_COUNT_W;
@@ -59,7 +54,6 @@ module kr_tr
       KICK_ERROR_CODES * 4 << BLOCK_WORDS_W
   );
   localparam int unsigned PD_LATENCY = VITERBI_LATENCY + 3;
-  localparam int unsigned ACQ_DELAY = PI_LATENCY + ANGLE_LATENCY + 1;
   localparam int unsigned TRK_DELAY = PI_LATENCY + FE_LATENCY + PD_LATENCY + 1;
   localparam int unsigned KICK_WAIT = TRK_DELAY + 1;
   localparam int unsigned KICK_WAIT_W = $clog2(KICK_WAIT + 1);
@@ -76,37 +70,35 @@ module kr_tr
   } timing_profile_t;
 
   timing_profile_t timing_q;
-  logic signed [RAW_SUM_W-1:0] raw_sum;
-  logic signed [RAW_SUM_W-1:0] raw_sum_q;
-  logic [HOT_DEPTH-1:0] hot_q;
-  logic hot_check_q;
-  logic signed [RAW_SUM_W-1:0] hot_threshold_q;
   logic read_gate_q;
   logic read_gate_rise;
-  logic angle_hot;
-  logic signed [IQ_W-1:0] in_phase;
-  logic signed [IQ_W-1:0] quadrature;
-  logic angle_valid;
-  logic [10:0] angle;
   logic loop_sync;
   logic loop_freeze;
   logic loop_run;
   logic loop_track;
   logic use_track_gains;
-  logic [IQ_W-1:0] in_phase_size_q;
-  logic [IQ_W-1:0] quadrature_size_q;
-  logic [STRENGTH_W-1:0] strength;
-  logic [ANGLE_LATENCY-2:0] strong_q;
   logic word_hot;
+  logic next_hot;
+  logic [14:0] word_phase;
+  logic word_strong;
+  logic ref_valid;
+  logic [PI_W+1:0] ref_code;
+  logic [PI_W+1:0] code_lookup;
+  logic [PI_W+1:0] code_table;
+  logic recip_load;
+  // verilator lint_off UNUSEDSIGNAL
+  // Read by the checker alone
+  logic fit_hot;
+  logic fit_update;
+  // verilator lint_on UNUSEDSIGNAL
   logic phase_load;
   logic [20:0] phase_target;
+  logic phase_choose;
   logic integ_load;
-  logic signed [17:0] integ_value;
+  logic signed [23:0] integ_value;
   logic receiving;
   logic [3:0] kp_shift;
   logic [3:0] ki_shift;
-  logic [PI_W+1:0] code_acq_effective;
-  logic [PI_W+1:0] code;
   logic target_pending_q;
   logic [TARGET_TAPS-1:0][TARGET_W-1:0] target_q;
   logic [QUIET_W-1:0] quiet_q;
@@ -198,44 +190,6 @@ module kr_tr
     end
   end
 
-  // Hot raw words. The preamble sums to about zero over a word and an
-  // asperity adds a large offset. The front end's flag comes too late for
-  // acquisition, so we check the raw words here and hold back the angle of a
-  // word until the next word is known to be cool as well.
-  always_comb begin
-    raw_sum = '0;
-    for (int unsigned i = 0; i < LANES; i++) raw_sum = raw_sum + RAW_SUM_W'(signed'(adc_sample[i]));
-  end
-
-  always_ff @(posedge clk) begin
-    raw_sum_q <= raw_sum;
-  end
-
-  // Until this read's profile arrives no word counts as hot, because the
-  // threshold of the last read may not be this zone's. A zero threshold
-  // turns the check off.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hot_q <= '0;
-      hot_check_q <= 1'b0;
-      hot_threshold_q <= '0;
-    end else begin
-      hot_q <= {
-        hot_q[HOT_DEPTH-2:0],
-        hot_check_q && (raw_sum_q > hot_threshold_q || raw_sum_q < -hot_threshold_q)
-      };
-      if (seq_rx_start) begin
-        hot_check_q <= seq_rx_profile.ta_threshold != '0;
-        hot_threshold_q <= RAW_SUM_W'({seq_rx_profile.ta_threshold, 1'b0});
-      end else if (read_gate_rise) begin
-        hot_check_q <= 1'b0;
-      end
-    end
-  end
-
-  assign angle_hot = hot_q[HOT_DEPTH-1] | hot_q[HOT_DEPTH-2];
-  assign word_hot  = hot_q[HOT_DEPTH-1];
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_gate_q <= 1'b0;
@@ -246,78 +200,65 @@ module kr_tr
 
   assign read_gate_rise = read_gate && !read_gate_q;
 
-  // Correlation with the period-4 preamble, registered in the CORDIC's first
-  // stage together with the pre-rotation
-  assign in_phase = IQ_W'(signed'(adc_sample[0])) - IQ_W'(signed'(adc_sample[2])) +
-      IQ_W'(signed'(adc_sample[4])) - IQ_W'(signed'(adc_sample[6]));
-  assign quadrature = IQ_W'(signed'(adc_sample[3])) - IQ_W'(signed'(adc_sample[1])) +
-      IQ_W'(signed'(adc_sample[7])) - IQ_W'(signed'(adc_sample[5]));
-
-  // Preamble strength, M = |I| + |Q|, beside the CORDIC. The threshold is
-  // compared as it is, because the first preamble words come before the
-  // start pulse of the read.
-  always_ff @(posedge clk) begin
-    in_phase_size_q   <= in_phase < 0 ? -in_phase : in_phase;
-    quadrature_size_q <= quadrature < 0 ? -quadrature : quadrature;
-  end
-
-  assign strength = STRENGTH_W'(in_phase_size_q) + STRENGTH_W'(quadrature_size_q);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      strong_q <= '0;
-    end else begin
-      strong_q <= {strong_q[ANGLE_LATENCY-3:0], strength >= STRENGTH_W'(acq_detect)};
-    end
-  end
-
-  kr_tr_cordic #(
-      .IN_W(IQ_W)
-  ) u_cordic (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (1'b1),
-      .in_x     (in_phase),
-      .in_y     (quadrature),
-      .out_valid(angle_valid),
-      .out_angle(angle)
+  // Preamble phase of the raw words, and the fit that it feeds
+  kr_tr_phase u_phase (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .adc_sample    (adc_sample),
+      .seq_rx_start  (seq_rx_start),
+      .read_gate_rise(read_gate_rise),
+      .ta_threshold  (seq_rx_profile.ta_threshold),
+      .acq_detect    ((ADC_W + 3)'(seq_rx_profile.acq_detect)),
+      .ref_valid     (ref_valid),
+      .ref_code      (ref_code),
+      .code_lookup   (code_lookup),
+      .code_table    (code_table),
+      .recip_load    (recip_load),
+      .word_phase    (word_phase),
+      .word_strong   (word_strong),
+      .word_hot      (word_hot),
+      .next_hot      (next_hot)
   );
 
+  assign fit_hot = word_hot | next_hot;
+
   kr_tr_acq #(
-      .PI_LATENCY(PI_LATENCY),
-      .ANGLE_LATENCY(ANGLE_LATENCY),
-      .TRK_LATENCY(FE_LATENCY + PD_LATENCY),
-      .FREQ_LIMIT(FREQ_LIMIT)
+      .PI_LATENCY (PI_LATENCY),
+      .TRK_LATENCY(FE_LATENCY + PD_LATENCY)
   ) u_acq (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .read_gate      (read_gate),
-      .seq_rx_start   (seq_rx_start),
-      .seq_rx_replay  (seq_rx_cmd.replay),
-      .fallback_bits  (timing_q.fallback_bits),
-      .angle_hot      (angle_hot),
-      .word_hot       (word_hot),
-      .word_strong    (strong_q[ANGLE_LATENCY-2]),
-      .error_used     (error_used),
-      .angle_valid    (angle_valid),
-      .angle          (angle),
-      .code           (code),
-      .code_effective (code_acq_effective),
-      .zone_known     (zone_known_q),
-      .zone_integ     (zone_integ_q),
-      .loop_sync      (loop_sync),
-      .loop_freeze    (loop_freeze),
-      .loop_run       (loop_run),
-      .loop_track     (loop_track),
-      .use_track_gains(use_track_gains),
-      .phase_load     (phase_load),
-      .phase_target   (phase_target),
-      .integ_load     (integ_load),
-      .integ_value    (integ_value),
-      .receiving      (receiving),
-      .track_end      (track_end),
-      .estimate_lost  (estimate_lost),
-      .pull_in        (pull_in)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .read_gate       (read_gate),
+      .seq_rx_start    (seq_rx_start),
+      .seq_rx_replay   (seq_rx_cmd.replay),
+      .fallback_bits   (timing_q.fallback_bits),
+      .zone_start_known(seq_rx_freq_known && !seq_rx_cmd.replay),
+      .zone_start_integ(signed'(seq_rx_freq)),
+      .zone_known      (zone_known_q),
+      .zone_integ      (zone_integ_q),
+      .error_used      (error_used),
+      .word_phase      (word_phase),
+      .word_strong     (word_strong),
+      .word_hot        (word_hot),
+      .next_hot        (next_hot),
+      .ref_valid       (ref_valid),
+      .ref_code        (ref_code),
+      .recip_load      (recip_load),
+      .fit_update      (fit_update),
+      .loop_sync       (loop_sync),
+      .loop_freeze     (loop_freeze),
+      .loop_run        (loop_run),
+      .loop_track      (loop_track),
+      .use_track_gains (use_track_gains),
+      .phase_load      (phase_load),
+      .phase_target    (phase_target),
+      .phase_choose    (phase_choose),
+      .integ_load      (integ_load),
+      .integ_value     (integ_value),
+      .receiving       (receiving),
+      .track_end       (track_end),
+      .estimate_lost   (estimate_lost),
+      .pull_in         (pull_in)
   );
 
   // Gain schedule. The shifts grow by one and two each time the count of
@@ -468,7 +409,7 @@ module kr_tr
 
   kr_tr_loop #(
       .PD_W      (PD_W),
-      .ACQ_DELAY (ACQ_DELAY),
+      .PI_LATENCY(PI_LATENCY),
       .TRK_DELAY (TRK_DELAY),
       .FREQ_LIMIT(FREQ_LIMIT)
   ) u_loop (
@@ -477,20 +418,20 @@ module kr_tr
       .loop_sync         (loop_sync),
       .loop_freeze       (loop_freeze),
       .loop_run          (loop_run),
-      .loop_track        (loop_track),
       .kp_shift          (kp_shift),
       .ki_shift          (ki_shift),
       .pd_valid          (pd_valid),
       .pd_error          (pd_error),
       .phase_load        (phase_load),
       .phase_target      (phase_target),
+      .phase_choose      (phase_choose),
       .kick              (kick),
       .integ_load        (integ_load),
       .integ_value       (integ_value),
       .integrator        (integrator),
       .integ_at_limit    (integ_at_limit),
-      .code_acq_effective(code_acq_effective),
-      .code              (code),
+      .code_lookup       (code_lookup),
+      .code_table        (code_table),
       .pi_code           (pi_code)
   );
 

@@ -9,8 +9,8 @@ module kr_tr_checker
     input logic            rst_n,
     input logic [PI_W-1:0] pi_code,
     input logic            loop_freeze,
-    input logic            word_hot,
-    input logic            phase_load,
+    input logic            fit_hot,
+    input logic            fit_update,
     input logic            tr_seq_freq_valid,
     input logic            pull_in,
     input logic            kick,
@@ -51,8 +51,8 @@ module kr_tr_checker
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(pi_code))
   else $error("pi_code unknown");
 
-  // No acquisition update from a hot word
-  assert property (@(posedge clk) disable iff (!rst_n) word_hot |-> !phase_load)
+  // No acquisition update from a hot word, or from one whose next word is hot
+  assert property (@(posedge clk) disable iff (!rst_n) fit_hot |-> !fit_update)
   else $error("acquisition update from a hot word");
 
   // A kick comes only in a fallback pull-in, and the errors of the words

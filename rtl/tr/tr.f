@@ -1,4 +1,5 @@
-rtl/tr/kr_tr_cordic.sv
+rtl/tr/kr_tr_table_pkg.sv
+rtl/tr/kr_tr_phase.sv
 rtl/tr/kr_tr_acq.sv
 rtl/tr/kr_tr_viterbi_stage.sv
 rtl/tr/kr_tr_viterbi.sv

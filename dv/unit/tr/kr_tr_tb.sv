@@ -1,4 +1,4 @@
-// Timing recovery bring-up: acquisition sweep and a jittered sector on the plant
+// Timing recovery on the plant: jittered sectors from every starting phase, asperities and resets
 module kr_tr_tb #(
     parameter int FREQ_LIMIT    = 10240,
     parameter int PI_STEP_LIMIT = 16
@@ -19,6 +19,7 @@ module kr_tr_tb #(
   localparam real PREAMBLE_TARGET = 0.03;
   localparam real SECTOR_TARGET = 0.05;
   localparam real SECTOR_SNR_DB[2] = '{36.0, 30.0};
+  localparam int SWEEP_PHASES = 32;
 
   // Least-squares equalizer from the PW50 2.5 Lorentzian to the target below, 1/256
   localparam int EQ_TAP[EQ_TAPS] = '{-5, -6, 0, -158, 99, 533, 99, -159, 2, -8, -2, -3};
@@ -64,7 +65,6 @@ module kr_tr_tb #(
       .seq_rx_start     (seq_rx_start),
       .seq_rx_cmd       (seq_rx_cmd),
       .seq_rx_profile   (seq_rx_profile),
-      .acq_detect       (acq_detect),
       .seq_rx_freq      (seq_rx_freq),
       .seq_rx_freq_known(seq_rx_freq_known),
       .fe_eq_valid      (fe_eq_valid),
@@ -144,6 +144,8 @@ module kr_tr_tb #(
 
   int errors;
   real worst_preamble;
+  real worst_sector;
+  int preamble_misses;
   bit trace;
   real one_phase;
   real one_ppm;
@@ -155,9 +157,9 @@ module kr_tr_tb #(
   always @(posedge clk) begin
     if (trace && read_gate) begin
       $display(
-          "  t %0t state %0d code %3d phase %0d integ %0d angle %0d err %0d pd %0d v %0d eff %0d",
+          "  t %0t state %0d code %3d phase %0d integ %0d measured %0d err %0d pd %0d v %0d eff %0d",
           $time, dut.u_acq.state_q, pi_code, dut.u_loop.phase_q >> 12, dut.u_loop.integ_q,
-          dut.angle, dut.u_loop.stage_d.error >>> 12, dut.pd_error, dut.pd_valid,
+          dut.word_phase, dut.u_loop.stage_d.error >>> 12, dut.pd_error, dut.pd_valid,
           dut.u_loop.code_effective);
     end
   end
@@ -174,6 +176,7 @@ module kr_tr_tb #(
     profile.acq_kp_shift            = 4'd5;
     profile.acq_ki_shift            = 4'd9;
     profile.acq_bits                = 12'd128;
+    profile.acq_detect              = 8'd100;
     profile.trk_kp_shift            = 4'd8;
     profile.trk_ki_shift            = 4'd14;
     profile.fallback_bits           = 12'd1024;
@@ -297,8 +300,10 @@ module kr_tr_tb #(
     end
   end
 
-  task automatic sector_run(input real phase, input real ppm, input real jitter, input real snr_db);
+  task automatic sector_run(input real phase, input real ppm, input real jitter, input real snr_db,
+                            input bit check_preamble = 1'b1);
     real rms;
+    real preamble_rms;
     plant.awgn_on = snr_db > 0.0;
     plant.snr_db = snr_db;
     schedule_checked = 0;
@@ -306,6 +311,15 @@ module kr_tr_tb #(
     schedule_mismatches = 0;
     read_sector(phase, ppm, jitter, SECTOR_CYCLES + 8);
     plant.awgn_on = 1'b0;
+    check_start("sector");
+    preamble_rms = plant.rms_phase_error(128, 191);
+    if (preamble_rms > worst_preamble) worst_preamble = preamble_rms;
+    if (preamble_rms >= PREAMBLE_TARGET) preamble_misses++;
+    if (preamble_rms < 0.0 || (check_preamble && preamble_rms >= PREAMBLE_TARGET)) begin
+      errors++;
+      $error("preamble RMS %0.4f T at phase %0.4f, %0.0f ppm is not below %0.2f", preamble_rms,
+             phase, ppm, PREAMBLE_TARGET);
+    end
     $display("schedule  %0d cycles checked, %0d Kp shift changes, %0d mismatches",
              schedule_checked, schedule_changes, schedule_mismatches);
     if (schedule_mismatches != 0 || schedule_changes < 2) begin
@@ -318,9 +332,10 @@ module kr_tr_tb #(
         $display("  word %4d  phase error %7.3f T", w, plant.phase_error(LANES * w));
       end
     end
+    if (rms > worst_sector) worst_sector = rms;
     $display(
-        "sector    phase %6.3f T  offset %6.0f ppm  jitter %3.1f %%  SNR %4.1f dB  RMS over bits %0d-%0d  %6.2f %% T",
-        phase, ppm, jitter, snr_db, PREAMBLE_BITS, SECTOR_BITS - 1, 100.0 * rms);
+        "sector    phase %7.4f T  offset %6.0f ppm  jitter %3.1f %%  SNR %4.1f dB  RMS bits 128-191 %5.2f %% T, bits %0d-%0d %5.2f %% T",
+        phase, ppm, jitter, snr_db, 100.0 * preamble_rms, PREAMBLE_BITS, SECTOR_BITS - 1, 100.0 * rms);
     if (rms < 0.0 || rms >= SECTOR_TARGET) begin
       errors++;
       $error("sector RMS %0.4f T is not below %0.2f", rms, SECTOR_TARGET);
@@ -630,6 +645,7 @@ module kr_tr_tb #(
       rst_n = 1'b1;
       repeat (4) @(negedge clk);
       acq_detect = (ADC_W + 3)'(ACQ_DETECT_DEFAULT);
+      seq_rx_profile.acq_detect = 8'(acq_detect);
       read_sector(-0.5 + p / 4.0, 2000.0, 0.0, PREAMBLE_CYCLES);
       check_start("default threshold");
       first = expected_start();
@@ -638,6 +654,7 @@ module kr_tr_tb #(
       rst_n = 1'b1;
       repeat (4) @(negedge clk);
       acq_detect = (ADC_W + 3)'(word_strength[first]);
+      seq_rx_profile.acq_detect = 8'(acq_detect);
       read_sector(-0.5 + p / 4.0, 2000.0, 0.0, PREAMBLE_CYCLES);
       $display("detect    phase %6.3f T: start word %0d at threshold %0d, word %0d at %0d",
                -0.5 + p / 4.0, first, ACQ_DETECT_DEFAULT, dut.u_acq.start_word_q, acq_detect);
@@ -648,6 +665,7 @@ module kr_tr_tb #(
       end
     end
     acq_detect = (ADC_W + 3)'(ACQ_DETECT_DEFAULT);
+    seq_rx_profile.acq_detect = 8'(acq_detect);
   endtask
 
   // Half-bit kicks of a fallback pull-in, counted per read
@@ -766,6 +784,8 @@ module kr_tr_tb #(
     trace             = $test$plusargs("trace");
     errors            = 0;
     worst_preamble    = 0.0;
+    worst_sector      = 0.0;
+    preamble_misses   = 0;
     watch             = 1'b0;
     trace_slot        = 0;
     rst_n             = 1'b0;
@@ -800,6 +820,14 @@ module kr_tr_tb #(
         "zone_freq": zone_freq_test();
         "kick": kick_test();
         "detect": detect_test();
+        "uc3": begin
+          for (int p = 0; p < SWEEP_PHASES; p++) begin
+            sector_run(-0.5 + p / real'(SWEEP_PHASES), 2000.0, 2.0, 0.0);
+            sector_run(-0.5 + p / real'(SWEEP_PHASES), -2000.0, 2.0, 0.0);
+          end
+          $display("worst RMS over bits 128-191 %0.2f %% T (%0d of %0d reads at 3 %% T or more), over the sector %0.2f %% T",
+                   100.0 * worst_preamble, preamble_misses, 2 * SWEEP_PHASES, 100.0 * worst_sector);
+        end
         default: begin
           errors++;
           $error("unknown test %s", test_name);
@@ -819,20 +847,24 @@ module kr_tr_tb #(
       $finish;
     end
 
-    // Starting phases over one bit at both frequency limits
-    for (int p = 0; p < 16; p++) begin
-      preamble_run(-0.5 + p / 16.0, 2000.0);
-      preamble_run(-0.5 + p / 16.0, -2000.0);
+    // Acquisition from 32 starting phases over one bit at both frequency
+    // limits without jitter, then whole sectors from the same phases with 2 %
+    // jitter and with white noise. The jittered acquisition figure over bits
+    // 128 to 191 is checked by the uc3 test.
+    for (int p = 0; p < SWEEP_PHASES; p++) begin
+      preamble_run(-0.5 + p / real'(SWEEP_PHASES), 2000.0);
+      preamble_run(-0.5 + p / real'(SWEEP_PHASES), -2000.0);
     end
-    $display("worst preamble RMS %0.2f %% T", 100.0 * worst_preamble);
-
-    // Whole sectors with 2 % jitter
+    $display("worst RMS over bits 128-191 without jitter %0.2f %% T", 100.0 * worst_preamble);
+    worst_preamble = 0.0;
     if ($test$plusargs("trace_sectors")) trace = 1'b1;
-    sector_run(0.5, 2000.0, 2.0, 0.0);
-    sector_run(-0.25, -2000.0, 2.0, 0.0);
-
-    // The same with white noise
-    foreach (SECTOR_SNR_DB[i]) sector_run(0.25, 2000.0, 2.0, SECTOR_SNR_DB[i]);
+    for (int p = 0; p < SWEEP_PHASES; p++) begin
+      sector_run(-0.5 + p / real'(SWEEP_PHASES), 2000.0, 2.0, 0.0, 1'b0);
+      sector_run(-0.5 + p / real'(SWEEP_PHASES), -2000.0, 2.0, 0.0, 1'b0);
+    end
+    foreach (SECTOR_SNR_DB[i]) sector_run(0.25, 2000.0, 2.0, SECTOR_SNR_DB[i], 1'b0);
+    $display("with 2 %% jitter: worst RMS over bits 128-191 %0.2f %% T (%0d of %0d reads at 3 %% T or more), over the sector %0.2f %% T",
+             100.0 * worst_preamble, preamble_misses, 2 * SWEEP_PHASES + 2, 100.0 * worst_sector);
 
     if (errors == 0) $display("PASS");
     else $error("FAIL: %0d checks", errors);
