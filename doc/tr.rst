@@ -74,149 +74,212 @@ Acquisition
 Acquisition works on the raw ADC words, so that it never waits for the front
 end. Word ``n`` is on the port in cycle ``n``, and the ``pi_code`` flop value of
 cycle ``n + 4`` is the first that reflects it. This four-cycle path is the
-acquisition latency. Its only rule is that end-to-end figure, so the angle, the
-fit update and the slew clip may share the stages as timing allows. On the
-model a five-cycle path misses the use case 3 target in 12 of 64 runs with 2%
-jitter (worst 4.3% T), because each code then predicts the phase 12 words
-ahead of the newest angle instead of 11, from one angle fewer.
+acquisition latency. The phase of word ``n`` leaves the phase module
+(``kr_tr_phase``) at the end of cycle ``n + 1``, the fit (``kr_tr_acq``) takes
+it in cycle ``n + 2``, and the loop loads the fit's target in cycle ``n + 3``.
+No stage holds an iterative angle computation.
 
-Correlation and angle
+Correlation and phase
 ~~~~~~~~~~~~~~~~~~~~~
 
 Each raw word ``y[0..7]`` is correlated with the period-4 preamble:
 
 .. code-block:: text
 
-   I = y0 - y2 + y4 - y6                     9 bits
-   Q = y1 - y3 + y5 - y7                     9 bits
+   I = y0 - y2 + y4 - y6                     10 bits
+   Q = y3 - y1 + y7 - y5                     10 bits
    M = |I| + |Q|                             10 bits, unsigned
-   S = y0 + y1 + ... + y7                    10 bits
-   angle = atan2(-Q, I)                      quarter codes, 2048 a turn
+   S = y0 + y1 + ... + y7                    11 bits
 
-The angle comes from a vectoring CORDIC (pre-rotation by half a turn when
-``I < 0``, then eleven iterations with ``atan(2^-i)`` in 1/64 codes, rounded
-to quarter codes). For the ``1100`` preamble sampled at bit centres the angle
-is 64 codes plus a multiple of 128, so the sampling error and the media phase
-of the word are
+The angle of the pair ``atan2(Q, I)`` is 512 codes a turn, because the
+preamble repeats every four bits. For the ``1100`` preamble sampled at bit
+centres it is 64 codes plus a multiple of 128. The unit measures it in one of
+two ways, both in 1/64 codes modulo the turn.
+
+*Table.* Both components are shifted up together until one of them has its
+first bit below the sign at bit 8. Their sizes, limited to 511, are folded
+into the first octant, and the larger one's bits 7 to 2 and the smaller one's
+bits 8 to 2 index an octant table of 8,192 angles, each taken at the centre of
+its cell. A cell spans 4 LSB of each normalized size, so the table angle is
+within 0.7 codes of ``atan2``. The fold is undone with the signs of ``I`` and
+``Q``.
+
+*Rotation.* When the fit already predicts the word's phase, the pair is
+rotated back by the reference angle ``theta`` (whole codes), and the rotated
+quadrature times the reciprocal of the preamble amplitude is the small angle
+left:
 
 .. code-block:: text
 
-   e[n] = wrap128(angle[n] - 64)                  codes, -64 to 64
-   a[n] = wrap128(e[n] - code_in_force[n])        media phase
+   cs = (COS[theta] * recip + 128) >> 8           COS, SIN in 1/256
+   ss = (SIN[theta] * recip + 128) >> 8           recip in 1/4096 codes per LSB
+   phase = ((theta << 12) + Q cs - I ss + 32) >> 6
 
-where ``code_in_force[n]`` is the code that moved word ``n`` (the flop value
-of cycle ``n - 7``). The correlation cancels any baseline offset because each
-sum has two positive and two negative samples. On the plant with PW50 2.5 and
-the 7-bit ADC the angle departs from the true phase by up to 3 codes without
-noise, and its noise is about 1.7 codes RMS with 2% jitter, 4.8 codes at 24 dB
-and 9.4 codes at 17.7 dB.
+The sine and cosine are looked up in the cycle before the word and scaled in
+the word's own cycle. ``recip`` is ``4096 * 512 / (2 pi A)`` from a table of
+amplitudes ``A = max(|I|, |Q|) + (3 min(|I|, |Q|) >> 3)``, which is within 7%
+of ``sqrt(I^2 + Q^2)``, taken on the word after the start word. Within 10
+codes of the reference the small angle and the amplitude estimate lose at most
+8% of the distance, which the fit tolerates because the next words measure it
+again.
+
+Either way the media phase of word ``n`` is
+
+.. code-block:: text
+
+   a[n] = angle[n] - 64 - code_in_force[n] - bias(sampling error)      1/64 codes
+
+where ``code_in_force[n]`` is the code that moved word ``n`` (the flop value of
+cycle ``n - 7``). The correlation cancels any baseline offset because each sum
+has two positive and two negative samples. On the plant with PW50 2.5 and the
+7-bit ADC the angle of a word departs from the true phase by a sine of about
+1.3 codes over the sampling error, from the aliased third harmonic of the
+preamble and the rounding of its samples (``preamble_bias_fit`` in the signal
+model). A 128-entry table takes 0.6 of that sine off, indexed by the sampling
+error: the reference's for a rotated word, the table angle's whole codes for
+the others. Removing all of it left 3.08% T at a 24-bit gate lead in the
+model, 0.6 of it 2.80% T, because the fitted sine also holds part of the ADC
+rounding. The unit folds the bias into two columns of the octant table, one
+for a fold that adds the octant angle to a multiple of a bit and one for a fold
+that subtracts it. The jitter adds about 1.3 codes RMS of noise to each
+word's phase at 2% and the white noise 9 codes at 17.7 dB.
 
 A word is hot when ``|S| > 2 * TA_THRESHOLD``, and never when the threshold
 is 0. The front end compares four times the same threshold with its sum of 16
-samples. The preamble sums to about zero over a word, and an
-asperity adds a large offset to every sample. Acquisition judges its words by
-this check and not by ``fe_ta_flag``, which arrives ``FE_LATENCY`` cycles too
-late.
+samples. The preamble sums to about zero over a word, and an asperity adds a
+large offset to every sample. Acquisition judges its words by this check and
+not by ``fe_ta_flag``, which arrives ``FE_LATENCY`` cycles too late.
 
 Start
 ~~~~~
 
 The start word ``s`` is the first word, before word 10 (``START_LIMIT``), with
-``M >= ACQ_DETECT`` that is not hot. ``ACQ_DETECT`` is a profile field with a
-default of 100. On the default plant a word full of preamble gives ``M`` of
-116 to 160, and a word that holds only the preamble's first few bits or the
-tail before them 29 to 97. Such a word's angle is off by up to 27 codes, so the
-default keeps it from starting acquisition. Silence with the noise of the 30%
-point stays far below the threshold.
-
-The start word gives only a first step. Its angle is used at once, with the
-bit centre nearest to the present code:
-
-.. code-block:: text
-
-   ahead  = a[s] + 11 f0
-   centre = 128 * round((code + ahead) / 128)
-   accumulator <- centre - ahead,  integrator <- -f0
-
-Here ``f0`` is the zone frequency (``-FREQ`` in codes per cycle) when KNOWN is
-set and 0 otherwise, and 11 is the distance from word ``s`` to the word that
-the resulting code moves. A first step of up to 64 codes thus begins 4 cycles
-after the first preamble word, which is what lets a start near half a bit,
-with the drift against it, settle before preamble bit 128.
+``M >= ACQ_DETECT`` that is not hot. ``ACQ_DETECT`` is bits 15:8 of the zone's
+TIMING_ACQ register, with a reset value of 100. On the default plant a word
+full of preamble gives ``M`` of 116 to 160, and a word that holds only the
+preamble's first few bits or the tail before them 29 to 97. Such a word's
+angle is off by up to 27 codes, so the default keeps it from starting
+acquisition. Silence with the noise of the 30% point stays far below the
+threshold.
 
 Fit
 ~~~
 
-Words ``s + 1`` to ``s + 22`` are fitted. Word ``s + 22`` is the last one that
-holds only preamble bits at every gate lead when the start word is the first
-whole preamble word. A word is fitted only if it and the
-next word are not hot, and the first hot word ends the fit. The fit is an
-alpha-beta filter of the media phase with gains from a constant table indexed
-by the count ``n`` of fitted words (1 for word ``s + 1``):
+Words ``s`` to ``s + 22`` are fitted, word ``s + k`` with count ``k``. Word
+``s + 22`` is the last one that holds only preamble bits at every gate lead
+when the start word is the first whole preamble word. A word is fitted only if
+it and the next word are not hot, and the first hot word ends the fit. The fit
+is an alpha-beta filter of the media phase with gains from a constant table
+indexed by the count, and it carries the target of the accumulator along, so
+that no multiply follows the gain products:
 
 .. code-block:: text
 
-   n = 1:   p = a,  f = f0,  centre chosen again as at the start word
-   n > 1:   r = wrap128(a - (p + f))
-            p = p + f + alpha[n] r
-            f = f + beta[n] r
-   accumulator <- centre - (p + 11 f),  integrator <- -f
+   r = wrap512(a - (p + f)) >> 6                  1/64 codes, floor
+   p = p + f + ((alpha[k] r + 8) >> 4)
+   f = f + ((beta[k] r + 8) >> 4)
+   t = t - f_old - ((gamma[k] r + 8) >> 4)        gamma = alpha + 11 beta
+   accumulator <- t + centre,  integrator <- -f
 
 ``p`` is the media phase of the newest fitted word (1/4096 codes, modulo 512
-codes) and ``f`` its drift in 1/4096 codes per word. The integrator loaded
-from ``f`` is limited to ``FREQ_LIMIT`` as always, but ``f`` itself is not,
-because a limited ``f`` no longer follows the line fit: on cold reads at the
-30% point, limiting it raised the lock losses at +2,000 and -2,000 ppm from 69
-and 77 to 89 and 103 of 200. The centre is chosen for the last time at
-``n = 1`` and kept to the end of the read, so the code never jumps between bit
-centres. The
-gains on a cold read are those of a Kalman filter of phase and frequency with
-an angle variance of 2 codes squared, started on the first angle with a
-frequency prior of 16 (codes per word) squared. They are close to the gains of
-a least-squares line through every angle so far, ``2(2n-1)/(n(n+1))`` and
-``6/(n(n+1))``. With the zone frequency known the frequency is kept and the
-phase is the mean of the angles (``1/n`` and 0). A zone word written back by an
-earlier read is good to about 0.02 codes a word, while a 22-word fit at the
-30% point is only good to about 0.35, so the fit does not touch it. The table
-holds the gains in 1/1024:
+codes), ``f`` its drift in 1/4096 codes per word and ``t`` the target
+``-(p + 11 f)``, the phase that the code must take to move the word 11 words
+on, which is the one that the resulting code moves. At the read start ``p`` is
+0, ``f`` is the zone frequency ``f0`` (``-FREQ`` of the zone word when KNOWN is
+set and 0 otherwise) and ``t`` is ``-11 f0``. Counts 0 and 1 have gains 1 and
+0, so they take the word's own phase with ``f0``. The loads of counts 0 and 1
+also choose the bit centre: the loop moves the target by whole bits to the
+centre nearest to the present code, and keeps that move (``centre``) for the
+rest of the read, so the code never jumps between bit centres. The start
+word's load therefore issues a first step of up to 64 codes four cycles after
+the word, with no wait for a drift estimate.
 
-====  ============  ===========  ============  ===========
-n     alpha cold    beta cold    alpha known   beta known
-====  ============  ===========  ============  ===========
-1     1024          0            1024          0
-2     922           819          512           0
-3     823           482          341           0
-4     706           300          256           0
-5     609           202          205           0
-6     534           145          171           0
-7     474           109          146           0
-8     426           85           128           0
-9     386           68           114           0
-10    353           56           102           0
-11    326           46           93            0
-12    302           39           85            0
-13    281           34           79            0
-14    263           29           73            0
-15    247           26           68            0
-16    233           23           64            0
-17    221           20           60            0
-18    210           18           57            0
-19    199           16           54            0
-20    190           15           51            0
-21    182           13           49            0
-22    174           12           47            0
-====  ============  ===========  ============  ===========
+The integrator loaded from ``f`` is limited to ``FREQ_LIMIT`` as always, but
+``f`` itself is not, because a limited ``f`` no longer follows the line fit:
+on cold reads at the 30% point, limiting it raised the lock losses at +2,000
+and -2,000 ppm from 69 and 77 to 89 and 103 of 200. The gains on a cold read
+are those of a Kalman filter of phase and frequency with an angle variance of
+2 codes squared, started on the first angle with a frequency prior of 256
+(codes per word) squared, which are those of a least-squares line through
+every angle so far, ``2(2n-1)/(n(n+1))`` and ``6/(n(n+1))`` with ``n = k``.
+Priors of 2 to 16 gave more reads over the target, not fewer. With the zone
+frequency known the frequency is kept and the phase is the mean of the angles
+(``1/n`` and 0). A zone word written back by an earlier read is good to about
+0.02 codes a word, while a 22-word fit at the 30% point is only good to about
+0.35, so the fit does not touch it. The table holds the gains in 1/1024:
 
-Products are rounded half up to 1/4096 codes. The model computes the table
-with ``fit_gain_table`` in the signal model.
+====  ============  ===========  ============  ============
+k     alpha cold    beta cold    gamma cold    alpha known
+====  ============  ===========  ============  ============
+0     1024          0            1024          1024
+1     1024          0            1024          1024
+2     1016          1008         12104         512
+3     851           510          6461          341
+4     716           307          4093          256
+5     614           205          2869          205
+6     536           146          2142          171
+7     475           110          1685          146
+8     427           85           1362          128
+9     387           68           1135          114
+10    354           56           970           102
+11    326           47           843           93
+12    302           39           731           85
+13    281           34           655           79
+14    263           29           582           73
+15    247           26           533           68
+16    233           23           486           64
+17    221           20           441           60
+18    210           18           408           57
+19    199           16           375           54
+20    190           15           355           51
+21    182           13           325           49
+22    174           12           306           47
+====  ============  ===========  ============  ============
+
+The model computes the tables with ``gain_codes`` in the signal model, and
+``dv/model/tr_tables.py`` writes them, with the octant, sine, reciprocal and
+bias tables, into the package ``kr_tr_table_pkg``.
+
+The phase module needs the predicted phase of a word one cycle before the
+word. In that cycle the fit holds the state of four words earlier, so the
+reference of word ``n`` is ``round(p + 4 f) + code_in_force[n] + 64`` from
+the state after word ``n - 4``. The cycle that fits the start word gives word
+``s + 3`` the start word's own phase plus ``3 f0`` instead. Words ``s + 1``
+and ``s + 2`` come before any reference and are measured by the table.
 
 Example: a cold read at +2,000 ppm (the media phase grows by 2.05 codes a
-word) from a start at 0.2 T on the plant's 16-bit lead has its start word at
-word 2, with ``a[2]`` of 27 codes. In cycle 6 the accumulator goes to -27 and
-the code starts down by 16 a cycle. The first fitted angles (33 and 35 codes)
-move the target to -33 and then, with ``f`` at about 1.4 codes a word, to -50.
-By cycle 9 the integrator holds -2.06 codes a cycle, and from cycle 9 on the
-code falls by about 2 codes a cycle, reaching -61 in cycle 10.
+word) from a start at -0.375 T on the plant's 16-bit lead has its start word
+at word 2, 47 codes early. Its load in cycle 5 places the target at +47 codes,
+and the code climbs by 16 a cycle from cycle 6. The fit of words 3 and 4 finds
+the drift, so that by cycle 8 the target is 25 codes and the integrator holds
+-1.4 codes a cycle. From cycle 10 on the code falls by about 2 codes a cycle.
+
+Acquisition budget
+~~~~~~~~~~~~~~~~~~
+
+With the plant's 16-bit gate lead the preamble starts with word 2, and bits
+128 to 191 are words 18 to 25. The budget of a start half a bit off, with the
+PI latency of 6 cycles and the slew limit of 16 codes a cycle, is:
+
+=================================================  ======================
+Step                                               Cycle (word 2 = start)
+=================================================  ======================
+Start word on the port                             2
+Correlation, table angle and strength registered   3
+Start found, first load of the fit                 4
+Accumulator takes the target                       5
+First code step in the flop (moves word 13)        6
+A 64-code step complete (moves word 16)            9
+Fitted words 3 to 13 loaded (last moves word 24)   7 to 17
+Code of word 18, the first of the window           11
+Code of word 25, the last of the window            18
+Last fitted word (24) loaded                       28
+=================================================  ======================
+
+So the first step is in force three words before the window, and each word of
+the window is moved by a code that rests on 6 to 13 fitted words. With 2%
+jitter that leaves a prediction error of about 2.5 times the phase noise of one
+word for the first words of the window (see Use case 3).
 
 End of the fit
 ~~~~~~~~~~~~~~
@@ -225,18 +288,18 @@ After the last fitted word the accumulator moves by the integrator alone (the
 loop coasts) until tracking starts with the Mueller-Muller error of word
 ``s + 24``, the first word past the preamble at every gate lead.
 
-If no start word is found before word 10, or the fit ends with fewer than 8
-fitted words, the read falls back. With no fitted word the code stays where it
-is, and the integrator is loaded from the zone frequency when KNOWN is set and
-from zero when not. With 1 to 7 fitted words the phase of the fit is kept, and
-the integrator is loaded from the zone frequency when it is known. In both
-cases tracking starts from word ``s + 24`` (``s`` = 10 when no start was found)
-and pulls in the phase alone, with the pull-in Kp shift and the tracking Ki
-shift, for ``fallback_bits / 8`` used words, and then takes the tracking
-shifts. A frequency pull from a phase far from the bit centre ran the
+If no start word is found before word 10, or the fit ends with 8 fitted words
+or fewer (counts 0 to 8), the read falls back. With no fitted word the code
+stays where it is, and the integrator is loaded from the zone frequency when
+KNOWN is set and from zero when not. Otherwise the phase of the fit is kept,
+and the integrator is loaded from the zone frequency when it is known. In
+both cases tracking starts from word ``s + 24`` (``s`` = 10 when no start was
+found) and pulls in the phase alone, with the pull-in Kp shift and the
+tracking Ki shift, for ``fallback_bits / 8`` used words, and then takes the
+tracking shifts. A frequency pull from a phase far from the bit centre ran the
 integrator into its limit in the model, so the fallback trusts the zone's
-frequency. A fit that ends with 8 words or more is kept, and the
-loop coasts on it through the asperity.
+frequency. A fit that ends with more than 8 words is kept, and the loop
+coasts on it through the asperity.
 
 Tracking loop
 -------------
@@ -447,9 +510,9 @@ Asperities
 ----------
 
 The front end's flag reaches the unit ``FE_LATENCY`` cycles after the raw
-words it covers, so acquisition never waits for it. A word's angle is fitted
+words it covers, so acquisition never waits for it. A word's phase is fitted
 only once the next word is known not to be hot, which costs nothing because
-the angle itself takes three cycles. An asperity that starts in the preamble
+the phase itself takes two cycles. An asperity that starts in the preamble
 ends the fit at its first hot word and keeps the words already fitted. The
 loop then coasts on that phase and frequency, and tracking resumes with the
 first unflagged word past the preamble, with the pull-in gains because no
@@ -531,30 +594,45 @@ Use case 3
 
 The target ``tr-uc3`` runs ``dv/model/timing_study.py uc3``: 32 starting
 phases (24 across the bit from -0.5 T, and 0.49, 0.495, 0.499 and 0.4999 T
-each way) at +2,000 and -2,000 ppm, noise-free and with 2% RMS jitter, and
-measures the RMS timing error over preamble bits 128 to 191.
+each way) at +2,000 and -2,000 ppm, once noise-free and four times with 2% RMS
+jitter, and measures the RMS timing error over preamble bits 128 to 191. Each
+jittered run has a plant seed of its own, so each sees its own jitter. The
+same study with one jitter draw shared by all 64 runs met the target in all of
+them, which says little, because the runs then differ only in phase and
+offset.
 
-=============  ====  =====  ========  =========
-Jitter         Runs  Fails  Median    Worst
-=============  ====  =====  ========  =========
-none           64    0      1.53% T   2.44% T
-2% RMS         64    1      2.05% T   3.33% T
-=============  ====  =====  ========  =========
+=============  ====  ===============  ========  ===============  =========
+Jitter         Runs  At 3% T or more  Median    90th percentile  Worst
+=============  ====  ===============  ========  ===============  =========
+none           64    0                1.25% T   --               2.41% T
+2% RMS         256   90               2.43% T   4.21% T          9.37% T
+=============  ====  ===============  ========  ===============  =========
 
-The one miss (3.33% T at 0.495 T and -2,000 ppm with jitter) comes from the
-drift, which the fit sets 10% to 20% low in that run, so the code lags by 4 to
-7 codes on words 21 to 25.
+Use case 3 is therefore met without jitter and missed with 2% jitter in about
+a third of the reads. The acquisition that this unit had before, with an
+11-iteration CORDIC on every word and the same fit, missed it in 96 of the
+same 256 jittered runs (median 2.62% T). Most of the miss comes from the
+latency: each word of the window is moved by a code that rests on 6 to 13
+fitted words (see Acquisition budget), and a least-squares line through ``n``
+phases with 1.3 codes of noise each, extrapolated 11 words on, is off by about
+3.4 times that noise at ``n = 6`` and 1.3 times at ``n = 13``. In a scratch
+run of the model with exact ``atan2`` angles in place of the table and the
+rotation (not a make target), 71 of the same 256 runs missed, so the
+measurement adds about a fifth to the misses. Meeting the target with 2%
+jitter needs a shorter path from the word to the code or more preamble before
+bit 128.
 
 These runs use the plant's 16-bit gate lead, where the preamble starts at a
-word boundary. The time from the first preamble bit to bit 128 is fixed, but
-the start word can only begin on a word boundary, so other leads leave up to
-about two words less for the first step. Over leads of 0 to 23 bits without
-noise, leads that are multiples of 8 meet the target at all 64 runs, and the
-others miss it in up to 4 of 64 runs (worst 3.89% T at a lead of 10 bits).
+word boundary. Without noise, from five phases at each offset limit
+(``test_acquisition_at_other_gate_leads``), leads of 0, 8, 24 and 64 bits give
+at most 1.61%, 1.68%, 2.80% and 1.87% T. Other leads were not run with this
+acquisition.
 
-Through a sector with 2% jitter and no noise, from starting phases 0, 0.25,
-0.5 and 0.75 T at both offsets, the RMS error over bits 192 to 37,711 is
-0.71% to 0.78% T (``test_tracking_through_a_sector``).
+The unit testbench repeats the sweep on the block with 32 phases from -0.5 T
+at each offset limit. Without jitter the worst RMS over bits 128 to 191 is
+2.26% T (``unit/tr``). With 2% jitter 21 of 64 reads reach 3% T or more,
+worst 5.96% T (``unit/tr_uc3``), and through the sector the worst RMS over
+bits 192 to 37,711 is 1.12% T, against the 5% of use case 3.
 
 First lock window
 ~~~~~~~~~~~~~~~~~
