@@ -97,12 +97,14 @@ centres it is 64 codes plus a multiple of 128. The unit measures it in one of
 two ways, both in 1/64 codes modulo the turn.
 
 *Table.* Both components are shifted up together until one of them has its
-first bit below the sign at bit 8. Their sizes, limited to 511, are folded
-into the first octant, and the larger one's bits 7 to 2 and the smaller one's
-bits 8 to 2 index an octant table of 8,192 angles, each taken at the centre of
-its cell. A cell spans 4 LSB of each normalized size, so the table angle is
-within 0.7 codes of ``atan2``. The fold is undone with the signs of ``I`` and
-``Q``.
+first bit below the sign at bit 8. Their sizes in ones' complement (one LSB
+short for a negative component) are folded into the first octant, and the
+larger one's bits 7 to 2 and the smaller one's bits 8 to 2 index an octant
+table of 8,192 angles, each taken at the centre of its cell. A cell spans 4
+LSB of each normalized size, so the table angle is within 0.8 codes of
+``atan2``. The fold is undone with the signs of ``I`` and ``Q``. The
+correlation registers ``I``, ``Q`` and the shift in the word's own cycle, and
+the shift, fold and table follow in the next.
 
 *Rotation.* When the fit already predicts the word's phase, the pair is
 rotated back by the reference angle ``theta`` (whole codes), and the rotated
@@ -118,7 +120,7 @@ left:
 The sine and cosine are looked up in the cycle before the word and scaled in
 the word's own cycle. ``recip`` is ``4096 * 512 / (2 pi A)`` from a table of
 amplitudes ``A = max(|I|, |Q|) + (3 min(|I|, |Q|) >> 3)``, which is within 7%
-of ``sqrt(I^2 + Q^2)``, taken on the word after the start word. Within 10
+of ``sqrt(I^2 + Q^2)``, taken on the start word. Within 10
 codes of the reference the small angle and the amplitude estimate lose at most
 8% of the distance, which the fit tolerates because the next words measure it
 again.

@@ -801,16 +801,20 @@ def lead_bit(value):
     return top
 
 
+def ones_size(value):
+    """Size of a signed word in ones' complement: one less than its magnitude when negative."""
+    return np.where(value < 0, ~value, value)
+
+
 def table_angle(in_phase, quadrature):
     """Angle of the pair in 1/64 codes, 512 codes a turn, from the octant table.
 
     Both components are shifted up together until one of them has its first bit below the sign
-    at NORMAL_MSB, and the octant fold then works on their sizes, limited to NORMAL_MSB + 1 bits.
+    at NORMAL_MSB, and the octant fold then works on their sizes in ones' complement.
     """
     shift = NORMAL_MSB - np.maximum(lead_bit(in_phase), lead_bit(quadrature))
-    limit = (1 << (NORMAL_MSB + 1)) - 1
-    x = np.minimum(np.abs(in_phase << shift), limit)
-    y = np.minimum(np.abs(quadrature << shift), limit)
+    x = ones_size(in_phase << shift)
+    y = ones_size(quadrature << shift)
     swap = y > x
     major = np.where(swap, y, x)
     minor = np.where(swap, x, y)
@@ -870,7 +874,7 @@ class Acquisition:
     The start word's angle comes from the octant table and gives the first step at once. Each
     later word is measured against the phase that the fit predicted for it four words earlier:
     its pair is rotated by that phase and the rotated quadrature, scaled by the reciprocal of
-    the amplitude of the word after the start word, is the small angle left. The first words
+    the start word's amplitude, is the small angle left. The first words
     after the start word come before that prediction and take their table angle. The fit is an
     alpha-beta filter with the gains of fit_gain_table, and the target of the accumulator is
     carried in the recursion so that the unit needs no multiply after the gains.
@@ -975,10 +979,8 @@ class Acquisition:
 
         measured, in_phase, quadrature = self.measure(word, code_in_force)
         measured = measured << 6
-        next_pair = self.pairs.get(word + 1)
-        if next_pair is not None:
-            amplitude = amplitude_of(*next_pair)
-            self.recip = np.where(update & (self.count == 0), RECIP[amplitude], self.recip)
+        self.recip = np.where(update & (self.count == 0), RECIP[amplitude_of(in_phase, quadrature)],
+                              self.recip)
 
         count = np.minimum(self.count, ACQ_FIT_WORDS)
         residual = wrap_int(measured - self.phase - self.frequency, PHASE_MODULO) >> 6

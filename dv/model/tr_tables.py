@@ -40,7 +40,7 @@ def package():
     bias = signal_model.BIAS
     half = signal_model.CODES_PER_BIT // 2
     plus = [int(v - bias[((v >> 6) - half) % 128]) for v in octant]
-    minus = [int(v + bias[(-((v + 63) >> 6) - half) % 128]) for v in octant]
+    minus = [-int(v + bias[(-((v + 63) >> 6) - half) % 128]) for v in octant]
     cosine = [int(v) for v in signal_model.COSINE]
     sine = [int(v) for v in signal_model.SINE]
     recip = [int(v) for v in signal_model.RECIP]
@@ -60,7 +60,8 @@ def package():
         f"  localparam int unsigned GAIN_COUNT = {count};",
         "",
         "  // First-octant angle in 1/64 codes by normalized larger and smaller component, less",
-        "  // the bias when the angle is added to a multiple of a bit and plus it when subtracted",
+        "  // the bias, for a fold that adds the angle to a multiple of a bit, and the negated angle",
+        "  // less the bias for a fold that subtracts it",
         table("OCTANT_PLUS", "OCTANT_W", plus, signed=True),
         table("OCTANT_MINUS", "OCTANT_W", minus, signed=True),
         "",

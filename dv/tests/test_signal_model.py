@@ -149,8 +149,9 @@ def test_table_angle_against_atan2():
     in_phase, quadrature = in_phase[keep], quadrature[keep]
     exact = np.arctan2(quadrature, in_phase) * signal.CODES_PER_RADIAN
     table = signal.table_angle(in_phase, quadrature) / signal.MEASURE_ONE
-    # A cell of the octant table spans 4 LSB of each normalized component
-    assert np.abs(signal.wrap(table - exact, 512)).max() < 0.7
+    # A cell of the octant table spans 4 LSB of each normalized component, and a negative one
+    # enters in ones' complement, one LSB short
+    assert np.abs(signal.wrap(table - exact, 512)).max() < 0.8
 
 
 def test_rotated_phase_near_its_reference():

@@ -3,9 +3,11 @@
 // Each word is correlated with the period-4 preamble. Its media phase comes
 // either from an octant table of the normalized pair, or, once the fit has a
 // prediction for the word, from the pair rotated back by the predicted angle,
-// where the rotated quadrature times the reciprocal amplitude is the minor
+// where the rotated quadrature times the reciprocal amplitude is the small
 // angle left. The sine and cosine are looked up a cycle before the word and
-// scaled in its own cycle, so a word's phase leaves two cycles after it.
+// scaled in its own cycle, so a word's phase leaves two cycles after it. The
+// octant table is indexed by both components shifted together until one has
+// its first bit below the sign at bit 8, in ones' complement.
 module kr_tr_phase
   import kr_pkg::*;
   import kr_tr_table_pkg::*;
@@ -58,8 +60,8 @@ module kr_tr_phase
   // Stage 0 registers, the word on the port a cycle ago
   logic signed [IQ_W-1:0] in_phase_q;
   logic signed [IQ_W-1:0] quadrature_q;
-  logic signed [IQ_W-1:0] in_phase_normal_q;
-  logic signed [IQ_W-1:0] quadrature_normal_q;
+  logic [TOP_W-1:0] top_q;
+  logic [AMPLITUDE_W-1:0] amplitude_q;
   logic [1:0] hot_q;
 
   // Lookup registers, for the word on the port now and the one a cycle ago
@@ -76,6 +78,10 @@ module kr_tr_phase
   logic [RECIP_W-1:0] recip_q;
 
   logic [CODE_W-1:0] theta;
+  logic signed [IQ_W-1:0] in_phase_normal;
+  logic signed [IQ_W-1:0] quadrature_normal;
+  logic [MEASURE_W-1:0] base_direct;
+  logic [MEASURE_W-1:0] base_swapped;
   logic [MAG_W-1:0] in_phase_size;
   logic [MAG_W-1:0] quadrature_size;
   logic [MAG_W-1:0] in_phase_fold;
@@ -89,7 +95,6 @@ module kr_tr_phase
   logic [OCTANT_X_W+OCTANT_Y_W-1:0] octant_index;
   logic added;
   logic [MEASURE_W-1:0] octant_part;
-  logic [MEASURE_W-1:0] quadrant_base;
   logic [MEASURE_W-1:0] table_phase;
   // verilator lint_off UNUSEDSIGNAL
   // The rotated phase is taken modulo the turn, in 1/64 codes
@@ -153,10 +158,9 @@ module kr_tr_phase
   assign next_hot = hot_q[0];
 
   always_ff @(posedge clk) begin
-    in_phase_q          <= in_phase;
-    quadrature_q        <= quadrature;
-    in_phase_normal_q   <= in_phase <<< (TOP_W'(NORM_MSB) - top);
-    quadrature_normal_q <= quadrature <<< (TOP_W'(NORM_MSB) - top);
+    in_phase_q   <= in_phase;
+    quadrature_q <= quadrature;
+    top_q        <= top;
   end
 
   // Sine, cosine and bias of the reference angle, a cycle before the word
@@ -192,42 +196,50 @@ module kr_tr_phase
   // fold adds the octant angle to a multiple of a bit or subtracts it, and
   // the table holds the angle with the bias of either case.
   function automatic logic [MAG_W-1:0] size_of(input logic signed [IQ_W-1:0] value);
-    logic [IQ_W-1:0] size;
-    size = value < 0 ? IQ_W'(-value) : IQ_W'(value);
-    return size[IQ_W-1] ? '1 : size[MAG_W-1:0];
+    return value[MAG_W-1:0] ^ {MAG_W{value[IQ_W-1]}};
   endfunction
 
-  assign in_phase_fold = size_of(in_phase_normal_q);
-  assign quadrature_fold = size_of(quadrature_normal_q);
+  // The multiple of a bit that the fold adds, for either outcome of the
+  // octant compare, less the angle of a word sampled at the bit centre
+  function automatic logic [MEASURE_W-1:0] quadrant_base(input logic in_phase_negative,
+                                                         input logic quadrature_negative,
+                                                         input logic swapped);
+    case ({in_phase_negative, quadrature_negative, swapped})
+      3'b001:  return QUARTER;
+      3'b011:  return 3 * QUARTER;
+      3'b100:  return 2 * QUARTER;
+      3'b101:  return QUARTER;
+      3'b110:  return 2 * QUARTER;
+      3'b111:  return 3 * QUARTER;
+      default: return '0;
+    endcase
+  endfunction
+
+  assign in_phase_normal = in_phase_q <<< (TOP_W'(NORM_MSB) - top_q);
+  assign quadrature_normal = quadrature_q <<< (TOP_W'(NORM_MSB) - top_q);
+  assign in_phase_fold = size_of(in_phase_normal);
+  assign quadrature_fold = size_of(quadrature_normal);
   assign swap = quadrature_fold > in_phase_fold;
   assign major = swap ? quadrature_fold : in_phase_fold;
   assign minor = swap ? in_phase_fold : quadrature_fold;
   assign octant_index = {major[OCTANT_CUT+:OCTANT_X_W], minor[OCTANT_CUT+:OCTANT_Y_W]};
-  assign added = swap == (in_phase_normal_q[IQ_W-1] ^ quadrature_normal_q[IQ_W-1]);
+  assign added = swap == (in_phase_q[IQ_W-1] ^ quadrature_q[IQ_W-1]);
   assign octant_part = added ? MEASURE_W'(OCTANT_PLUS[octant_index])
-      : -MEASURE_W'(OCTANT_MINUS[octant_index]);
+      : MEASURE_W'(OCTANT_MINUS[octant_index]);
+  assign base_direct = quadrant_base(in_phase_q[IQ_W-1], quadrature_q[IQ_W-1], 1'b0) -
+      {code_table + CENTRE_CODES, 6'd0};
+  assign base_swapped = quadrant_base(in_phase_q[IQ_W-1], quadrature_q[IQ_W-1], 1'b1) -
+      {code_table + CENTRE_CODES, 6'd0};
+  assign table_phase = octant_part + (swap ? base_swapped : base_direct);
 
-  always_comb begin
-    case ({in_phase_normal_q[IQ_W-1], quadrature_normal_q[IQ_W-1], swap})
-      3'b001:  quadrant_base = QUARTER;
-      3'b011:  quadrant_base = 3 * QUARTER;
-      3'b100:  quadrant_base = 2 * QUARTER;
-      3'b101:  quadrant_base = QUARTER;
-      3'b110:  quadrant_base = 2 * QUARTER;
-      3'b111:  quadrant_base = 3 * QUARTER;
-      default: quadrant_base = '0;
-    endcase
-  end
-
-  assign table_phase = quadrant_base + octant_part - {code_table + CENTRE_CODES, 6'd0};
-
-  // Rotated phase: the reference plus the minor angle left, in 1/64 codes
+  // Rotated phase: the reference plus the small angle left, in 1/64 codes
   assign turned = TURN_W'(quadrature_q) * TURN_W'(cosine_scaled_q) -
       TURN_W'(in_phase_q) * TURN_W'(sine_scaled_q);
   assign rotated = {rotate_ref_q, 12'd0} + FIXED_W'(turned) + FIXED_W'(32);
   assign rotated_phase = rotated[FIXED_W-1:6] - MEASURE_W'(rotate_bias_q);
 
-  // Strength, and the reciprocal of the next word's amplitude for the start
+  // Strength and amplitude. The fit of the start word loads the reciprocal
+  // of its amplitude.
   assign in_phase_size = MAG_W'(in_phase_q < 0 ? -in_phase_q : in_phase_q);
   assign quadrature_size = MAG_W'(quadrature_q < 0 ? -quadrature_q : quadrature_q);
   assign strength = (MAG_W + 1)'(in_phase_size) + (MAG_W + 1)'(quadrature_size);
@@ -238,7 +250,8 @@ module kr_tr_phase
   always_ff @(posedge clk) begin
     word_phase  <= rotate_q ? rotated_phase : table_phase;
     word_strong <= strength >= (MAG_W + 1)'(acq_detect);
-    if (recip_load) recip_q <= RECIP[amplitude];
+    amplitude_q <= amplitude;
+    if (recip_load) recip_q <= RECIP[amplitude_q];
   end
 
 endmodule
