@@ -108,6 +108,11 @@ TRACK_JITTER_PCT = 2.0
 TRACK_CASES = {"sys_track_pos": (2000, -0.495), "sys_track_neg": (-2000, 0.495)}
 TRACK_RMS_MAX = 0.05
 
+# Zone frequency register of zone 0: the plant runs at 0 ppm unless a case sets it
+ZONE_FREQ = 0x140
+ZONE_FREQ_KNOWN = 1 << 31
+ACQ_RMS_MAX = 0.03
+
 
 class SystemCase(model_compare.CompareCase):
     def __init__(self, name, seed, fir_taps):
@@ -358,7 +363,11 @@ def case_sm1_lost(case, args):
 
 
 def case_asperity_sm1_long(case, args):
+    """An asperity from preamble bit 150 over SM1. The zone frequency is known, as software writes it
+    for a zone before its first read, except in the cold twin."""
     case.start(1)
+    if case.name == "sys_asperity_sm1_long":
+        case.apb_write(ZONE_FREQ, ZONE_FREQ_KNOWN)
     case.queue_read(args.snr + 1.0, rule="decode", asperity=(ASPERITY_SM1_START, ASPERITY_BITS))
     case.sectors[-1]["mark"] = read_case.MARK_SM2
     case.sectors[-1]["erased"] = read_case.asperity_erased_range(ASPERITY_SM1_START, ASPERITY_BITS)[:2]
@@ -435,6 +444,7 @@ CASES = {
     "sys_asperity_data": case_asperity_data,
     "sys_sm1_lost": case_sm1_lost,
     "sys_asperity_sm1_long": case_asperity_sm1_long,
+    "sys_asperity_sm1_cold": case_asperity_sm1_long,
     "sys_asperity_preamble": case_asperity_preamble,
     "sys_asperity_preamble_short": case_asperity_preamble_short,
     "sys_track_pos": case_track,
@@ -506,6 +516,9 @@ def check_rules(rows, spec):
             elif not 0.0 <= phase["track_rms"] < TRACK_RMS_MAX:
                 problems.append(f"{label}: RMS timing error {100 * phase['track_rms']:.2f}% T through the "
                                 f"sector, limit {100 * TRACK_RMS_MAX:.0f}% T")
+            if phase is not None and not 0.0 <= phase["acq_rms"] < ACQ_RMS_MAX:
+                problems.append(f"{label}: RMS timing error {100 * phase['acq_rms']:.2f}% T over preamble bits "
+                                f"128 to 191, limit {100 * ACQ_RMS_MAX:.0f}% T")
     return problems
 
 
