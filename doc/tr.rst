@@ -508,6 +508,19 @@ zone and its phase from the whole preamble. A read without KNOWN uses the cold
 gains. A fallback read loads the integrator from the zone word when KNOWN is
 set.
 
+A cold read is held to use case 3 but not to the lock rule at the use case 1
+points (see Cold reads), so software sets a zone's frequency before the zone's
+first read at the operating point, in one of two ways:
+
+- It reads a sector of the zone where the SNR is 26 dB or more, for example on
+  a track written for calibration. A read there stays in lock, and its
+  write-back sets FREQ and KNOWN.
+- It writes ZONE_FREQ itself, with KNOWN set and FREQ the integrator of the
+  offset, ``round(-ppm * 1e-6 * 8 * 128 * 4096)``, which is -8,389 at
+  +2,000 ppm. The spindle speed error is common to every zone of a track, so a
+  value written back by another zone's read serves as well.
+
+
 Asperities
 ----------
 
@@ -761,6 +774,34 @@ with the rule. With the zone frequency known it never tripped on the 1,200
 reads above, none of which lost lock. On cold reads it missed 35% to 52% of
 the losses and tripped on 12% to 25% of the reads that the rule keeps, so as a
 write-back guard after a cold read it is weak.
+
+Cold reads
+~~~~~~~~~~
+
+With the acquisition of this unit, ``make tr-lock`` was cut to cold reads and
+50 sectors a case at the use case 1 points, because 200 would not have
+finished in the time at hand (``timing_study.py lock --snr 17.62 17.67 17.76
+--sectors 50``). The cold rows of the table above were measured with the
+earlier acquisition.
+
+=======  ==========  =======  ====  =====  ==========
+SNR dB   Offset      Sectors  Lost  Slips  Median RMS
+=======  ==========  =======  ====  =====  ==========
+17.62    -2,000 ppm  50       24    2      2.94% T
+17.62    +2,000 ppm  50       23    5      2.95% T
+17.67    -2,000 ppm  50       20    3      2.85% T
+17.67    +2,000 ppm  50       21    5      2.97% T
+17.76    -2,000 ppm  50       18    3      2.80% T
+17.76    +2,000 ppm  50       18    4      2.86% T
+=======  ==========  =======  ====  =====  ==========
+
+A cold read at these points therefore loses lock in 36% to 48% of the reads,
+about as often as with the earlier acquisition, because the drift that the
+preamble leaves is the same. Higher SNRs were run to find where cold reads
+keep lock: 24 dB lost 2 of 200 reads at -2,000 ppm and 3 of 200 at
++2,000 ppm, 25 dB none of 200 at -2,000 ppm and 1 of 200 at +2,000 ppm, and
+26 dB none of 200 at either offset limit. The lowest SNR measured at which 200 cold
+reads at each offset limit lose none is thus 26 dB.
 
 Reads through the loop
 ~~~~~~~~~~~~~~~~~~~~~~
