@@ -139,9 +139,9 @@ has two positive and two negative samples. On the plant with PW50 2.5 and the
 preamble and the rounding of its samples (``preamble_bias_fit`` in the signal
 model). A 128-entry table takes 0.6 of that sine off, indexed by the sampling
 error: the reference's for a rotated word, the table angle's whole codes for
-the others. Removing all of it left 3.08% T at a 24-bit gate lead in the
-model, 0.6 of it 2.80% T, because the fitted sine also holds part of the ADC
-rounding. The unit folds the bias into two columns of the octant table, one
+the others. Removing all of it left up to 2.91% T at a 24-bit gate lead in
+the model without noise, 0.6 of it 2.55% T, because the fitted sine also holds
+part of the ADC rounding. The unit folds the bias into two columns of the octant table, one
 for a fold that adds the octant angle to a multiple of a bit and one for a fold
 that subtracts it. The jitter adds about 1.3 codes RMS of noise to each
 word's phase at 2% and the white noise 9 codes at 17.7 dB.
@@ -184,7 +184,8 @@ that no multiply follows the gain products:
    accumulator <- t + centre,  integrator <- -f
 
 ``p`` is the media phase of the newest fitted word (1/4096 codes, modulo 512
-codes), ``f`` its drift in 1/4096 codes per word and ``t`` the target
+codes), ``f`` its drift in 1/4096 codes per word (18 bits, as the zone
+frequency, so modulo 64 codes a word) and ``t`` the target
 ``-(p + 11 f)``, the phase that the code must take to move the word 11 words
 on, which is the one that the resulting code moves. At the read start ``p`` is
 0, ``f`` is the zone frequency ``f0`` (``-FREQ`` of the zone word when KNOWN is
@@ -619,8 +620,8 @@ offset.
 =============  ====  ===============  ========  ===============  =========
 Jitter         Runs  At 3% T or more  Median    90th percentile  Worst
 =============  ====  ===============  ========  ===============  =========
-none           64    0                1.25% T   --               2.41% T
-2% RMS         256   90               2.43% T   4.21% T          9.37% T
+none           64    0                1.10% T   --               2.86% T
+2% RMS         256   90               2.43% T   4.48% T          9.43% T
 =============  ====  ===============  ========  ===============  =========
 
 Use case 3 is therefore met without jitter and missed with 2% jitter in about
@@ -640,14 +641,16 @@ bit 128.
 These runs use the plant's 16-bit gate lead, where the preamble starts at a
 word boundary. Without noise, from five phases at each offset limit
 (``test_acquisition_at_other_gate_leads``), leads of 0, 8, 24 and 64 bits give
-at most 1.61%, 1.68%, 2.80% and 1.87% T. Other leads were not run with this
+at most 2.00%, 2.22%, 2.55% and 2.11% T. Other leads were not run with this
 acquisition.
 
 The unit testbench repeats the sweep on the block with 32 phases from -0.5 T
 at each offset limit. Without jitter the worst RMS over bits 128 to 191 is
-2.26% T (``unit/tr``). With 2% jitter 21 of 64 reads reach 3% T or more,
-worst 5.96% T (``unit/tr_uc3``), and through the sector the worst RMS over
-bits 192 to 37,711 is 1.12% T, against the 5% of use case 3.
+2.86% T (``unit/tr``), and each of the 64 figures equals the model's for the
+same phase and offset, because the acquisition of the block and of the model
+are the same integer arithmetic and the two plants give the same words. With 2% jitter 22 of 64 reads reach 3% T or more,
+worst 6.61% T (``unit/tr_uc3``), and through the sector the worst RMS over
+bits 192 to 37,711 is 1.14% T (``unit/tr``), against the 5% of use case 3.
 
 First lock window
 ~~~~~~~~~~~~~~~~~

@@ -709,9 +709,11 @@ ROTATION_FIRST = 4
 # Sine and cosine parts of the angle bias of a preamble word over its sampling error, in codes,
 # from preamble_bias_fit on the default plant, and the share of it that the table removes. The
 # fitted sine also holds some of the ADC rounding, which differs between words: removing all of
-# it left 3.08% T at a 24-bit gate lead, 0.6 of it 2.80% T.
+# it left 2.91% T at a 24-bit gate lead without noise, 0.6 of it 2.55% T.
 PREAMBLE_BIAS = (1.28, -0.10)
 BIAS_SHARE = 0.6
+# The fit's drift is kept modulo 64 codes a word, in the 18 bits of the zone frequency register
+FREQ_MODULO = 1 << 18
 # Words from a fitted word to the word that its code moves
 FIT_AHEAD = ACQ_LATENCY + CODE_TO_WORD
 # The first two fitted words place the target at the bit centre nearest to the code
@@ -887,7 +889,7 @@ class Acquisition:
         self.known = zone_frequency is not None
         zone = 0.0 if zone_frequency is None else zone_frequency
         self.zone = np.broadcast_to(np.asarray(zone, dtype=np.float64), (runs,)).copy()
-        self.zone_code = np.round(self.zone * PHASE_ONE).astype(np.int64)
+        self.zone_code = wrap_int(np.round(self.zone * PHASE_ONE).astype(np.int64), FREQ_MODULO)
         self.start = np.full(runs, -1, dtype=np.int64)
         self.hot_from = np.full(runs, np.iinfo(np.int64).max, dtype=np.int64)
         self.count = np.zeros(runs, dtype=np.int64)
@@ -985,7 +987,7 @@ class Acquisition:
         count = np.minimum(self.count, ACQ_FIT_WORDS)
         residual = wrap_int(measured - self.phase - self.frequency, PHASE_MODULO) >> 6
         phase = (self.phase + self.frequency + ((self.alpha[count] * residual + 8) >> 4)) % PHASE_MODULO
-        frequency = self.frequency + ((self.beta[count] * residual + 8) >> 4)
+        frequency = wrap_int(self.frequency + ((self.beta[count] * residual + 8) >> 4), FREQ_MODULO)
         target = (self.target - self.frequency - ((self.gamma[count] * residual + 8) >> 4)) % PHASE_MODULO
 
         # Bit centre, a multiple of a bit kept from the first two words on

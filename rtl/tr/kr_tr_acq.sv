@@ -64,10 +64,11 @@ module kr_tr_acq
   localparam int unsigned COUNT_W = 10;
   localparam int unsigned FRACTION = 12;
   localparam int unsigned PHASE_W = PI_W + 2 + FRACTION;
-  localparam int unsigned FREQ_W = 24;
+  localparam int unsigned FREQ_W = ZONE_FREQ_W;
   localparam int unsigned RESIDUAL_W = 15;
   localparam int unsigned PRODUCT_W = RESIDUAL_W + GAIN_W + 1;
-  localparam int unsigned SUM_W = FREQ_W + 5;
+  localparam int unsigned SUM_W = PHASE_W + 4;
+  localparam int unsigned FREQ_SUM_W = FREQ_W + 4;
   localparam int unsigned FIT_W = 5;
   localparam int unsigned FIT_LATENCY = 2;
   localparam int unsigned AHEAD = FIT_LATENCY + 2 + PI_LATENCY + 1;
@@ -80,6 +81,8 @@ module kr_tr_acq
 
   state_e state_q;
   state_e state_d;
+  logic freeze_q;
+  logic run_q;
   logic gate_q;
   logic gate_rise;
   logic [COUNT_W-1:0] gate_count_q;
@@ -177,7 +180,7 @@ module kr_tr_acq
     logic signed [PRODUCT_W-1:0] gamma_product;
     logic signed [SUM_W-1:0] phase_sum;
     logic signed [SUM_W-1:0] target_sum;
-    logic signed [SUM_W-1:0] freq_sum;
+    logic signed [FREQ_SUM_W-1:0] freq_sum;
     // verilator lint_on UNUSEDSIGNAL
     alpha_product = PRODUCT_W'(residual) * signed'(PRODUCT_W'(alpha));
     beta_product = PRODUCT_W'(residual) * signed'(PRODUCT_W'(beta));
@@ -186,7 +189,7 @@ module kr_tr_acq
     target_sum = (SUM_W'(target_q) <<< 4) - (SUM_W'(freq_q) <<< 4) - SUM_W'(gamma_product) +
         SUM_W'(7);
     phase_d = phase_sum[PHASE_W+3:4];
-    freq_sum = (SUM_W'(freq_q) <<< 4) + SUM_W'(beta_product) + SUM_W'(8);
+    freq_sum = (FREQ_SUM_W'(freq_q) <<< 4) + FREQ_SUM_W'(beta_product) + FREQ_SUM_W'(8);
     freq_d = FREQ_W'(freq_sum >>> 4);
     target_d = target_sum[PHASE_W+3:4];
   end
@@ -195,7 +198,7 @@ module kr_tr_acq
   // phase four words on, or, in the cycle that fits the start word, the start
   // word's own phase three words on
   assign zone_start = zone_start_known ? -FREQ_W'(zone_start_integ) : '0;
-  assign predicted = phase_q + PHASE_W'(freq_q <<< 2) + PHASE_W'(1 << (FRACTION - 1));
+  assign predicted = phase_q + (PHASE_W'(freq_q) <<< 2) + PHASE_W'(1 << (FRACTION - 1));
   assign early = {word_phase, 6'd0} + zone_three_q + PHASE_W'(1 << (FRACTION - 1));
   assign ref_valid = state_q == ST_FIT || (start_found && clean);
   assign ref_code = state_q == ST_FIT ? predicted[PHASE_W-1:FRACTION] : early[PHASE_W-1:FRACTION];
@@ -215,8 +218,8 @@ module kr_tr_acq
         count_q      <= '0;
         phase_q      <= '0;
         freq_q       <= zone_start;
-        target_q     <= PHASE_W'(-zone_start * FREQ_W'(AHEAD));
-        zone_three_q <= PHASE_W'(zone_start * FREQ_W'(ROTATION_FIRST - 1));
+        target_q     <= -(PHASE_W'(zone_start) * PHASE_W'(AHEAD));
+        zone_three_q <= PHASE_W'(zone_start) * PHASE_W'(ROTATION_FIRST - 1);
       end
       if (start_found) start_word_q <= fit_word;
       if (fit_update) begin
@@ -251,7 +254,7 @@ module kr_tr_acq
   assign phase_target = target_q;
   assign phase_choose = choose_q;
   assign integ_load   = load_q || lost_load_q;
-  assign integ_value  = load_q ? -freq_q : lost_integ_q;
+  assign integ_value  = load_q ? -24'(freq_q) : 24'(lost_integ_q);
 
   // Modes
   always_comb begin
@@ -283,17 +286,23 @@ module kr_tr_acq
     end
   end
 
+  // The loop's modes come from flops of their own, because they select
+  // every bit of its accumulator
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q <= ST_IDLE;
+      state_q  <= ST_IDLE;
+      freeze_q <= 1'b1;
+      run_q    <= 1'b0;
     end else begin
-      state_q <= state_d;
+      state_q  <= state_d;
+      freeze_q <= state_d == ST_IDLE || state_d == ST_REPLAY;
+      run_q    <= state_d == ST_FALLBACK || state_d == ST_TRACK;
     end
   end
 
   assign loop_sync       = seq_rx_start & !seq_rx_replay;
-  assign loop_freeze     = state_q == ST_IDLE || state_q == ST_REPLAY;
-  assign loop_run        = state_q == ST_FALLBACK || state_q == ST_TRACK;
+  assign loop_freeze     = freeze_q;
+  assign loop_run        = run_q;
   assign loop_track      = loop_run;
   assign use_track_gains = state_q == ST_TRACK;
   assign receiving       = state_q != ST_IDLE;

@@ -43,7 +43,7 @@ module kr_tr_loop
   localparam int unsigned PHASE_W = CODE_W + FRACTION;
   localparam int unsigned WRAP_W = PI_W + FRACTION;
   localparam int unsigned INTEG_W = 18;
-  localparam int unsigned ERROR_W = PHASE_W + 3;
+  localparam int unsigned ERROR_W = PHASE_W + 2;
   localparam int unsigned DELAY_W = 6;
   localparam int unsigned CODE_TO_WORD = PI_LATENCY + 1;
   localparam int unsigned HISTORY = TRK_DELAY > CODE_TO_WORD + 1 ? TRK_DELAY : CODE_TO_WORD + 1;

@@ -86,6 +86,8 @@ module kr_tr_phase
   logic [MAG_W-1:0] quadrature_size;
   logic [MAG_W-1:0] in_phase_fold;
   logic [MAG_W-1:0] quadrature_fold;
+  logic [MAG_W-1:0] in_phase_size_raw;
+  logic [MAG_W-1:0] quadrature_size_raw;
   logic swap;
   // verilator lint_off UNUSEDSIGNAL
   // The table takes the bits below the leading one
@@ -219,7 +221,14 @@ module kr_tr_phase
   assign quadrature_normal = quadrature_q <<< (TOP_W'(NORM_MSB) - top_q);
   assign in_phase_fold = size_of(in_phase_normal);
   assign quadrature_fold = size_of(quadrature_normal);
-  assign swap = quadrature_fold > in_phase_fold;
+  // The fold compares the sizes before the shift, which it does not change,
+  // except that a negative component shifted in ones' complement gains ones
+  // below the shifted size and wins a tie
+  assign in_phase_size_raw = size_of(in_phase_q);
+  assign quadrature_size_raw = size_of(quadrature_q);
+  assign swap = quadrature_size_raw > in_phase_size_raw ||
+      (quadrature_size_raw == in_phase_size_raw && top_q != TOP_W'(NORM_MSB) &&
+       quadrature_q[IQ_W-1] && !in_phase_q[IQ_W-1]);
   assign major = swap ? quadrature_fold : in_phase_fold;
   assign minor = swap ? in_phase_fold : quadrature_fold;
   assign octant_index = {major[OCTANT_CUT+:OCTANT_X_W], minor[OCTANT_CUT+:OCTANT_Y_W]};
