@@ -655,14 +655,14 @@ bits 192 to 37,711 is 1.14% T (``unit/tr``), against the 5% of use case 3.
 Synthesis
 ~~~~~~~~~
 
-``kr_tr`` was synthesized on its own at the slow corner (``make synth
-TOP=kr_tr``) with the channel clock of 2,046 ps on ``clk``, 40% of the cycle
-taken before the unit by the ADC word and the read gate and 20% by the other
-inputs, and no timing exception. The report, which times ideal clocks with
-wires by fan-out and no buffering, gives a worst setup slack of -157.1 ps at
-42 of 33,669 endpoints: the octant table path of the phase module (-157.1 ps),
-the fit's phase and target (-131.4 ps) and the loop's code (-86.2 ps).
-Synthesis's own estimate of the layout meets the clock with 14 ps to spare.
+``kr_tr`` was synthesized on its own at the slow corner with ``make synth
+TOP=kr_tr RTL_LIST=syn/kr_tr.f SYN_SDC=syn/kr_tr.sdc``: the channel clock of
+2,046 ps on ``clk``, 40% of the cycle taken before the unit by the ADC word
+and the read gate and 20% by the other inputs, and no timing exception. The
+report, which times ideal clocks with wires by fan-out and no buffering, gives
+a worst setup slack of -157.1 ps at 42 of 33,669 endpoints: the octant table
+path of the phase module (-157.1 ps), the fit's phase and target (-131.4 ps)
+and the loop's code (-86.2 ps). Synthesis's own estimate of the layout meets the clock with 14 ps to spare.
 The acquisition that this unit had before, with its CORDIC, missed by
 666.3 ps in the same report of the whole design.
 
