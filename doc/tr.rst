@@ -662,9 +662,9 @@ and the read gate and 20% by the other inputs, and no timing exception. The
 report, which times ideal clocks with wires by fan-out and no buffering, gives
 a worst setup slack of -157.1 ps at 42 of 33,669 endpoints: the octant table
 path of the phase module (-157.1 ps), the fit's phase and target (-131.4 ps)
-and the loop's code (-86.2 ps). Synthesis's own estimate of the layout meets the clock with 14 ps to spare.
-The acquisition that this unit had before, with its CORDIC, missed by
-666.3 ps in the same report of the whole design.
+and the loop's code (-86.2 ps). Synthesis's own estimate of the layout meets
+the clock with 14 ps to spare. The acquisition that this unit had before, with
+its CORDIC, missed by 666.3 ps in the same report of the whole design.
 
 First lock window
 ~~~~~~~~~~~~~~~~~
