@@ -361,7 +361,7 @@ The defaults come from the model at the 30% point with 2% jitter at
 ===========  ========  ========  ============  ==================
 Register     Kp shift  Ki shift  Length        Reset value
 ===========  ========  ========  ============  ==================
-TIMING_ACQ   5         9         128 bits      ``0x0080_0095``
+TIMING_ACQ   5         9         128 bits      ``0x0080_6495``
 TIMING_TRK   8         14        1,024 bits    ``0x0400_00E8``
 ===========  ========  ========  ============  ==================
 
