@@ -12,7 +12,7 @@ module kr_tr_acq
   import kr_pkg::*;
   import kr_tr_table_pkg::*;
 #(
-    parameter int unsigned PI_LATENCY = 6,
+    parameter int unsigned PI_LATENCY  = 6,
     parameter int unsigned TRK_LATENCY = 27
 ) (
     input  logic                          clk,

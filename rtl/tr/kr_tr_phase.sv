@@ -12,22 +12,22 @@ module kr_tr_phase
   import kr_pkg::*;
   import kr_tr_table_pkg::*;
 (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  logic     [LANES-1:0][ADC_W-1:0]   adc_sample,
-    input  logic                              seq_rx_start,
-    input  logic                              read_gate_rise,
-    input  logic     [       6:0]             ta_threshold,
-    input  logic     [ ADC_W+2:0]             acq_detect,
-    input  logic                              ref_valid,
-    input  logic     [  PI_W+1:0]             ref_code,
-    input  logic     [  PI_W+1:0]             code_lookup,
-    input  logic     [  PI_W+1:0]             code_table,
-    input  logic                              recip_load,
-    output logic     [      14:0]             word_phase,
-    output logic                              word_strong,
-    output logic                              word_hot,
-    output logic                              next_hot
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic [LANES-1:0][ADC_W-1:0] adc_sample,
+    input  logic                        seq_rx_start,
+    input  logic                        read_gate_rise,
+    input  logic [      6:0]            ta_threshold,
+    input  logic [ADC_W+2:0]            acq_detect,
+    input  logic                        ref_valid,
+    input  logic [ PI_W+1:0]            ref_code,
+    input  logic [ PI_W+1:0]            code_lookup,
+    input  logic [ PI_W+1:0]            code_table,
+    input  logic                        recip_load,
+    output logic [     14:0]            word_phase,
+    output logic                        word_strong,
+    output logic                        word_hot,
+    output logic                        next_hot
 );
 
   localparam int unsigned IQ_W = ADC_W + 3;
@@ -203,10 +203,11 @@ module kr_tr_phase
 
   // The multiple of a bit that the fold adds, for either outcome of the
   // octant compare, less the angle of a word sampled at the bit centre
-  function automatic logic [MEASURE_W-1:0] quadrant_base(input logic in_phase_negative,
-                                                         input logic quadrature_negative,
-                                                         input logic swapped);
-    case ({in_phase_negative, quadrature_negative, swapped})
+  function automatic logic [MEASURE_W-1:0] quadrant_base(
+      input logic in_phase_negative, input logic quadrature_negative, input logic swapped);
+    case ({
+      in_phase_negative, quadrature_negative, swapped
+    })
       3'b001:  return QUARTER;
       3'b011:  return 3 * QUARTER;
       3'b100:  return 2 * QUARTER;
@@ -235,10 +236,12 @@ module kr_tr_phase
   assign added = swap == (in_phase_q[IQ_W-1] ^ quadrature_q[IQ_W-1]);
   assign octant_part = added ? MEASURE_W'(OCTANT_PLUS[octant_index])
       : MEASURE_W'(OCTANT_MINUS[octant_index]);
-  assign base_direct = quadrant_base(in_phase_q[IQ_W-1], quadrature_q[IQ_W-1], 1'b0) -
-      {code_table + CENTRE_CODES, 6'd0};
-  assign base_swapped = quadrant_base(in_phase_q[IQ_W-1], quadrature_q[IQ_W-1], 1'b1) -
-      {code_table + CENTRE_CODES, 6'd0};
+  assign base_direct = quadrant_base(
+      in_phase_q[IQ_W-1], quadrature_q[IQ_W-1], 1'b0
+  ) - {code_table + CENTRE_CODES, 6'd0};
+  assign base_swapped = quadrant_base(
+      in_phase_q[IQ_W-1], quadrature_q[IQ_W-1], 1'b1
+  ) - {code_table + CENTRE_CODES, 6'd0};
   assign table_phase = octant_part + (swap ? base_swapped : base_direct);
 
   // Rotated phase: the reference plus the small angle left, in 1/64 codes

@@ -335,7 +335,8 @@ module kr_tr_tb #(
     if (rms > worst_sector) worst_sector = rms;
     $display(
         "sector    phase %7.4f T  offset %6.0f ppm  jitter %3.1f %%  SNR %4.1f dB  RMS bits 128-191 %5.2f %% T, bits %0d-%0d %5.2f %% T",
-        phase, ppm, jitter, snr_db, 100.0 * preamble_rms, PREAMBLE_BITS, SECTOR_BITS - 1, 100.0 * rms);
+        phase, ppm, jitter, snr_db, 100.0 * preamble_rms, PREAMBLE_BITS, SECTOR_BITS - 1,
+        100.0 * rms);
     if (rms < 0.0 || rms >= SECTOR_TARGET) begin
       errors++;
       $error("sector RMS %0.4f T is not below %0.2f", rms, SECTOR_TARGET);
@@ -825,8 +826,9 @@ module kr_tr_tb #(
             sector_run(-0.5 + p / real'(SWEEP_PHASES), 2000.0, 2.0, 0.0);
             sector_run(-0.5 + p / real'(SWEEP_PHASES), -2000.0, 2.0, 0.0);
           end
-          $display("worst RMS over bits 128-191 %0.2f %% T (%0d of %0d reads at 3 %% T or more), over the sector %0.2f %% T",
-                   100.0 * worst_preamble, preamble_misses, 2 * SWEEP_PHASES, 100.0 * worst_sector);
+          $display(
+              "worst RMS over bits 128-191 %0.2f %% T (%0d of %0d reads at 3 %% T or more), over the sector %0.2f %% T",
+              100.0 * worst_preamble, preamble_misses, 2 * SWEEP_PHASES, 100.0 * worst_sector);
         end
         default: begin
           errors++;
@@ -863,8 +865,9 @@ module kr_tr_tb #(
       sector_run(-0.5 + p / real'(SWEEP_PHASES), -2000.0, 2.0, 0.0, 1'b0);
     end
     foreach (SECTOR_SNR_DB[i]) sector_run(0.25, 2000.0, 2.0, SECTOR_SNR_DB[i], 1'b0);
-    $display("with 2 %% jitter: worst RMS over bits 128-191 %0.2f %% T (%0d of %0d reads at 3 %% T or more), over the sector %0.2f %% T",
-             100.0 * worst_preamble, preamble_misses, 2 * SWEEP_PHASES + 2, 100.0 * worst_sector);
+    $display(
+        "with 2 %% jitter: worst RMS over bits 128-191 %0.2f %% T (%0d of %0d reads at 3 %% T or more), over the sector %0.2f %% T",
+        100.0 * worst_preamble, preamble_misses, 2 * SWEEP_PHASES + 2, 100.0 * worst_sector);
 
     if (errors == 0) $display("PASS");
     else $error("FAIL: %0d checks", errors);
