@@ -267,8 +267,8 @@ PI latency of 6 cycles and the slew limit of 16 codes a cycle, is:
 =================================================  ======================
 Step                                               Cycle (word 2 = start)
 =================================================  ======================
-Start word on the port                             2
-Correlation, table angle and strength registered   3
+Start word on the port, correlation and shift      2
+Table phase and strength                           3
 Start found, first load of the fit                 4
 Accumulator takes the target                       5
 First code step in the flop (moves word 13)        6
@@ -280,9 +280,10 @@ Last fitted word (24) loaded                       28
 =================================================  ======================
 
 So the first step is in force three words before the window, and each word of
-the window is moved by a code that rests on 6 to 13 fitted words. With 2%
-jitter that leaves a prediction error of about 2.5 times the phase noise of one
-word for the first words of the window (see Use case 3).
+the window is moved by a code that rests on 6 to 13 fitted words. A line
+fitted through them and extrapolated 11 words on is off by about 3.4 times
+the phase noise of one word for the first word of the window and 1.3 times
+for the last (see Use case 3).
 
 End of the fit
 ~~~~~~~~~~~~~~
