@@ -796,30 +796,41 @@ write-back guard after a cold read it is weak.
 Cold reads
 ~~~~~~~~~~
 
-With the acquisition of this unit, ``make tr-lock`` was cut to cold reads and
-50 sectors a case at the use case 1 points, because 200 would not have
-finished in the time at hand (``timing_study.py lock --snr 17.62 17.67 17.76
---sectors 50``). The cold rows of the table above were measured with the
-earlier acquisition.
+At 17.76 dB a cold read loses lock in about 37% of the reads, with this
+acquisition as with the CORDIC acquisition that it replaced. Both
+were run on the same sectors, starting phases, noise and jitter at 17.76 dB,
+with ``timing_study.py lock --snr 17.76 --sectors 100`` and ``--seed`` 1 and
+2, the earlier one from the model as it stood before the octant table:
 
-=======  ==========  =======  ====  =====  ==========
-SNR dB   Offset      Sectors  Lost  Slips  Median RMS
-=======  ==========  =======  ====  =====  ==========
-17.62    -2,000 ppm  50       24    2      2.94% T
-17.62    +2,000 ppm  50       23    5      2.95% T
-17.67    -2,000 ppm  50       20    3      2.85% T
-17.67    +2,000 ppm  50       21    5      2.97% T
-17.76    -2,000 ppm  50       18    3      2.80% T
-17.76    +2,000 ppm  50       18    4      2.86% T
-=======  ==========  =======  ====  =====  ==========
+==================  ==========  =======  ====  =====
+Acquisition         Offset      Sectors  Lost  Slips
+==================  ==========  =======  ====  =====
+Table and rotation  -2,000 ppm  200      75    14
+Table and rotation  +2,000 ppm  200      72    13
+CORDIC              -2,000 ppm  200      82    12
+CORDIC              +2,000 ppm  200      67    9
+==================  ==========  =======  ====  =====
 
-A cold read at these points therefore loses lock in 36% to 48% of the reads,
-about as often as with the earlier acquisition, because the drift that the
-preamble leaves is the same. Higher SNRs were run to find where cold reads
-keep lock: 24 dB lost 2 of 200 reads at -2,000 ppm and 3 of 200 at
-+2,000 ppm, 25 dB none of 200 at -2,000 ppm and 1 of 200 at +2,000 ppm, and
-26 dB none of 200 at either offset limit. The lowest SNR measured at which 200 cold
-reads at each offset limit lose none is thus 26 dB.
+The difference is within the spread of 200 reads. In both, nearly every loss
+starts in the first 1,024-bit window after the preamble. Scratch runs of the
+model (not a make target) on 50 reads at -2,000 ppm gave a drift error after
+the fit of 0.31 codes a word RMS with the table and rotation and 0.32 with the
+CORDIC, and a median RMS over preamble bits 128 to 191 of 15% T in both,
+because one word's phase has about 9 codes of noise at this SNR (see First lock
+window). From the worst phase (0.495 T at -2,000 ppm, 2% jitter) 21 of 50 cold
+reads lost lock with this acquisition and 23 of 50 with the CORDIC, and from
+phase 0 at 0 ppm without jitter 18 and 19 of 50. None of these 200 reads had
+less than 3% T over bits 128 to 191. So which cold read of a top-level test at
+this SNR keeps lock depends on its draw, with either acquisition. At 17.62 and
+17.67 dB, 50 cold reads at each offset limit lost 23 to 24 and 20 to 21
+(``--sectors 50``).
+
+Higher SNRs were run to find where cold reads keep lock (``timing_study.py
+lock --sectors 200``): 24 dB lost 2 of 200 reads at
+-2,000 ppm and 3 of 200 at +2,000 ppm, 25 dB none of 200 at -2,000 ppm and 1
+of 200 at +2,000 ppm, and 26 dB none of 200 at either offset limit. The lowest
+SNR measured at which 200 cold reads at each offset limit lose none is thus
+26 dB.
 
 Reads through the loop
 ~~~~~~~~~~~~~~~~~~~~~~
