@@ -667,6 +667,24 @@ and the loop's code (-86.2 ps). Synthesis's own estimate of the layout meets
 the clock with 14 ps to spare. The acquisition that this unit had before, with
 its CORDIC, missed by 666.3 ps in the same report of the whole design.
 
+Restructurings of these three paths that keep the arithmetic of the unit were
+synthesized the same way and did not close them. Handing the table phase to
+the fit as octant angle and whole codes, keeping ``p + f`` in a register of
+its own, looking the gains up a cycle ahead, multiplying at the operands' own
+widths and slewing the code with and without a kick gave worst slacks of
+-187.9 to -267.0 ps over four versions, and each of the three paths moved
+between -87 and -267 ps from one version to the next. Two causes stay in
+every version: the index of the 8,192-angle octant table fans out through a
+tree of up to six inverters after the shift (up to 0.9 ns), and the fit's
+gain products and sums take one cycle between the phase and the fit state.
+Closing them needs a pipeline stage in one of the two, and so a fifth cycle
+from the ADC word to the PI code. In a scratch run of the model with every
+step of the acquisition one word later (not a make target, and with the start
+word's own reference not reworked for it), the use case 3 sweep missed the
+target in 17 of 64 runs without jitter (worst 5.92% T) and in 160 of 256 with
+2% jitter (median 3.55% T), against 0 and 90 with four cycles, so with a
+fifth cycle use case 3 would be missed even without jitter.
+
 First lock window
 ~~~~~~~~~~~~~~~~~
 
