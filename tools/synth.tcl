@@ -1,6 +1,6 @@
 # Synthesis of the whole design and its timing reports, called by tools.mk
 
-array set opt {threads 2 overrides {} macros {} lefs {} dont_use {}}
+array set opt {threads 2 overrides {} macros {} lefs {} dont_use {} params {} stages {} reference {}}
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> name value]} {
     error "argument $word is not NAME=VALUE"
@@ -59,9 +59,24 @@ if {[llength $opt(lefs)] > 0} {
 set_design_rules -same_polarity
 set_thread_count $opt(threads)
 
-read_rtl -top $opt(top) {*}$files
+set parameters {}
+foreach assignment $opt(params) {
+  lappend parameters -parameter $assignment
+}
+read_rtl -top $opt(top) {*}$parameters {*}$files
 read_sdc $opt(sdc)
-synthesize
+
+# Reference and stage files for the equivalence check
+if {$opt(reference) ne ""} {
+  file mkdir [file dirname $opt(reference)]
+  write_reference -findings $opt(reference).findings $opt(reference)
+}
+if {$opt(stages) ne ""} {
+  file mkdir $opt(stages)
+  synthesize -stages $opt(stages)
+} else {
+  synthesize
+}
 
 file mkdir $opt(out)
 write_netlist $opt(out)/$opt(top).v

@@ -26,3 +26,30 @@ tool_versions = poppy --version; gatesyn --version; laypnr --version; eqcheck --
 # $(call synth_run,TOP,LISTS,OVERRIDE_LISTS,SDC,LIBS,MACRO_LIBS,LEFS,DONT_USE,THREADS,OUT)
 synth_run = gatesyn tools/synth.tcl top=$(1) lists='$(2)' overrides='$(3)' sdc=$(4) \
   libs='$(5)' macros='$(6)' lefs='$(7)' dont_use='$(8)' threads=$(9) out=$(10)
+
+# Synthesis of one unit for layout, at the parameters given, with the
+# reference and stage files for its equivalence check in EQUIV_IN
+# $(call synth_unit_run,TOP,LISTS,OVERRIDE_LISTS,SDC,LIBS,MACRO_LIBS,LEFS,DONT_USE,THREADS,OUT,NAME=VALUE ..,EQUIV_IN)
+synth_unit_run = $(call synth_run,$(1),$(2),$(3),$(4),$(5),$(6),$(7),$(8),$(9),$(10)) \
+  params='$(11)' stages=$(12)/stages reference=$(12)/ref.v
+
+# Place and route under the stock OpenROAD flow, with the router standing in
+# for OpenROAD
+# $(call layout_run,CONFIG,TARGET,NAME=VALUE ..)
+layout_run = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(1)) \
+  OPENROAD_EXE=$(shell command -v laypnr) $(3) $(2)
+
+# Equivalence of a routed netlist with the RTL reference that synthesis wrote
+# in FOLDER/in. The result is the checker's exit status: 0 for a proof.
+# $(call equiv_run,FOLDER,TOP,NETLIST,CLOCKS,LIBS,THREADS,BUDGET_S)
+equiv_run = tools/equiv.sh $(1) $(2) $(abspath $(3)) '$(4)' '$(abspath $(5))' $(6) $(7)
+
+# Gate-level simulation of the synthesized netlist from unknown flop values,
+# with the kit's cell models and their specify blocks off. GLS_FILES is the
+# netlist's file list, which the Makefile writes. The top-level tests take
+# these templates in place of SIM_BUILD and SIM_RUN.
+GLS_SIM = poppy sim -nospecify --threads 1 --build-threads 2
+GLS_SIM_BUILD = $(GLS_SIM) --lint-only -f $(abspath $(GLS_FILES)) -f dv/tb/tb.f --top {top}
+GLS_SIM_RUN = $(GLS_SIM) --cache {cache} -f $(abspath $(GLS_FILES)) -f dv/tb/tb.f --top {top} --seed {seed} {args}
+# $(call gls_run,FILES,TESTBENCH,TOP,SEED)
+gls_run = $(GLS_SIM) -f $(1) $(2) --top $(3) --seed $(4)

@@ -1,0 +1,77 @@
+#!/bin/sh
+# Equivalence of a routed netlist with the reference written at synthesis.
+# Usage: equiv.sh FOLDER TOP NETLIST "CLOCKS" "LIBS" THREADS BUDGET_S
+# FOLDER holds in/ref.v and in/stages from synthesis; the job runs there.
+set -eu
+folder=$1
+top=$2
+netlist=$3
+clocks=$4
+libs=$5
+threads=$6
+budget=$7
+
+cd "$folder"
+rm -rf in/lib in/net.v job.yaml report.json equiv.log
+mkdir -p in/lib
+cp "$netlist" in/net.v
+
+# Libraries unpacked, the checker reads plain Liberty
+lib_list=""
+for lib in $libs; do
+  name=$(basename "$lib" .gz)
+  case "$lib" in
+    *.gz) gzip -dc "$lib" > "in/lib/$name" ;;
+    *) cp "$lib" "in/lib/$name" ;;
+  esac
+  lib_list="$lib_list${lib_list:+, }'in/lib/$name'"
+done
+
+boxes=""
+if [ -f in/ref.v.boxes ]; then
+  boxes=", 'in/ref.v.boxes'"
+fi
+clock_list=""
+count=0
+for clock in $clocks; do
+  clock_list="$clock_list${clock_list:+, }'$clock'"
+  count=$((count + 1))
+done
+
+# An x, undriven net or unlisted case arm in the RTL may take any value
+golden_x=free
+if [ -s in/ref.v.findings ] && grep -Eq '^(x|undriven|full_case|parallel_case)\b' in/ref.v.findings; then
+  golden_x=dont_care
+fi
+
+{
+  echo "input_paths:"
+  echo "  - ['in/ref.v'$boxes]"
+  echo "  - ['in/net.v'$boxes]"
+  echo "verilog_design1_top: '$top'"
+  echo "verilog_design2_top: '$top'"
+  echo "liberty_files: [$lib_list]"
+  echo "mode: replace"
+  echo "golden_x: $golden_x"
+  echo "coarse_cells: true"
+  echo "clock: [$clock_list]"
+  if [ "$count" -gt 1 ]; then
+    echo "control_rule: off"
+  fi
+  echo "hints: ['in/stages']"
+  echo "threads: $threads"
+  echo "budget_wall_s: $budget"
+  echo "report_json: report.json"
+} > job.yaml
+
+status=0
+eqcheck --config job.yaml > equiv.log 2>&1 || status=$?
+tail -n 5 equiv.log
+case $status in
+  0) echo "equivalence: $top proved equal (golden_x $golden_x)" ;;
+  1) echo "equivalence: $top differs" ;;
+  2) echo "equivalence: $top undecided" ;;
+  *) echo "equivalence: $top not checked (exit $status)" ;;
+esac
+echo "$status" > result
+exit "$status"
