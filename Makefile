@@ -77,6 +77,111 @@ SYN_SDC := syn/kr_rdc.sdc
 SYN_RAM_LIST := syn/ram.f
 SYN_THREADS ?= $(JOBS)
 
+# Layout of the units on ASAP7 at the slow and fast corners. Each unit is
+# synthesized alone against the unit constraints, then placed and routed by
+# the stock OpenROAD flow from the same constraints and settings. A unit goes
+# at its default sizes unless PNR_PARAMS_<unit> gives others.
+PNR_UNITS ?= hif seq wrf sync fe fifo
+PNR_DIR = $(BUILD)/pnr
+PNR_SETTINGS := syn/pnr
+PNR_SDC := $(PNR_SETTINGS)/kr_unit.sdc
+PNR_CORES ?= 2
+PNR_PKG_FILES := rtl/pkg/kr_pkg.sv rtl/pkg/kr_code_pkg.sv
+# Prefix for the synthesis and layout commands, such as a lock shared with
+# other large jobs on the same machine
+BIG_JOB ?=
+
+PNR_TOP_hif := kr_hif
+PNR_TOP_seq := kr_seq
+PNR_TOP_wrf := kr_wrf
+PNR_TOP_sync := kr_sync
+PNR_TOP_fe := kr_fe
+PNR_TOP_tr := kr_tr
+PNR_TOP_adapt := kr_adapt
+PNR_TOP_fifo := kr_async_fifo
+PNR_LIST_fifo := rtl/common/common.f
+# The command FIFO of the host interface
+PNR_PARAMS_fifo := WIDTH=129 DEPTH=8
+PNR_TOP = $(PNR_TOP_$(1))
+PNR_LIST = $(or $(PNR_LIST_$(1)),rtl/common/common.f rtl/$(1)/$(1).f)
+
+PNR_CLOCKS_hif := clk_host clk_ch
+PNR_CLOCKS_fifo := wr_clk rd_clk
+PNR_CLOCKS = $(or $(PNR_CLOCKS_$(1)),clk)
+PNR_ROUTED = $(PNR_DIR)/$(1)/flow/results/asap7/$(call PNR_TOP,$(1))/base/6_final.v
+EQUIV_BUDGET ?= 1800
+
+PNR_KNOWN := $(sort $(PNR_UNITS) $(patsubst PNR_TOP_%,%,$(filter PNR_TOP_%,$(.VARIABLES))))
+
+.PHONY: pnr equiv $(addprefix pnr-,$(PNR_KNOWN)) $(addprefix equiv-,$(PNR_KNOWN))
+
+pnr:
+	@status=0; \
+	for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-$$unit || status=1; done; \
+	$(PYTHON) scripts/pnr_report.py --dir $(PNR_DIR) $(PNR_UNITS) || status=1; \
+	exit $$status
+
+$(addprefix pnr-,$(PNR_KNOWN)): pnr-%:
+	@test -n "$(call PNR_TOP,$*)" || { echo "pnr: no top module for unit $*"; exit 1; }
+	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*
+	@printf '%s\n' $(PNR_PKG_FILES) > $(PNR_DIR)/$*/pkg.f
+	@echo "synthesis of $(call PNR_TOP,$*), log in $(PNR_DIR)/$*/synth/synth.log"
+	@mkdir -p $(PNR_DIR)/$*/synth
+	@$(BIG_JOB) $(call synth_unit_run,$(call PNR_TOP,$*),$(PNR_DIR)/$*/pkg.f $(call PNR_LIST,$*),$(SYN_RAM_LIST),$(PNR_SDC),$(SYN_LIBS),$(SYN_MACROS),$(SYN_LEFS),$(SYN_DONT_USE),$(PNR_CORES),$(PNR_DIR)/$*/synth,$(PNR_PARAMS_$*),$(PNR_DIR)/$*/equiv/in) \
+	  > $(PNR_DIR)/$*/synth/synth.log 2>&1 || { tail -n 40 $(PNR_DIR)/$*/synth/synth.log; exit 1; }
+	@grep -o 'fake[a-z0-9]*_[0-9]*x[0-9]*' $(PNR_DIR)/$*/synth/$(call PNR_TOP,$*).v | sort -u > $(PNR_DIR)/$*/macros.txt || true
+	@echo "layout of $(call PNR_TOP,$*), logs in $(PNR_DIR)/$*/flow/logs"
+	@$(BIG_JOB) $(call layout_run,$(PNR_SETTINGS)/config.mk,finish,\
+	  WORK_HOME=$(abspath $(PNR_DIR)/$*/flow) NUM_CORES=$(PNR_CORES) PNR_TOP=$(call PNR_TOP,$*) \
+	  PNR_NETLIST=$(abspath $(PNR_DIR)/$*/synth/$(call PNR_TOP,$*).v) PNR_SDC=$(abspath $(PNR_SDC)) \
+	  PNR_SETTINGS_DIR=$(abspath $(PNR_SETTINGS)) PNR_MACROS="$$(cat $(PNR_DIR)/$*/macros.txt)") \
+	  > $(PNR_DIR)/$*/flow.log 2>&1 || { tail -n 40 $(PNR_DIR)/$*/flow.log; exit 1; }
+
+# Each routed netlist against the RTL of its unit, at the same parameters
+equiv:
+	@status=0; \
+	for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory equiv-$$unit || status=1; done; \
+	exit $$status
+
+$(addprefix equiv-,$(PNR_KNOWN)): equiv-%:
+	@test -s $(call PNR_ROUTED,$*) || { echo "equiv: no routed netlist of $*, run make pnr first"; exit 1; }
+	@$(call equiv_run,$(PNR_DIR)/$*/equiv,$(call PNR_TOP,$*),$(call PNR_ROUTED,$*),$(call PNR_CLOCKS,$*),$(SYN_LIBS) $(SYN_MACROS),$(PNR_CORES),$(EQUIV_BUDGET))
+
+# Gate-level runs of the synthesized whole design (make synth first): the
+# reset test from unknown flop values, then one read and one write test of the
+# top-level testbench. The testbench's bound checkers need the RTL hierarchy
+# and stay out.
+GLS_NETLIST ?= $(BUILD)/synth/$(TOP).v
+GLS_DIR = $(BUILD)/gls
+GLS_FILES = $(GLS_DIR)/files.f
+GLS_CELL_MODELS = $(sort $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*_RVT_*.v))
+GLS_MODELS := $(addprefix dv/gls/,kr_gls_fakeram.sv kr_gls_fakeregfile.sv kr_gls_macros.sv kr_gls_rdc.sv)
+
+.PHONY: gls gls-reset gls-tests
+gls:
+	@status=0; \
+	$(MAKE) --no-print-directory gls-reset || status=1; \
+	$(MAKE) --no-print-directory gls-tests || status=1; \
+	exit $$status
+
+$(GLS_FILES): $(GLS_NETLIST)
+	@test -s $(GLS_NETLIST) || { echo "gls: no netlist $(GLS_NETLIST), run make synth first"; exit 1; }
+	@test -n "$(GLS_CELL_MODELS)" || { echo "gls: no cell models in $(PLATFORM_DIR)/verilog/stdcell"; exit 1; }
+	@mkdir -p $(GLS_DIR)
+	@sed '0,/^module $(TOP)\b/s//module $(TOP)_gates/' $(GLS_NETLIST) > $(GLS_DIR)/$(TOP)_gates.v
+	@printf '%s\n' $(PNR_PKG_FILES) $(GLS_CELL_MODELS) $(GLS_MODELS) $(abspath $(GLS_DIR)/$(TOP)_gates.v) > $@
+
+gls-reset: $(GLS_FILES)
+	@echo "gate-level reset test, log in $(GLS_DIR)/reset.log"
+	@$(call gls_run,$(GLS_FILES),dv/gls/kr_gls_reset_tb.sv,kr_gls_reset_tb,1) > $(GLS_DIR)/reset.log 2>&1; \
+	code=$$?; tail -n 5 $(GLS_DIR)/reset.log; \
+	test $$code -eq 0 && grep -q '^PASS' $(GLS_DIR)/reset.log
+
+gls-tests: $(GLS_FILES)
+	SIM_BUILD='$(GLS_SIM_BUILD)' SIM_RUN='$(GLS_SIM_RUN)' \
+	  $(PYTHON) scripts/run_tests.py --kind top --top-list dv/gls/tests.txt \
+	  --build $(GLS_DIR)/tests --jobs 2
+
 LINT_JOBS := $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b)) lint-slang-checkers
 ELAB_JOBS := $(addprefix elab-,$(BUILDS))
 

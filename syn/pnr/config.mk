@@ -1,0 +1,32 @@
+# Layout of one Krafla-RDC unit on ASAP7. The Makefile's pnr target sets
+# PNR_TOP, PNR_NETLIST and PNR_SDC for each unit.
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(PNR_TOP)
+export DESIGN_NICKNAME = $(PNR_TOP)
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export SDC_FILE = $(PNR_SDC)
+
+# Corners: slow for setup, fast for hold, both timed at every stage
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Memory macros of the RAM wrappers, where a unit has any
+PNR_MACROS ?=
+export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# Floorplan
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60
+
+# Hold is repaired against the fast corner with a small margin
+export HOLD_SLACK_MARGIN ?= 5
+export SETUP_SLACK_MARGIN ?= 0
+
+# Slack per corner, cell count and unrouted nets after the final report
+export POST_FINAL_REPORT_TCL = $(PNR_SETTINGS_DIR)/signoff_report.tcl
