@@ -38,34 +38,44 @@ for clock in $clocks; do
   count=$((count + 1))
 done
 
-# An x, undriven net or unlisted case arm in the RTL may take any value
+write_job() {
+  {
+    echo "input_paths:"
+    echo "  - ['in/ref.v'$boxes]"
+    echo "  - ['in/net.v'$boxes]"
+    echo "verilog_design1_top: '$top'"
+    echo "verilog_design2_top: '$top'"
+    echo "liberty_files: [$lib_list]"
+    echo "mode: replace"
+    echo "golden_x: $golden_x"
+    echo "coarse_cells: true"
+    echo "clock: [$clock_list]"
+    if [ "$count" -gt 1 ]; then
+      echo "control_rule: off"
+    fi
+    echo "hints: ['in/stages']"
+    echo "threads: $threads"
+    echo "budget_wall_s: $budget"
+    echo "report_json: report.json"
+  } > job.yaml
+}
+
+# First the netlist must agree whatever value an x of the RTL holds. Where
+# that finds a difference and the reference's findings name an x, an undriven
+# net or an unlisted case arm, we check once more with such an x taken as any
+# value that serves, and the result line says so.
 golden_x=free
-if [ -s in/ref.v.findings ] && grep -Eq '^(x|undriven|full_case|parallel_case)\b' in/ref.v.findings; then
-  golden_x=dont_care
-fi
-
-{
-  echo "input_paths:"
-  echo "  - ['in/ref.v'$boxes]"
-  echo "  - ['in/net.v'$boxes]"
-  echo "verilog_design1_top: '$top'"
-  echo "verilog_design2_top: '$top'"
-  echo "liberty_files: [$lib_list]"
-  echo "mode: replace"
-  echo "golden_x: $golden_x"
-  echo "coarse_cells: true"
-  echo "clock: [$clock_list]"
-  if [ "$count" -gt 1 ]; then
-    echo "control_rule: off"
-  fi
-  echo "hints: ['in/stages']"
-  echo "threads: $threads"
-  echo "budget_wall_s: $budget"
-  echo "report_json: report.json"
-} > job.yaml
-
+write_job
 status=0
 eqcheck --config job.yaml > equiv.log 2>&1 || status=$?
+if [ "$status" -eq 1 ] && [ -s in/ref.v.findings ] \
+  && grep -Eq '^(x|undriven|full_case|parallel_case) ' in/ref.v.findings; then
+  mv equiv.log equiv_free.log
+  golden_x=dont_care
+  write_job
+  status=0
+  eqcheck --config job.yaml > equiv.log 2>&1 || status=$?
+fi
 tail -n 5 equiv.log
 case $status in
   0) echo "equivalence: $top proved equal (golden_x $golden_x)" ;;
