@@ -49,7 +49,7 @@ equiv_run = tools/equiv.sh $(1) $(2) $(abspath $(3)) '$(4)' '$(abspath $(5))' $(
 # netlist's file list, which the Makefile writes. The top-level tests take
 # these templates in place of SIM_BUILD and SIM_RUN.
 GLS_SIM = poppy sim -nospecify --threads 1 --build-threads 2
-GLS_SIM_BUILD = $(GLS_SIM) --lint-only -f $(abspath $(GLS_FILES)) -f dv/tb/tb.f --top {top}
-GLS_SIM_RUN = $(GLS_SIM) --cache {cache} -f $(abspath $(GLS_FILES)) -f dv/tb/tb.f --top {top} --seed {seed} {args}
+GLS_SIM_BUILD = $(GLS_SIM) --lint-only -f $(abspath $(GLS_FILES)) -f dv/tb/tb.f dv/gls/kr_gls_progress.sv --top {top}
+GLS_SIM_RUN = $(GLS_SIM) --cache {cache} -f $(abspath $(GLS_FILES)) -f dv/tb/tb.f dv/gls/kr_gls_progress.sv --top {top} --seed {seed} {args}
 # $(call gls_run,FILES,TESTBENCH,TOP,SEED)
 gls_run = $(GLS_SIM) -f $(1) $(2) --top $(3) --seed $(4)
