@@ -155,6 +155,8 @@ GLS_NETLIST ?= $(BUILD)/synth/$(TOP).v
 GLS_DIR = $(BUILD)/gls
 GLS_FILES = $(GLS_DIR)/files.f
 GLS_CELL_MODELS = $(sort $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*_RVT_*.v))
+# Tests to run, such as top/read_basic; all of dv/gls/tests.txt by default
+GLS_ONLY ?=
 GLS_MODELS := $(addprefix dv/gls/,kr_gls_fakeram.sv kr_gls_fakeregfile.sv kr_gls_macros.sv kr_gls_rdc.sv)
 
 .PHONY: gls gls-reset gls-tests
@@ -180,7 +182,7 @@ gls-reset: $(GLS_FILES)
 gls-tests: $(GLS_FILES)
 	SIM_BUILD='$(GLS_SIM_BUILD)' SIM_RUN='$(GLS_SIM_RUN)' \
 	  $(PYTHON) scripts/run_tests.py --kind top --top-list dv/gls/tests.txt \
-	  --build $(GLS_DIR)/tests --jobs 2
+	  --build $(GLS_DIR)/tests --jobs 2 $(if $(GLS_ONLY),--only $(GLS_ONLY))
 
 LINT_JOBS := $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b)) lint-slang-checkers
 ELAB_JOBS := $(addprefix elab-,$(BUILDS))
