@@ -17,7 +17,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 PNR_MACROS ?=
 export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-export MACRO_PLACE_HALO = 2 2
+# A halo of 5 um rather than the usual 2 um. With 2 um the pin edge of the
+# framer's register file faced a 2.8 um channel that the router could not
+# clear of spacing faults on M4.
+export MACRO_PLACE_HALO = 5 5
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan
