@@ -101,7 +101,9 @@ PNR_TOP_adapt := kr_adapt
 PNR_TOP_fifo := kr_async_fifo
 PNR_LIST_fifo := rtl/common/common.f
 # The command FIFO of the host interface
-PNR_PARAMS_fifo := WIDTH=129 DEPTH=8
+PNR_PARAMS_fifo := WIDTH=129 DEPTH=16
+# Reduced sizes, the smallest of the parameter ranges
+PNR_PARAMS_adapt := FIR_TAPS=8 LLR_W=5
 PNR_TOP = $(PNR_TOP_$(1))
 PNR_LIST = $(or $(PNR_LIST_$(1)),rtl/common/common.f rtl/$(1)/$(1).f)
 
