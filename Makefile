@@ -81,7 +81,7 @@ SYN_THREADS ?= $(JOBS)
 # synthesized alone against the unit constraints, then placed and routed by
 # the stock OpenROAD flow from the same constraints and settings. A unit goes
 # at its default sizes unless PNR_PARAMS_<unit> gives others.
-PNR_UNITS ?= hif seq wrf sync fe fifo
+PNR_UNITS ?= hif seq wrf sync fe fifo adapt
 PNR_DIR = $(BUILD)/pnr
 PNR_SETTINGS := syn/pnr
 PNR_SDC := $(PNR_SETTINGS)/kr_unit.sdc

@@ -153,8 +153,40 @@ coverage run outside CI.
 `make mixed-long` and the model's figure runs (`make operating-points`,
 `make operating-points-centres`, `make codec-study`, `make tr-uc3`,
 `make tr-lock`, `make tr-decode`, `make tr-pullin`, `make tr-window`) and
-`make formal` are outside CI. The reduced and unit-level layout runs
-(`make pnr`) do not exist yet.
+`make formal` are outside CI, as are layout (`make pnr`), the equivalence
+checks of the routed netlists (`make equiv`) and the gate-level runs
+(`make gls`).
+
+### Layout
+
+Each unit is synthesized alone and placed and routed on ASAP7 by the stock
+OpenROAD flow, from one config and one set of unit constraints (`syn/pnr`),
+with `clk_ch` at 2,046 ps, `clk_host` at 4,167 ps and separate minimum and
+maximum delays on every port. Slack is the worst after routing at the slow
+(WC) and fast (BC) corners, in ps. The figures below come from the tree of
+the global-bank package change, and those of the adaptation unit are
+provisional, since that unit is being reworked.
+
+| Unit | Sizes | Cells | Area (um²) | Setup WC | Hold WC | Setup BC | Hold BC | Router DRC | Unrouted nets | Routed netlist equal to RTL |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `kr_hif` | defaults | 22,233 | 2,958.5 | 612.0 | 46.2 | 920.1 | 18.1 | 0 | 0 | proved |
+| `kr_seq` | `FIR_TAPS` 12 | 36,626 | 4,926.6 | 37.2 | 72.6 | 237.0 | 28.8 | 0 | 0 | proved |
+| `kr_wrf` | defaults, 12 RAM macros | 161,140 | 24,712.5 | 397.4 | 58.5 | 855.9 | 22.7 | 0 | 0 | proved |
+| `kr_sync` | `LLR_W` 6, two register-file macros | 7,352 | 1,492.0 | 282.0 | 70.0 | 774.5 | 27.8 | 317 | 0 | proved |
+| `kr_fe` | `FIR_TAPS` 12 | 38,848 | 5,384.1 | 297.2 | 50.8 | 789.2 | 21.3 | 0 | 0 | proved |
+| `kr_async_fifo` | 129 bits by 16, as in the host interface | 9,829 | 1,297.8 | 722.6 | 45.0 | 979.9 | 22.3 | 0 | 0 | proved |
+| `kr_adapt` | `FIR_TAPS` 8, `LLR_W` 5, 19 RAM macros | 53,018 | 20,289.6 | 244.7 | 41.9 | 791.8 | 8.2 | 0 | 0 | proved |
+
+Cells and area count logic, buffers and macros, not fill or tap cells.
+Slack, DRC and unrouted nets are from `make pnr`, equivalence from
+`make equiv`. The timing recovery, detector bank, interleave buffer, decoder
+and scheduler have not been laid out.
+
+The synthesized whole design (`make synth`, 4,392,418 cells) passes
+`top/write_basic` and `top/read_basic` at gate level, and from unknown flop
+values every control output (APB ready and error, command ready, completion
+valid, interrupt, PI code and write-driver outputs) is known from 16 cycles
+after each domain's reset for 2,000 channel cycles (`make gls`).
 
 ## Known issues
 
@@ -219,4 +251,9 @@ target. Failing tests are listed with their reasons in
   CI.
 - A channel reset returns `pi_code` to 0 in one step, beyond the 16-code slew
   limit; the channel logic stays in reset through the short cycle that follows.
-- Layout (`make pnr`) and equivalence checking have not been run.
+- The framer's layout (`kr_sync`) leaves 317 router spacing faults on M4 at
+  the pin edges of its two register-file macros, between the signal pins
+  and the macros' own power stripes (`make pnr`).
+- The timing recovery, detector bank, interleave buffer, decoder and
+  scheduler have not been laid out, and the adaptation unit only at its
+  smallest sizes.
