@@ -2,8 +2,8 @@
 // after the clock edge of a read. A write or an idle cycle leaves the output
 // unknown, so a wrapper that relies on it holding is caught.
 module kr_gls_fakeram #(
-    parameter int unsigned WIDTH = 32,
-    parameter int unsigned DEPTH = 64,
+    parameter  int unsigned WIDTH  = 32,
+    parameter  int unsigned DEPTH  = 64,
     localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              clk,

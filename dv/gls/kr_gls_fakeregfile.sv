@@ -2,8 +2,8 @@
 // port. A read of the address written in the same cycle returns the old word,
 // as the RAM wrapper assumes. An idle read port leaves the output unknown.
 module kr_gls_fakeregfile #(
-    parameter int unsigned WIDTH = 64,
-    parameter int unsigned DEPTH = 64,
+    parameter  int unsigned WIDTH  = 64,
+    parameter  int unsigned DEPTH  = 64,
     localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              wclk,

@@ -87,19 +87,18 @@ module kr_gls_reset_tb;
   // Control outputs of each domain
   logic host_checked = 1'b0;
   logic channel_checked = 1'b0;
-  int errors = 0;
+  int   errors = 0;
 
-  wire host_unknown = $isunknown(
-      {apb_pready, apb_pslverr, cmd_axis_tready, cpl_axis_tvalid, irq}
-  );
-  wire channel_unknown = $isunknown({pi_code, write_nrz, write_precomp});
+  wire  host_unknown = $isunknown({apb_pready, apb_pslverr, cmd_axis_tready, cpl_axis_tvalid, irq});
+  wire  channel_unknown = $isunknown({pi_code, write_nrz, write_precomp});
 
   always @(posedge clk_host) begin
     if (host_checked && host_unknown) begin
       errors++;
       if (errors <= 10) begin
-        $error("host control output unknown: pready %b pslverr %b cmd_tready %b cpl_tvalid %b irq %b",
-               apb_pready, apb_pslverr, cmd_axis_tready, cpl_axis_tvalid, irq);
+        $error(
+            "host control output unknown: pready %b pslverr %b cmd_tready %b cpl_tvalid %b irq %b",
+            apb_pready, apb_pslverr, cmd_axis_tready, cpl_axis_tvalid, irq);
       end
     end
   end
