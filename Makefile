@@ -81,7 +81,7 @@ SYN_THREADS ?= $(JOBS)
 # synthesized alone against the unit constraints, then placed and routed by
 # the stock OpenROAD flow from the same constraints and settings. A unit goes
 # at its default sizes unless PNR_PARAMS_<unit> gives others.
-PNR_UNITS ?= hif seq wrf sync fe fifo adapt
+PNR_UNITS ?= hif seq wrf sync fe fifo adapt detcore
 PNR_DIR = $(BUILD)/pnr
 PNR_SETTINGS := syn/pnr
 PNR_SDC := $(PNR_SETTINGS)/kr_unit.sdc
@@ -99,6 +99,10 @@ PNR_TOP_fe := kr_fe
 PNR_TOP_tr := kr_tr
 PNR_TOP_adapt := kr_adapt
 PNR_TOP_fifo := kr_async_fifo
+# One core of the detector bank, the bank's largest submodule
+PNR_TOP_detcore := kr_det_core
+PNR_LIST_detcore := rtl/common/common.f rtl/det/det.f
+PNR_PARAMS_detcore := LLR_W=5
 PNR_LIST_fifo := rtl/common/common.f
 # The command FIFO of the host interface
 PNR_PARAMS_fifo := WIDTH=129 DEPTH=16

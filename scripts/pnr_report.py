@@ -65,7 +65,7 @@ def main():
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
 
-    header = f"{'unit':<6} {'design':<14} {'cells':>7} {'area um2':>9}"
+    header = f"{'unit':<8} {'design':<14} {'cells':>7} {'area um2':>9}"
     for corner in CORNERS:
         header += f" {'setup ' + corner:>9} {'hold ' + corner:>8}"
     header += f" {'DRC':>5} {'unrouted':>8}  result"
@@ -82,12 +82,12 @@ def main():
             figures = read_signoff(reports / "6_signoff.rpt")
             drc = count_drc(reports / "5_route_drc.rpt")
         except ReportError as error:
-            print(f"{unit:<6} {error}")
+            print(f"{unit:<8} {error}")
             status = 1
             continue
         slacks = [figures[(check, corner)] for check in CHECKS for corner in CORNERS]
         clean = min(slacks) >= 0 and drc == 0 and figures["unrouted_nets"] == 0
-        row = f"{unit:<6} {figures['design']:<14} {figures['cells']:>7} {figures['area']:>9.1f}"
+        row = f"{unit:<8} {figures['design']:<14} {figures['cells']:>7} {figures['area']:>9.1f}"
         for corner in CORNERS:
             row += f" {figures[('setup', corner)]:>9.1f} {figures[('hold', corner)]:>8.1f}"
         row += f" {drc:>5} {figures['unrouted_nets']:>8}  {'met' if clean else 'FAIL'}"

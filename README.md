@@ -164,8 +164,8 @@ OpenROAD flow, from one config and one set of unit constraints (`syn/pnr`),
 with `clk_ch` at 2,046 ps, `clk_host` at 4,167 ps and separate minimum and
 maximum delays on every port. Slack is the worst after routing at the slow
 (WC) and fast (BC) corners, in ps. The figures below come from the tree of
-the global-bank package change, and those of the adaptation unit are
-provisional, since that unit is being reworked.
+the global-bank package change. Those of the adaptation unit and the
+detector core are provisional, since both units are being reworked.
 
 | Unit | Sizes | Cells | Area (um²) | Setup WC | Hold WC | Setup BC | Hold BC | Router DRC | Unrouted nets | Routed netlist equal to RTL |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -176,11 +176,12 @@ provisional, since that unit is being reworked.
 | `kr_fe` | `FIR_TAPS` 12 | 38,848 | 5,384.1 | 297.2 | 50.8 | 789.2 | 21.3 | 0 | 0 | proved |
 | `kr_async_fifo` | 129 bits by 16, as in the host interface | 9,829 | 1,297.8 | 722.6 | 45.0 | 979.9 | 22.3 | 0 | 0 | proved |
 | `kr_adapt` | `FIR_TAPS` 8, `LLR_W` 5, 19 RAM macros | 53,018 | 20,289.6 | 244.7 | 41.9 | 791.8 | 8.2 | 0 | 0 | proved |
+| `kr_det_core`, one detector core | `LLR_W` 5, three register-file macros | 150,328 | 20,539.1 | 155.0 | 46.3 | 741.2 | 17.3 | 0 | 0 | proved |
 
 Cells and area count logic, buffers and macros, not fill or tap cells.
 Slack, DRC and unrouted nets are from `make pnr`, equivalence from
-`make equiv`. The timing recovery, detector bank, interleave buffer, decoder
-and scheduler have not been laid out.
+`make equiv`. The timing recovery, interleave buffer, decoder and scheduler
+have not been laid out, and of the detector bank only one core.
 
 The synthesized whole design (`make synth`, 4,392,418 cells) passes
 `top/write_basic` and `top/read_basic` at gate level, and from unknown flop
@@ -254,6 +255,6 @@ target. Failing tests are listed with their reasons in
 - The framer's layout (`kr_sync`) leaves 317 router spacing faults on M4 at
   the pin edges of its two register-file macros, between the signal pins
   and the macros' own power stripes (`make pnr`).
-- The timing recovery, detector bank, interleave buffer, decoder and
-  scheduler have not been laid out, and the adaptation unit only at its
-  smallest sizes.
+- The timing recovery, interleave buffer, decoder and scheduler have not been
+  laid out, the detector bank only as one core, and the adaptation unit only
+  at its smallest sizes.
