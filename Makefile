@@ -135,7 +135,7 @@ $(addprefix pnr-,$(PNR_KNOWN)): pnr-%:
 	@mkdir -p $(PNR_DIR)/$*/synth
 	@$(BIG_JOB) $(call synth_unit_run,$(call PNR_TOP,$*),$(PNR_DIR)/$*/pkg.f $(call PNR_LIST,$*),$(SYN_RAM_LIST),$(PNR_SDC),$(SYN_LIBS),$(SYN_MACROS),$(SYN_LEFS),$(SYN_DONT_USE),$(PNR_CORES),$(PNR_DIR)/$*/synth,$(PNR_PARAMS_$*),$(PNR_DIR)/$*/equiv/in) \
 	  > $(PNR_DIR)/$*/synth/synth.log 2>&1 || { tail -n 40 $(PNR_DIR)/$*/synth/synth.log; exit 1; }
-	@grep -o 'fake[a-z0-9]*_[0-9]*x[0-9]*' $(PNR_DIR)/$*/synth/$(call PNR_TOP,$*).v | sort -u > $(PNR_DIR)/$*/macros.txt || true
+	@grep -o 'fake[a-z0-9]*_[0-9]*x[0-9]*' $(PNR_DIR)/$*/synth/$(call PNR_TOP,$*).v | sort -u | xargs > $(PNR_DIR)/$*/macros.txt || true
 	@echo "layout of $(call PNR_TOP,$*), logs in $(PNR_DIR)/$*/flow/logs"
 	@$(BIG_JOB) $(call layout_run,$(PNR_SETTINGS)/config.mk,finish,\
 	  WORK_HOME=$(abspath $(PNR_DIR)/$*/flow) NUM_CORES=$(PNR_CORES) PNR_TOP=$(call PNR_TOP,$*) \
