@@ -103,6 +103,10 @@ PNR_TOP_fifo := kr_async_fifo
 PNR_TOP_detcore := kr_det_core
 PNR_LIST_detcore := rtl/common/common.f rtl/det/det.f
 PNR_PARAMS_detcore := LLR_W=5
+# The decoder at the smallest sizes, outside the default list while its
+# detailed route does not close
+PNR_TOP_ldpc := kr_ldpc
+PNR_PARAMS_ldpc := DEC_CPC=1 LLR_W=5
 PNR_LIST_fifo := rtl/common/common.f
 # The command FIFO of the host interface
 PNR_PARAMS_fifo := WIDTH=129 DEPTH=16

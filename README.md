@@ -180,8 +180,8 @@ detector core are provisional, since both units are being reworked.
 
 Cells and area count logic, buffers and macros, not fill or tap cells.
 Slack, DRC and unrouted nets are from `make pnr`, equivalence from
-`make equiv`. The timing recovery, interleave buffer, decoder and scheduler
-have not been laid out, and of the detector bank only one core.
+`make equiv`. The decoder does not yet route (see known issues), and the
+timing recovery, interleave buffer and scheduler have not been laid out.
 
 The synthesized whole design (`make synth`, 4,392,418 cells) passes
 `top/write_basic` and `top/read_basic` at gate level, and from unknown flop
@@ -255,6 +255,10 @@ target. Failing tests are listed with their reasons in
 - The framer's layout (`kr_sync`) leaves 317 router spacing faults on M4 at
   the pin edges of its two register-file macros, between the signal pins
   and the macros' own power stripes (`make pnr`).
-- The timing recovery, interleave buffer, decoder and scheduler have not been
-  laid out, the detector bank only as one core, and the adaptation unit only
-  at its smallest sizes.
+- The decoder at its smallest sizes (`DEC_CPC` 1, `LLR_W` 5, 174,390 cells
+  in synthesis) does not route: 6,384 faults are left, nearly all on M4, and
+  some nets stay unrouted (`make pnr-ldpc`, provisional while the decoder is
+  reworked).
+- The timing recovery, interleave buffer and scheduler have not been laid
+  out, the detector bank only as one core, and the adaptation unit only at
+  its smallest sizes.
