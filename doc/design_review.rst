@@ -72,9 +72,13 @@ S2     A 64-code acquisition step shortens one         High      At most 16 code
        signed-off period
 S3     A channel reset during read output joins two    High      The host side holds an offered beat and closes a    ``top/read_cut_output``,
        sectors in the host's buffer                              cut packet with a ``tuser`` beat                    ``top/host_cut_output``
-S4     A later sector takes the free global bank and   Medium    The bank is reserved for the earlier-deadline       ``unit/sched`` (bank order A,
-       the earlier one misses its deadline                       sector while it runs or waits for a round that is   A, B)
-                                                                 not its last
+S4     A later sector takes the free global bank and   Medium    Replaced in the capacity revision (U2): the bank    ``unit/sched`` (bank order A,
+       the earlier one misses its deadline                       goes to the waiting sector with the nearest         B, B and A, C, B),
+                                                                 deadline when a pass context is free, and a         ``top/sys_full_rate``
+                                                                 sector in its last period whose pass cannot end
+                                                                 before its deadline pulse does not take it. The
+                                                                 earlier hold of the bank for the earlier-deadline
+                                                                 sector idled it for a whole round
 S5     Sector spacing a little above full rate cuts    Medium    The deadline counts from the sector's own pulse,    ``unit/sched_spacing``
        the deadline by a whole sector                            four pulses, and a replay starts after a pulse
 S6     ``tready`` dropped asynchronously makes the     High      Synchronize the raw channel reset, close the ports  ``top/host_reset_phase``
@@ -109,3 +113,74 @@ T5     A read gate that rises early pushes the         Medium    The gate may ri
        sector's tail out of the slot and the capture             preamble, and the receive stream, slots and         ``unit/sync`` (leads 0 to 80),
        buffer                                                    capture hold a read record of 4,724 words           ``unit/fe_preset``
 =====  ==============================================  ========  ==================================================  ==============================
+
+Capacity revision
+-----------------
+
+The plan was revised after use case 4 missed at the 1% point, where nearly
+every sector needs its second and third global iteration. A reviewer read the
+requirements and the revised plan and checked its numbers against an event
+simulation of the plan's job times.
+
+=====  ==============================================  ========  ==================================================  ==============================
+Id     Failing case                                    Severity  Fix                                                 Covered by
+=====  ==============================================  ========  ==================================================  ==============================
+U1     64 full-rate reads at the 1% point need 180     High      Two decoders, each with its own memories and on     ``unit/sched`` (both decoders,
+       decoder rounds, 86% to 102% of one decoder,               its own slot, the lowest idle one granted in        hard decisions, abort and
+       so 9 to 16 reads end DEADLINE                             deadline order, each with its own hard-decision     export on each), ``unit/ilv``,
+                                                                 write path                                          ``make uc4`` (loads 59.0% and
+                                                                                                                     35.3%), ``make engine-load``
+U2     A 20-core global bank is loaded over 100% once  High      24 cores and 24-lane streams, and two global        ``unit/det_exact_global``,
+       the transposer fill and drain are counted                 passes in flight, so the next pass's fill overlaps  ``unit/ilv`` (overlapping
+                                                                 the last one's drain                                passes), ``make uc4`` (bank
+                                                                                                                     79.8%, no DEADLINE)
+U3     From half a bit off at +0.2%, the 64-code       High      The first clean word's angle from a one-cycle       ``make tr-uc3`` (met without
+       first step must be in force by about word 13,             octant table, the step issued by the fit's first    jitter, missed in 90 of 256
+       so a multi-cycle angle or a wait for the drift            load, later words by rotation against the fit's     jittered runs), ``unit/tr``,
+       misses the window                                         prediction, and a word-by-word acquisition budget   ``unit/tr_uc3`` (known issue)
+                                                                 in the timing specification
+U4     The global bank was tied to the inline bank's   Medium    A separate ``GLOBAL_CORES`` parameter (6 to 24,     ``make lint`` and ``make elab``
+       core count, so its own range was never swept              default 24) and the builds ``small``, ``large``     on those builds,
+                                                                 and ``global6``                                     ``top/read_basic_small``,
+                                                                                                                     ``unit/det_exact_global6``
+U5     The smallest build needs about 29,000 cycles    Medium    Its tests space the sector pulses by at least       ``top/sys_small_spaced``
+       from read gate to the load of round 3, so it              10,000 cycles
+       cannot run under full-rate pulses
+=====  ==============================================  ========  ==================================================  ==============================
+
+Review of the bank grant revision
+---------------------------------
+
+The rule that replaced the fix of S4, and the two global passes in flight of
+U2, were reviewed from the requirements and the revised unit specifications.
+The reviewer found no case in which a sector that the model decodes misses
+its deadline at full rate, including 1,500 random mixes of easy, hard and
+failing sectors in an event simulation of the documented job times. The old
+S4 case comes back on every sector of an all-hard stream, at a cost of at
+most one pass's input side, and the smallest slack before a deadline in that
+stream was 2,632 cycles.
+
+=====  ==============================================  ========  ==================================================  ==============================
+Id     Failing case                                    Severity  Fix                                                 Covered by
+=====  ==============================================  ========  ==================================================  ==============================
+V1     The buffer's unit figure of 1,958 cycles from   Low       None needed. The unit bench paces the bank's input  ``unit/ilv``,
+       pass to pass disagrees with the 1,800 measured            at the cores' average of 21.3 lanes a cycle, while  ``top/sys_full_rate``
+       at the top level                                          the bank takes input at up to 24 lanes a cycle      (``+sched_trace``)
+                                                                 into its segment buffers, so at the top level a
+                                                                 feed takes 1,594 cycles and passes start 1,799
+                                                                 apart
+V2     The last-period rule reads the last pulse       Medium    None yet. The rule should predict the deadline      None yet
+       period, so after a long period a sector that              from a known nominal sector period, and judge a
+       would have made its deadline stays out of the             pass's waste by the end of its feed
+       bank, and after a short one a pass starts that
+       the deadline pulse aborts in mid-feed
+V3     The rule allows only the load of a last round   Low       None yet. Use the load plus the shortest round      None yet
+       after the pass, so a sector two rounds from               when the next round is not the last
+       the end takes the bank for a pass whose round
+       cannot finish
+V4     The rule assumes that a decoder is free when    Low       None yet. Include the earliest decoder free time    None yet
+       the pass ends, so two later rounds that start             in the rule
+       during the pass push the sector's last load
+       past its deadline
+=====  ==============================================  ========  ==================================================  ==============================
+

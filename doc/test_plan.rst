@@ -249,17 +249,23 @@ Host interface         ``hif``: smoke test of registers, streams and resets
 Sequencer              ``seq_s1``, ``seq_s2``: a model of the interface specification in the testbench
 Write formatter        ``wrf``: H·c, CRC and fields of the captured sectors, checked in Python
 Front end              ``fe_*``: FIR against a direct convolution, AGC, baseline, asperity flag span
-Timing recovery        ``tr``: RMS timing error against the plant's true phase (known to miss
-                       acquisition at 6 of 32 starting points)
+Timing recovery        ``tr``: RMS timing error against the plant's true phase from 32 starting
+                       phases at each offset limit, over preamble bits 128 to 191 without jitter
+                       and through the sector with 2% jitter; ``tr_uc3``: the same window with
+                       2% jitter, each read with its own draw (a known issue)
 Framer                 ``sync*``: mark decisions and every output LLR against its media index
 Detector bank          ``det*``: noiseless decisions and branch metrics; ``det_exact*``: every LLR and
                        decision against the bit-exact detector model, and the pass length bound
-                       (``det_exact_gaps`` with long input gaps that hold the cores between periods)
+                       (``det_exact_gaps`` with long input gaps that hold the cores between periods);
+                       ``det_exact_global*`` and ``det_global*``: the same at 24 lanes on 24 and 6
+                       cores, with the pass length and the rate of records back to back
 Interleave buffer      ``ilv``: every LLR at its circulant and offset, erasures, export, global pass,
-                       two receptions at full rate
+                       two receptions at full rate, loads and exports of both decoders at once,
+                       two overlapping global passes and an abort of either
 Decoder                ``ldpc*``: random codewords; ``ldpc_exact*``: every decision, extrinsic value
                        and cycle count against the bit-exact decoder model
-Scheduler              ``sched``, ``sched_s2``: admission, grants, deadlines, output checks
+Scheduler              ``sched``, ``sched_s2``: admission, grants in deadline order to the bank and
+                       both decoders, two global passes in flight, deadlines, output checks
 Adaptation             ``adapt_*``: capture and replay, histogram counts
 Plant                  ``plant_*``: the SystemVerilog plant against its Python twin
 =====================  ==============================================================================
@@ -407,9 +413,15 @@ Test                              What it checks                                
 ``sys_asperity_preamble_short``   The same with 128 clean bits: SYNC_LOST or DECODE_FAIL,     Design review R10; timing
                                   the status beat alone                                       review T1
 ``sys_track_pos``,                2% jitter at the 1% point, +0.2% offset from start phase    Use case 3; corner case of
-``sys_track_neg``                 -0.495 T and -0.2% from 0.495 T: RMS sampling error below   the offset at its limit with
-                                  5% of T over record bits 192 to 37,711                      the worst phase; timing
-                                                                                              review T2
+``sys_track_neg``                 -0.495 T and -0.2% from 0.495 T, cold reads: RMS sampling   the offset at its limit with
+                                  error below 3% of T over preamble bits 128 to 191 and       the worst phase; timing
+                                  below 5% of T over record bits 192 to 37,711                review T2
+``sys_asperity_sm1_cold``         The asperity of ``sys_asperity_sm1_long`` on a cold read.   Corner case of an asperity
+                                  Its outcome is logged; it fails today (a known issue)       over the sync mark
+``sys_small_spaced``              The smallest build (``DET_CORES`` 6, ``GLOBAL_CORES`` 6,    Design review U5
+                                  ``DEC_CPC`` 1) with a sector pulse every 10,000 cycles
+                                  reads a sector that converges in its third global
+                                  iteration, as the model does
 ``sys_zero_seed_read``            The LBA whose seed would be zero, written by the block and  Corner case of the zero seed
                                   read back at 30 dB: data correct. The write is compared
                                   bit-exact with the write model, and the check shows that
@@ -542,7 +554,9 @@ Test                       What it checks                                       
                            bit while timing recovery is unaffected). The read model on
                            the same ADC words fails with that target and decodes with
                            the right one. Software writes the right target and a
-                           REDECODE delivers the written data.
+                           REDECODE delivers the written data. Its twin
+                           ``adapt_target_redecode_low_snr`` does the same at 18.76 dB,
+                           the 1% point plus 1 dB.
 ``adapt_capture_held``     A second captured READ replaces a held capture and a READ       Corner case: capture
                            without the flag keeps it. The REDECODE at the second LBA       request while a capture
                            delivers the second sector, and at the first LBA fails as the   is held
