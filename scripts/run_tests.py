@@ -18,7 +18,7 @@ UNIT_LIST = "dv/unit/tests.txt"
 TOP_LIST = "dv/tests/top_tests.txt"
 TOP_GLOB = "dv/tests/*/tests.txt"
 KNOWN_LIST = "dv/tests/known_issues.txt"
-TOP_FILES = ["rtl/kr_rdc.f", "rtl/kr_rdc_sva.f", "dv/tb/tb.f"]
+TOP_FILES = ["rtl/kr_rdc.f", "rtl/kr_rdc_sva.f", "dv/tb/tb.f", "dv/tb/cover.f"]
 TOP_MODULE = "kr_tb"
 DUT_MODULE = "kr_rdc"
 # A testbench ends with one of these lines; exit 0 alone is no pass

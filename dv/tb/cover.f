@@ -1,0 +1,3 @@
+dv/tb/kr_cover.sv
+dv/tb/kr_cover_sched.sv
+dv/tb/kr_cover_bind.sv
