@@ -31,10 +31,11 @@ VERILATOR_LINT := verilator --lint-only -Wall --quiet --top-module $(TOP) rtl/li
 SLANG := slang --quiet -Wextra -Wno-useless-cast -Wno-case-redundant-default -Werror --top $(TOP)
 
 # Coverage builds the testbenches in Verilator instead of the simulator. The
-# C++ of the top level is split into small functions and compiled without
-# optimization, because its largest file does not finish in reasonable time
-# otherwise. A test goes on past an $error, so a test that misses a figure
-# still writes its data.
+# top level is built once, with its default parameters, and its C++ is
+# compiled without optimization: the testbench's test tasks are inlined into
+# one function of about 150,000 lines, which the optimizer takes far longer
+# over than the tests take to run. A test goes on past an $error, so a known
+# issue still writes its data.
 COVERAGE_BUILD := verilator --binary --timing --assert --coverage-line --coverage-user \
   -Wno-fatal -Wno-lint -Wno-style --x-initial unique --build-jobs 2 --Mdir {cache} -o sim \
   rtl/lint/coverage.vlt -f {files} --top-module {top} {params}
@@ -46,21 +47,19 @@ COVERAGE_INIT := +verilator+rand+reset+2
 # Past the error limit a test can still print its pass line, so an error
 # line of the simulator fails the test
 COVERAGE_FAIL_LINE := ^(\[[0-9]+\] )?%Error
-COVERAGE_KIND ?= unit top
-# Tests run for coverage: every one by default, or the names given
-COVERAGE_TOP ?=
-COVERAGE_UNIT ?=
-# Set to merge the results already in COVERAGE_DIR without running any test,
-# for example after the unit and top-level kinds ran as separate calls
-COVERAGE_MERGE_ONLY ?=
-# Design lines left out of the figures, each with its reason
-COVERAGE_EXCLUDE := rtl/lint/coverage_exclude.txt
 COVERAGE_DIR = $(BUILD)/coverage
-COVERAGE_UNITS := common hif seq wrf fe tr det sync ilv ldpc sched adapt top
-# Points are merged by source position. The instance path and the parameter
-# suffix of the module name come out of every key, because the unit benches and
-# the top level reach the same lines through different hierarchies and builds.
-COVERAGE_KEY := s/\x01h\x02[^']*//; s/\(\x01page\x02v_[a-z_]*\/[A-Za-z0-9_]*\)__[^\x01]*/\1/
+COVERAGE_ENV = SIM_RUN='$(COVERAGE_RUN)' SIM_PARAM='-G{name}={value}' SIM_INIT='$(COVERAGE_INIT)' \
+  SIM_FAIL_LINE='$(COVERAGE_FAIL_LINE)'
+# Top-level tests run for coverage: the ones that reach lines and cover points
+# that the unit tests miss (see the test plan, section Coverage)
+COVERAGE_TOP ?= host_bad_cmd host_write_gate host_reset_channel host_reset_host host_queue_depth \
+  write_short write_underrun read_sync_lost read_cut_output read_sm2_frames \
+  mixed_reset_decode mixed_gate_errors mixed_freq_write mixed_reset_channel mixed_random_s1 \
+  adapt_reset_replay adapt_target_redecode sys_deadline sys_hard_sector
+COVERAGE_TOP_JOBS ?= $(shell echo $$(( $(JOBS) > 3 ? $(JOBS) / 2 : 1 )))
+COVERAGE_UNIT_JOBS ?= $(shell echo $$(( $(JOBS) - $(COVERAGE_TOP_JOBS) > 0 ? $(JOBS) - $(COVERAGE_TOP_JOBS) : 1 )))
+# Files whose cover points must all be hit or named as known issues
+COVERAGE_POINTS := dv/tb/kr_cover.sv dv/tb/kr_cover_sched.sv
 
 # Synthesis of the full design at the slow corner of ASAP7, with the kit's
 # memory macros for arrays above 4,096 bits
@@ -106,73 +105,19 @@ $(ELAB_JOBS): elab-%:
 	  || { cat $(BUILD)/elab/$*.log; exit 1; }
 
 coverage:
-	@rm -rf $(COVERAGE_DIR)/merged && mkdir -p $(COVERAGE_DIR)/merged/units
+	@rm -rf $(COVERAGE_DIR) && mkdir -p $(COVERAGE_DIR)
+	@echo "coverage: unit tests and $(words $(COVERAGE_TOP)) top-level tests, logs in $(COVERAGE_DIR)"
 	@status=0; \
-	for kind in $(if $(COVERAGE_MERGE_ONLY),,$(COVERAGE_KIND)); do \
-	  only=""; build='$(COVERAGE_BUILD)'; \
-	  if [ $$kind = top ]; then build='$(COVERAGE_BUILD_TOP)'; fi; \
-	  if [ $$kind = top ] && [ -n "$(COVERAGE_TOP)" ]; then only="--only $(addprefix top/,$(COVERAGE_TOP))"; fi; \
-	  if [ $$kind = unit ] && [ -n "$(COVERAGE_UNIT)" ]; then only="--only $(addprefix unit/,$(COVERAGE_UNIT))"; fi; \
-	  SIM_BUILD="$$build" SIM_RUN='$(COVERAGE_RUN)' SIM_PARAM='-G{name}={value}' SIM_INIT='$(COVERAGE_INIT)' SIM_FAIL_LINE='$(COVERAGE_FAIL_LINE)' \
-	    $(PYTHON) scripts/run_tests.py --kind $$kind --build $(COVERAGE_DIR)/$$kind --jobs $(JOBS) $$only || status=1; \
-	done; \
-	merged=$(COVERAGE_DIR)/merged; \
-	awk -F'\t' '$$2 == "pass" { sub(/run\.log$$/, "coverage.dat", $$4); print $$4 }' \
-	  $(foreach kind,$(COVERAGE_KIND),$(COVERAGE_DIR)/$(kind)/results.tsv) > $$merged/passed.txt; \
-	test -s $$merged/passed.txt || { echo "coverage: no test passed"; exit 1; }; \
-	count=0; \
-	while read -r data; do \
-	  test -s "$$data" || { echo "coverage: $$data is missing"; exit 1; }; \
-	  count=$$((count + 1)); \
-	  sed "$(COVERAGE_KEY)" "$$data" > $$merged/points.$$count.dat; \
-	done < $$merged/passed.txt; \
-	passed=$$count; \
-	awk -F'|' 'NR == FNR { sub(/#.*/, ""); gsub(/[ \t]/, "", $$1); if ($$1 != "") known[$$1] = 1; next } \
-	  $$2 != "pass" && ($$1 in known) { sub(/run\.log$$/, "coverage.dat", $$4); print $$4 }' \
-	  dv/tests/known_issues.txt FS='\t' $(foreach kind,$(COVERAGE_KIND),$(COVERAGE_DIR)/$(kind)/results.tsv) \
-	  > $$merged/known.txt; \
-	while read -r data; do \
-	  test -s "$$data" || { echo "coverage: no data from $$data, a known issue that stopped early"; continue; }; \
-	  count=$$((count + 1)); \
-	  sed "$(COVERAGE_KEY)" "$$data" > $$merged/points.$$count.dat; \
-	done < $$merged/known.txt; \
-	verilator_coverage --write $$merged/all.dat $$merged/points.*.dat && rm -f $$merged/points.*.dat; \
-	awk -F'|' 'function trim(s) { gsub(/^[ \t]+|[ \t]+$$/, "", s); return s } \
-	  /^[ \t]*#/ || NF < 5 { next } \
-	  { file = trim($$1); first = trim($$2) + 0; text = trim($$4); line = ""; count = 0; \
-	    while ((getline row < file) > 0) if (++count == first) { line = trim(row); break } \
-	    close(file); \
-	    if (text == "" || index(line, text) != 1) { print "coverage: " file " line " first " does not start with \"" text "\""; bad = 1 } } \
-	  END { exit bad }' $(COVERAGE_EXCLUDE) || { echo "coverage: $(COVERAGE_EXCLUDE) is out of date"; exit 1; }; \
-	awk 'function trim(s) { gsub(/^[ \t]+|[ \t]+$$/, "", s); return s } \
-	  FILENAME == ARGV[1] { if ($$0 ~ /^[ \t]*#/ || split($$0, field, "|") < 5) next; \
-	              rows++; file[rows] = trim(field[1]); first[rows] = trim(field[2]) + 0; last[rows] = trim(field[3]) + 0; next } \
-	  /^C / { name = $$0; sub(/.*\001f\002/, "", name); sub(/\001.*/, "", name); \
-	          start = $$0; if (start ~ /\001S\002/) sub(/.*\001S\002/, "", start); else sub(/.*\001l\002/, "", start); \
-	          sub(/[^0-9].*/, "", start); start += 0; \
-	          for (i = 1; i <= rows; i++) if (name == file[i] && start >= first[i] && start <= last[i]) { dropped[i]++; next } } \
-	  { print } \
-	  END { for (i = 1; i <= rows; i++) if (!dropped[i]) { print "coverage: no point in " file[i] " lines " first[i] " to " last[i] > "/dev/stderr"; bad = 1 } \
-	        exit bad }' $(COVERAGE_EXCLUDE) $$merged/all.dat > $$merged/kept.dat \
-	  || { echo "coverage: an exclusion of $(COVERAGE_EXCLUDE) matches nothing"; exit 1; }; \
-	mv $$merged/kept.dat $$merged/all.dat; \
-	for unit in $(COVERAGE_UNITS); do \
-	  if [ $$unit = top ]; then echo rtl/top/kr_rdc.sv; else cat rtl/$$unit/$$unit.f; fi > $$merged/units/$$unit.f; \
-	  awk -F'\001' 'NR == FNR { keep["f\002" $$0] = 1; next } /^#/ || keep[$$2]' \
-	    $$merged/units/$$unit.f $$merged/all.dat > $$merged/units/$$unit.dat; \
-	done; \
-	verilator_coverage --write $$merged/design.dat $$merged/units/*.dat; \
-	verilator_coverage --annotate $$merged/annotated --annotate-min 1 $$merged/design.dat > /dev/null; \
-	printf '%-8s %-20s %-20s\n' unit line branch > $$merged/summary.txt; \
-	for unit in $(COVERAGE_UNITS) design; do \
-	  if [ $$unit = design ]; then data=$$merged/design.dat; else data=$$merged/units/$$unit.dat; fi; \
-	  verilator_coverage --report summary $$data | awk -v unit=$$unit \
-	    '/^ *(line|branch) *:/ { sub(/^ *[a-z]+ *: */, ""); figure[++n] = $$0 } \
-	     END { if (n < 2) figure[1] = figure[2] = "no points"; \
-	           printf "%-8s %-20s %-20s\n", unit, figure[1], figure[2] }' >> $$merged/summary.txt; \
-	done; \
-	echo "coverage of the design files, merged from $$passed passing tests and $$((count - passed)) known issues that ran to their end:"; \
-	cat $$merged/summary.txt; \
+	$(COVERAGE_ENV) SIM_BUILD='$(COVERAGE_BUILD)' $(PYTHON) scripts/run_tests.py --kind unit \
+	  --build $(COVERAGE_DIR)/unit --jobs $(COVERAGE_UNIT_JOBS) > $(COVERAGE_DIR)/unit.log 2>&1 & unit=$$!; \
+	$(COVERAGE_ENV) SIM_BUILD='$(COVERAGE_BUILD_TOP)' $(PYTHON) scripts/run_tests.py --kind top \
+	  --build $(COVERAGE_DIR)/top --jobs $(COVERAGE_TOP_JOBS) --only $(addprefix top/,$(COVERAGE_TOP)) \
+	  > $(COVERAGE_DIR)/top.log 2>&1 & top=$$!; \
+	wait $$unit || status=1; wait $$top || status=1; \
+	cat $(COVERAGE_DIR)/unit.log $(COVERAGE_DIR)/top.log; \
+	$(PYTHON) scripts/merge_coverage.py --out $(COVERAGE_DIR)/merged \
+	  --results $(COVERAGE_DIR)/unit/results.tsv $(COVERAGE_DIR)/top/results.tsv \
+	  --cover-file $(COVERAGE_POINTS) || status=1; \
 	exit $$status
 
 mutants:
