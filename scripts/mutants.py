@@ -252,6 +252,16 @@ def shuffle_pick(candidates, count, source, folder, label):
     return [by_place[place] for place in picked]
 
 
+def control_share(rows):
+    """Rows whose line is control logic, by the same rule as the draw."""
+    control = 0
+    for row in rows:
+        blocks = {number: in_block for number, _, in_block in block_lines(row["file"])} \
+            if (ROOT / row["file"]).exists() else {}
+        control += is_control(row["old"], blocks.get(int(row["line"]), False))
+    return control
+
+
 def draw(unit, count, test):
     header, rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
@@ -346,6 +356,9 @@ def run(jobs, only, record, build):
         print(f"mutants.py: no mutant named {', '.join(unknown)}")
         print("0 passed, 1 failed")
         return 1
+    control = control_share(rows)
+    print(f"{control} of {len(rows)} rows are in control logic")
+    short = 2 * control < len(rows)
     rows = [row for row in rows if not only or row["id"] in only]
     if not rows:
         print("no mutants in the table")
@@ -395,6 +408,9 @@ def run(jobs, only, record, build):
         print(f"{row['id']}     {row['unit']:22} {outcome:15} {row['test']:18} {note}")
         if record and not waived:
             row["result"] = outcome
+    if short:
+        print("fewer than half of the rows are in control logic; draw more")
+        failed += 1
     if waivers > MAX_WAIVERS:
         print(f"{waivers} rows are waived, more than {MAX_WAIVERS}")
         failed += 1
