@@ -231,7 +231,7 @@ tr-window:
 	$(PYTHON) dv/model/timing_study.py window --sectors 64 --jobs $(FIGURE_JOBS)
 
 # Formal proofs at small sizes, outside CI. Each prints its result and depth.
-FORMAL_PROOFS := kr_seq_queue kr_async_fifo kr_sched_jobs kr_det_acs
+FORMAL_PROOFS := kr_ilv_map kr_seq_queue kr_async_fifo kr_sched_jobs kr_det_acs
 FORMAL_TIMEOUT ?= 300
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
