@@ -230,7 +230,9 @@ tr-window:
 	$(PYTHON) dv/model/timing_study.py window --sectors 64 --jobs $(FIGURE_JOBS) --warm
 	$(PYTHON) dv/model/timing_study.py window --sectors 64 --jobs $(FIGURE_JOBS)
 
-# Formal proofs at small sizes, outside CI. Each prints its result and depth.
+# Formal proofs at small sizes. Each prints its result, its method and its
+# depth. A proof that fails, times out or cannot run fails the target, unless
+# the known-issues list names it (formal/NAME).
 FORMAL_PROOFS := kr_ilv_map kr_seq_queue kr_async_fifo kr_sched_jobs kr_det_acs
 FORMAL_TIMEOUT ?= 300
 
@@ -249,8 +251,13 @@ formal:
 	    prove*) kind="unbounded (k-induction, depth $${depth:-20})";; \
 	    *) kind="bounded, depth $${depth:-20}";; \
 	  esac; \
-	  printf '%-16s %-8s %s\n' $$proof "$$result" "$$kind"; \
-	  test "$$result" = PASS || status=1; \
+	  known=$$(awk -F'|' -v name=formal/$$proof '{ sub(/#.*/, ""); gsub(/^[ \t]+|[ \t]+$$/, "", $$1) } \
+	    $$1 == name { sub(/^[ \t]+/, "", $$2); print $$2 }' dv/tests/known_issues.txt); \
+	  note=""; \
+	  if [ "$$result" != PASS ] && [ -n "$$known" ]; then note="known issue: $$known"; result="$$result, KNOWN"; \
+	  elif [ "$$result" != PASS ]; then status=1; \
+	  elif [ -n "$$known" ]; then note="listed as a known issue but passes"; fi; \
+	  printf '%-16s %-16s %-36s %s\n' $$proof "$$result" "$$kind" "$$note"; \
 	done; \
 	exit $$status
 

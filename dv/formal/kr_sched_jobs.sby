@@ -1,9 +1,9 @@
 [options]
-mode bmc
-depth 14
+mode prove
+depth 2
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang kr_pkg.sv kr_sched_grant.sv kr_sched_jobs.sv kr_sched_jobs_proof.sv --top kr_sched_jobs_proof

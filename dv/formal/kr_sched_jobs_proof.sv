@@ -1,7 +1,9 @@
-// Proof harness for slot ownership in the scheduler's job records
+// Proof harness for slot ownership and job bookkeeping in the scheduler's job records
 // Every input of the job records is free. Each slot must have at most one
 // holding job, the slot table must agree with the job records, and the
 // decoder and the global bank may touch only a slot that the table gives them.
+// A read picked freely at its start must stay in exactly one record until
+// its one completion, so no read is lost or completed twice.
 module kr_sched_jobs_proof
   import kr_pkg::*;
 #(
@@ -13,6 +15,7 @@ module kr_sched_jobs_proof
     input logic sector_pulse,
     input rx_cmd_t rx_cmd_fields,
     input logic start_request,
+    input logic mark_pick,
     input profile_t seq_rx_profile,
     input logic seq_sched_cpl_ready,
     input logic fe_eq_valid,
@@ -131,7 +134,7 @@ module kr_sched_jobs_proof
   end
 
   // Decoder side: after a start it loads the slot in one unbroken stretch,
-  // and gives hard decisions and its done only after the load
+  // and gives hard decisions and then its done only after the load
   typedef enum logic [1:0] {
     DECODER_IDLE,
     DECODER_ARMED,
@@ -178,9 +181,12 @@ module kr_sched_jobs_proof
       assume (!ldpc_sched_done);
       assume (!ldpc_sched_hd_valid);
     end
+    // Done comes two cycles after the last hard-decision beat
+    assume (!(ldpc_sched_hd_valid && ldpc_sched_done));
   end
 
-  // Global bank side: a done only for a pass that was started
+  // Global bank side: a done only for a pass that was started. An aborted
+  // pass still runs to its done, because the buffer drains the bank.
   logic pass_running_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -188,7 +194,7 @@ module kr_sched_jobs_proof
       pass_running_q <= 1'b0;
     end else if (sched_ilv_gdet_start) begin
       pass_running_q <= 1'b1;
-    end else if (sched_ilv_gdet_abort || ilv_sched_gdet_done) begin
+    end else if (ilv_sched_gdet_done) begin
       pass_running_q <= 1'b0;
     end
   end
@@ -196,6 +202,43 @@ module kr_sched_jobs_proof
   always_comb begin
     if (!pass_running_q) begin
       assume (!ilv_sched_gdet_done);
+    end
+  end
+
+  // The followed read. The sequencer never starts a read with the tag of one
+  // that has not completed, because the tag is its queue entry.
+  logic marked_q;
+  logic outstanding_q;
+  logic reused_q;
+  logic [CMD_TAG_W-1:0] mark_tag_q;
+  logic mark_now;
+  logic mark_done;
+
+  assign mark_now  = seq_rx_start && mark_pick && !marked_q;
+  assign mark_done = cpl_take && outstanding_q && (sched_seq_cpl.tag == mark_tag_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      marked_q      <= 1'b0;
+      outstanding_q <= 1'b0;
+      reused_q      <= 1'b0;
+      mark_tag_q    <= '0;
+    end else if (mark_now) begin
+      marked_q      <= 1'b1;
+      outstanding_q <= 1'b1;
+      mark_tag_q    <= seq_rx_cmd.tag;
+    end else if (mark_done) begin
+      outstanding_q <= 1'b0;
+    end else if (marked_q && seq_rx_start && (seq_rx_cmd.tag == mark_tag_q)) begin
+      reused_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int j = 0; j < JOBS; j++) begin
+      if (seq_rx_start && !u_jobs.is_idle[j]) begin
+        assume (seq_rx_cmd.tag != u_jobs.job_q[j].tag);
+      end
     end
   end
 
@@ -246,9 +289,93 @@ module kr_sched_jobs_proof
     end
   end
 
+  // Invariants that close the induction: the engines and their models agree
+  // with the job records
+  localparam logic [3:0] JOB_LAST = 4'd7;
+  localparam logic [3:0] JOB_HARD = 4'd8;
+  localparam logic [3:0] JOB_CPL = 4'd10;
+  localparam logic [1:0] DEC_ARM = 2'd1;
+  localparam logic [1:0] DEC_RUN = 2'd2;
+  localparam logic [1:0] DEC_DRAIN = 2'd3;
+
+  logic [1:0] dec_state;
+  logic [3:0] dec_job_state;
+
+  assign dec_state = 2'(u_jobs.dec_state_q);
+  assign dec_job_state = 4'(u_jobs.state_q[u_jobs.dec_job_q]);
+
+  always_comb begin
+    if (rst_n) begin
+      for (int j = 0; j < JOBS; j++) begin
+        assert (4'(u_jobs.state_q[j]) <= JOB_CPL);
+        for (int k = 0; k < JOBS; k++) begin
+          if ((k != j) && !u_jobs.is_idle[j] && !u_jobs.is_idle[k]) begin
+            assert (u_jobs.older_q[j][k] != u_jobs.older_q[k][j]);
+          end
+        end
+        assert ((4'(u_jobs.state_q[j]) inside {JOB_DEC, JOB_LAST_LOAD, JOB_LAST, JOB_HARD}) ==
+                (u_jobs.dec_live_q && (u_jobs.dec_job_q == JOB_W'(j))));
+        assert ((4'(u_jobs.state_q[j]) == JOB_DET) == (u_jobs.det_live_q && (u_jobs.det_job_q == JOB_W'(j))));
+      end
+      assert (u_jobs.dec_live_q == ((dec_state == DEC_ARM) || (dec_state == DEC_RUN)));
+      assert (!u_jobs.det_live_q || u_jobs.det_busy_q);
+      assert (u_jobs.det_busy_q == (pass_running_q || sched_ilv_gdet_start));
+      if (decoder_q != DECODER_IDLE) begin
+        assert ((dec_state == DEC_RUN) || ((dec_state == DEC_DRAIN) && sched_ldpc_abort));
+      end
+      if (((decoder_q == DECODER_ARMED) || (decoder_q == DECODER_LOAD)) && !sched_ldpc_abort) begin
+        assert (u_jobs.dec_live_q && (dec_job_state inside {JOB_DEC, JOB_LAST_LOAD}));
+      end
+      if (decoder_q == DECODER_LOAD) begin
+        assert (u_jobs.load_req_q);
+      end
+      if (decoder_q == DECODER_ARMED) begin
+        assert (!u_jobs.load_req_q);
+      end
+      if ((decoder_q == DECODER_IDLE) && (dec_state == DEC_RUN)) begin
+        assert (sched_ldpc_start);
+      end
+      if (sched_ldpc_start) begin
+        assert (u_jobs.dec_live_q && (dec_job_state inside {JOB_DEC, JOB_LAST_LOAD}) && !u_jobs.load_req_q);
+        assert (decoder_q == DECODER_IDLE);
+      end
+      if ((decoder_q == DECODER_RUN) && u_jobs.dec_live_q) begin
+        assert (dec_job_state != JOB_LAST_LOAD);
+      end
+      if (u_jobs.dec_live_q && (dec_job_state inside {JOB_DEC, JOB_LAST_LOAD})) begin
+        assert (sched_ilv_ldpc_slot == u_jobs.job_slot[u_jobs.dec_job_q]);
+      end
+      if (u_jobs.det_live_q) begin
+        assert (sched_ilv_gdet_slot == u_jobs.job_slot[u_jobs.det_job_q]);
+      end
+    end
+  end
+
+  // Records that hold the followed read
+  logic [JOBS-1:0] mark_holders;
+
+  always_comb begin
+    for (int j = 0; j < JOBS; j++) begin
+      mark_holders[j] = !u_jobs.is_idle[j] && (u_jobs.job_q[j].tag == mark_tag_q);
+    end
+  end
+
   // Properties
   always_comb begin
     if (rst_n) begin
+      assert (!seq_rx_start || (|u_jobs.is_idle));
+      assert (!outstanding_q || marked_q);
+      assert (!reused_q || (marked_q && !outstanding_q));
+      if (marked_q && !reused_q) begin
+        assert ($countones(mark_holders) == (outstanding_q ? 1 : 0));
+      end
+      if (cpl_take && marked_q && !reused_q && (sched_seq_cpl.tag == mark_tag_q)) begin
+        assert (outstanding_q);
+      end
+      if (u_jobs.cpl_valid_q) begin
+        assert ((4'(u_jobs.state_q[u_jobs.cpl_job_q]) == JOB_CPL) &&
+                (sched_seq_cpl.tag == u_jobs.job_q[u_jobs.cpl_job_q].tag));
+      end
       for (int s = 0; s < SLOTS; s++) begin
         assert ((slot_holders[s] & (slot_holders[s] - 1'b1)) == '0);
         assert (record_known[s] && (3'(u_jobs.slot_owner_q[s]) == record_owner[s]));
