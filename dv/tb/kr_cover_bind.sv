@@ -50,3 +50,15 @@ bind kr_sched_jobs kr_cover_sched #(
     .job_check    (JOB_CHECK),
     .job_cpl      (JOB_CPL)
 );
+
+// Simulation side of the interleave proof
+bind kr_ilv_media_map kr_ilv_map_sva u_map_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .restart    (restart),
+    .data_start (data_start),
+    .advance    (advance),
+    .group      (group_q),
+    .local_index(local_q),
+    .data_mask  (data_mask)
+);
