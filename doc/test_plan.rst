@@ -795,32 +795,53 @@ Formal proofs
 -------------
 
 ``make formal`` runs one SymbiYosys proof per harness in ``dv/formal``, in
-parallel, and prints one line per proof with its result and its depth. It
-fails if any proof fails or does not finish within five minutes. It is not
-part of CI yet. Each harness drives the block from free inputs, restricted
-only by the block's stated contract with its neighbours, and states each
-property as an immediate assertion. The same property is written as
-concurrent SVA in the unit's bound checker, which runs in every simulation.
+parallel, and prints one line per proof with its result, its method and its
+depth. It is part of CI. A proof that fails, times out after five minutes or
+cannot run fails the target, unless the known-issues list names it as
+``formal/NAME``, in which case it is reported as known. Each harness drives
+the block from free inputs, restricted only by the block's stated contract
+with its neighbours, and states each property as an immediate assertion. The
+same property is written as concurrent SVA in a bound checker, which runs in
+every simulation.
 
-=====================  ==========================================  ==================  ===========================
-Proof                  Property                                    Method              Checker assertion
-=====================  ==========================================  ==================  ===========================
+=====================  ==========================================  ==================  ==============================
+Proof                  Property                                    Method              Simulation assertion
+=====================  ==========================================  ==================  ==============================
+``kr_ilv_map``         The interleave of the package maps the      k-induction,        ``a_interleave_bijection``,
+                       media bits one to one onto the circulant    unbounded, depth 3  ``a_media_entries``,
+                       bits other than circulant 171. A group                          ``a_media_banks``
+                       column is one LLR word. 8, 16 or 24                             (``kr_ilv_map_sva``)
+                       consecutive group entries, the 24 rows of
+                       a column and the 16 words of a decoder
+                       beat each fall in distinct banks. The
+                       media map gives every data lane the group
+                       and entry of its own media index.
 ``kr_seq_queue``       Every allocated descriptor retires exactly  k-induction,        ``a_retire_in_order``,
                        once, in allocation order. The queue has    unbounded           ``a_count_bound``
                        its full 16 entries, because the depth is                       (``kr_seq_checker``)
                        a package constant.
 ``kr_async_fifo``      At depth 2, with both clocks free, every    PDR, unbounded      ``a_wr_level``,
                        written word is read once and in order.                         ``a_rd_level`` (level only)
-``kr_sched_jobs``      A slot has at most one holding job, the     bounded, 14 cycles  ``f_one_owner``,
-                       slot table agrees with the job records, a   from reset          ``f_slot_table``,
-                       read starts only on a free slot, and the                        ``f_load_slot``,
+``kr_sched_jobs``      A slot has at most one holding job, the     k-induction,        the slot-holder and slot-table
+                       slot table agrees with the job records, a   unbounded, depth 2, assertions, ``a_start_free_slot``,
+                       read starts only on a free slot, and the    8 jobs              ``f_load_slot``,
                        decoder and the global bank touch only a                        ``f_pass_slot``,
-                       slot that the table gives them.                                 ``a_start_free_slot``
-``kr_det_acs``         Two states whose newest ``k`` bits differ   k-induction         ``a_spread_bound``
-                       have metrics within ``k`` branch ranges,                        (``kr_det_acs_checker``)
+                       slot that the table gives them. A read                          ``a_no_lost_job``,
+                       picked at its start stays in exactly one                        ``a_cpl_outstanding``
+                       job record until its one completion.                            (``kr_sched_checker``)
+``kr_det_acs``         Two states whose newest ``k`` bits differ   k-induction,        ``a_spread_bound``
+                       have metrics within ``k`` branch ranges,    depth 2 (open)      (``kr_det_acs_checker``)
                        so the spread stays within ``4R``, for any
                        branch metrics within one range per step.
-=====================  ==========================================  ==================  ===========================
+=====================  ==========================================  ==================  ==============================
+
+Together the queue proof and the job-record proof cover a sector from its
+descriptor to its completion. The queue hands out and retires entries in
+order, and the scheduler neither drops nor repeats a read that it started.
+The scheduler's completions leave in job order, not start order, and the
+sequencer matches them to queue entries by tag, so the order itself rests on
+the queue proof. That every read completes at all is a liveness property and
+is not proved. The deadline is what bounds it in the design.
 
 The queue and FIFO harnesses follow one item, picked freely as it enters,
 which alone carries a marker bit. We count the items ahead of it, and an
@@ -833,47 +854,54 @@ or underrun without a head), and leaves completions, seeds, packet ends and
 flush marks free. Both resets of the FIFO are released once at the start, so
 resets in mid-traffic are left to the unit testbench.
 
-The scheduler proof covers the job records and engine grants
-(``kr_sched_jobs``) with the sequencer modelled as admitting a read or replay
-one cycle before it starts on the offered slot. The decoder is modelled as
-loading in one unbroken stretch after its start and giving hard decisions and
-its done only after the load, and the global bank gives a done only for a
-pass that was started. Every other input is free. Induction does not close
-without invariants on the grant logic, so the proof is bounded.
+The scheduler harness is small on purpose, so that it can follow the
+scheduler as the second decoder is added. It models the sequencer as
+admitting a read or replay one cycle before it starts on the offered slot,
+with a tag that no unfinished read holds. The decoder loads in one unbroken
+stretch after its start, gives its hard decisions only after the load and
+its done only after them. The global bank gives a done only for a pass that
+was started, also after an abort. Every other input is free. The induction
+closes with a handful of invariants that tie the two engines and these
+models to the job records. They name these parts of ``kr_sched_jobs``, which
+a rework must keep or rename in the harness:
+
+* the job, slot-owner and decoder state codes, ``state_q``, ``slot_owner_q``,
+  ``dec_state_q``, ``is_idle``, ``holds_slot``, ``job_slot``, ``job_q[].tag``
+  and ``older_q`` (the age order must stay antisymmetric between live jobs,
+  or two jobs can both be first and the grant index is their OR);
+* the decoder engine's ``dec_live_q``, ``dec_job_q`` and ``load_req_q``, and
+  the global bank's ``det_busy_q``, ``det_live_q`` and ``det_job_q``;
+* the completion register's ``cpl_valid_q`` and ``cpl_job_q``.
+
+With two decoders each engine invariant is needed once per decoder, and the
+decoder model once per decoder port.
+
+The interleave harness checks the package's ``ILV_SKEW`` with the
+interleave formula of the sector format specification, the transposer
+banks of the interleave buffer specification (entry ``l`` of group ``g`` in
+bank ``l mod 32`` of half ``g mod 2``) and the slot LLR banks (word ``(c, b)``
+in bank ``(b, c mod 2)``), and it runs the RTL of ``kr_ilv_media_map``. The
+data start is held to the record (``D0`` at most 328) and the reader stops
+at the last beat, as both readers do. The 24-lane global path is being
+rebuilt, so the proof takes 24 consecutive entries over the bank function
+rather than over its RTL. When that path lands, its media map must be run
+through the same harness at 24 lanes, and the rule that a beat never holds
+data of both blocks then holds with no lane to spare, because the mark is
+exactly 24 bits long.
 
 The detector proof checks the pairwise bound, which implies the spread bound
 of the detector bank specification, section Path-metric arithmetic, and is
 inductive on its own. A loaded vector is assumed to meet it, because it comes
 from a warm-up recursion of the same kind. The proof is run for the forward
-recursion at ``LLR_W = 7``, where the margin is smallest.
-
-The interleave is a constant table, so it is checked exhaustively by the
-Python tests rather than by a proof. ``test_interleave_is_bijection`` maps
-every media bit and finds each circulant bit exactly once, and
-``test_burst_meets_each_circulant_at_most_eight_times`` slides the 1,536-bit
-window over the whole sector. ``test_decoder_pair_access_has_no_bank_conflict``
-and ``test_transposer_input_has_no_bank_conflict`` check every pair of
-circulants and every detector word against the bank assignment. These tests
-use the model's mapping. That the RTL follows the same mapping is checked by
-simulation only.
-
-Results of one ``make formal JOBS=4`` run with other jobs on the machine:
-
-=====================  ==========  ===================================================
-Proof                  Result      Note
-=====================  ==========  ===================================================
-``kr_seq_queue``       passes      induction closes at depth 4, about 20 seconds
-``kr_async_fifo``      passes      about one minute
-``kr_sched_jobs``      passes      no failure within 14 cycles, about 35 seconds
-``kr_det_acs``         open        the solver does not finish the induction step in
-                                   five minutes, so the target fails
-=====================  ==========  ===================================================
-
-The detector proof is still open. Its base case passes, but the induction
-step did not finish in ten minutes with yices, boolector or bitwuzla, PDR
-had not finished after six minutes, and a bounded run with yices did not get
-past its third step. Until it closes, the spread bound rests on the
-argument of the detector bank specification and on ``a_spread_bound`` in
-simulation. The FIFO checker asserts pointer levels only, so the order of the
-data is checked in simulation by the scoreboard of the FIFO unit testbench,
-not by a concurrent assertion.
+recursion at ``LLR_W = 7``, where the margin is smallest. It is still open.
+Its base case passes, but the induction step did not finish in ten minutes
+with yices, boolector or bitwuzla, and PDR had not finished after six
+minutes. We also split the step into one lemma per pair of states, with the
+load assumed to meet the bound only among the states that the pair reads:
+a pair then passes in 30 to 80 seconds with bitwuzla and in about 30 seconds
+with ABC's ``bmc3``, which is too slow for the 120 pairs in CI, and all pairs
+at once in ABC did not finish in 15 minutes. Until it closes, the spread
+bound rests on the argument of the detector bank specification and on
+``a_spread_bound`` in simulation. The FIFO checker asserts pointer levels
+only, so the order of the data is checked in simulation by the scoreboard of
+the FIFO unit testbench, not by a concurrent assertion.

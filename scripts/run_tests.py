@@ -402,7 +402,8 @@ def main():
         print(f"{label:8} {result.name:50} {result.seconds:7.1f} s  {result.note}")
         lines.append(f"{result.name}\t{result.status}\t{result.seconds:.1f}\t{result.log}\t{result.note}\n")
     (build / "results.tsv").write_text("".join(lines))
-    for name in sorted(set(known) - {result.name for result in runner.results}):
+    tests_known = {name for name in known if name.split("/")[0] in ("unit", "top", "pytest")}
+    for name in sorted(tests_known - {result.name for result in runner.results}):
         if not options.only and options.kind == "all":
             print(f"note: known issue {name} names no test that ran")
 
