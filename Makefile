@@ -48,8 +48,11 @@ COVERAGE_INIT := +verilator+rand+reset+2
 # line of the simulator fails the test
 COVERAGE_FAIL_LINE := ^(\[[0-9]+\] )?%Error
 COVERAGE_DIR = $(BUILD)/coverage
+# The unoptimized top level runs several times slower than the simulator, so
+# every test's time limit is stretched
+COVERAGE_TIMEOUT_SCALE ?= 3
 COVERAGE_ENV = SIM_RUN='$(COVERAGE_RUN)' SIM_PARAM='-G{name}={value}' SIM_INIT='$(COVERAGE_INIT)' \
-  SIM_FAIL_LINE='$(COVERAGE_FAIL_LINE)'
+  SIM_FAIL_LINE='$(COVERAGE_FAIL_LINE)' SIM_TIMEOUT_SCALE=$(COVERAGE_TIMEOUT_SCALE)
 # Top-level tests run for coverage: the ones that reach lines and cover points
 # that the unit tests miss (see the test plan, section Coverage)
 COVERAGE_TOP ?= host_bad_cmd host_write_gate host_reset_channel host_reset_host host_queue_depth \

@@ -72,6 +72,7 @@ class Runner:
     build: Path
     templates: dict
     results: list = field(default_factory=list)
+    timeout_scale: float = 1.0
 
 
 def read_rows(path, columns):
@@ -256,12 +257,13 @@ def run_test(runner, test):
         command = expand(runner.templates["SIM_RUN"], fields,
                          {"params": group.params_words, "args": args})
         mark = log.stat().st_size
-        code = run_logged(command, log, runner.root, test.timeout)
+        timeout = int(test.timeout * runner.timeout_scale)
+        code = run_logged(command, log, runner.root, timeout)
         with open(log) as out:
             out.seek(mark)
             lines = out.read().splitlines()
         if code is None:
-            test.status, test.note = "timeout", f"no end after {test.timeout} s"
+            test.status, test.note = "timeout", f"no end after {timeout} s"
             return
         if code != 0:
             test.note = f"simulation exit {code}"
@@ -341,7 +343,9 @@ def main():
     # Child processes find the same Python first
     os.environ["PATH"] = str(Path(sys.executable).parent) + os.pathsep + os.environ["PATH"]
 
-    runner = Runner(root, build, templates)
+    # A slower simulator build, such as the coverage build, stretches every
+    # test's time limit by this factor
+    runner = Runner(root, build, templates, timeout_scale=float(os.environ.get("SIM_TIMEOUT_SCALE") or 1))
     try:
         top_lists = None if options.top_list is None else [root / path for path in options.top_list]
         tests = load_tests(root, top_lists)
