@@ -55,10 +55,10 @@ COVERAGE_ENV = SIM_RUN='$(COVERAGE_RUN)' SIM_PARAM='-G{name}={value}' SIM_INIT='
   SIM_FAIL_LINE='$(COVERAGE_FAIL_LINE)' SIM_TIMEOUT_SCALE=$(COVERAGE_TIMEOUT_SCALE)
 # Top-level tests run for coverage: the ones that reach lines and cover points
 # that the unit tests miss (see the test plan, section Coverage)
-COVERAGE_TOP ?= host_bad_cmd host_write_gate host_reset_channel host_reset_host host_queue_depth \
-  write_short write_underrun read_sync_lost read_cut_output read_sm2_frames \
-  mixed_reset_decode mixed_gate_errors mixed_freq_write mixed_reset_channel mixed_random_s1 \
-  adapt_reset_replay adapt_target_redecode sys_deadline sys_hard_sector
+COVERAGE_TOP ?= host_regs host_bad_cmd host_write_gate host_reset_channel host_reset_host host_cut_output \
+  read_wrong_lba read_asperity_sm1 read_low_snr_covers read_cut_output \
+  mixed_random_s2 mixed_gate_errors mixed_freq_write mixed_reset_channel mixed_reset_decode \
+  sys_deadline adapt_reset_replay adapt_target_lms
 COVERAGE_TOP_JOBS ?= $(shell echo $$(( $(JOBS) > 3 ? $(JOBS) / 2 : 1 )))
 COVERAGE_UNIT_JOBS ?= $(shell echo $$(( $(JOBS) - $(COVERAGE_TOP_JOBS) > 0 ? $(JOBS) - $(COVERAGE_TOP_JOBS) : 1 )))
 # Files whose cover points must all be hit or named as known issues
