@@ -59,6 +59,8 @@ COVERAGE_TOP ?= host_regs host_bad_cmd host_write_gate host_reset_channel host_r
   read_wrong_lba read_asperity_sm1 read_low_snr_covers read_cut_output \
   mixed_random_s2 mixed_gate_errors mixed_freq_write mixed_reset_channel mixed_reset_decode \
   sys_deadline adapt_reset_replay adapt_target_lms
+# Unit tests run for coverage: all of them, or the full names given
+COVERAGE_UNIT ?=
 COVERAGE_TOP_JOBS ?= $(shell echo $$(( $(JOBS) > 3 ? $(JOBS) / 2 : 1 )))
 COVERAGE_UNIT_JOBS ?= $(shell echo $$(( $(JOBS) - $(COVERAGE_TOP_JOBS) > 0 ? $(JOBS) - $(COVERAGE_TOP_JOBS) : 1 )))
 # Files whose cover points must all be hit or named as known issues
@@ -112,7 +114,8 @@ coverage:
 	@echo "coverage: unit tests and $(words $(COVERAGE_TOP)) top-level tests, logs in $(COVERAGE_DIR)"
 	@status=0; \
 	$(COVERAGE_ENV) SIM_BUILD='$(COVERAGE_BUILD)' $(PYTHON) scripts/run_tests.py --kind unit \
-	  --build $(COVERAGE_DIR)/unit --jobs $(COVERAGE_UNIT_JOBS) > $(COVERAGE_DIR)/unit.log 2>&1 & unit=$$!; \
+	  --build $(COVERAGE_DIR)/unit --jobs $(COVERAGE_UNIT_JOBS) $(if $(COVERAGE_UNIT),--only $(COVERAGE_UNIT)) \
+	  > $(COVERAGE_DIR)/unit.log 2>&1 & unit=$$!; \
 	$(COVERAGE_ENV) SIM_BUILD='$(COVERAGE_BUILD_TOP)' $(PYTHON) scripts/run_tests.py --kind top \
 	  --build $(COVERAGE_DIR)/top --jobs $(COVERAGE_TOP_JOBS) --only $(addprefix top/,$(COVERAGE_TOP)) \
 	  > $(COVERAGE_DIR)/top.log 2>&1 & top=$$!; \

@@ -279,41 +279,118 @@ fail.
 Coverage
 --------
 
-``make coverage`` builds the unit testbenches and the top-level tests in
-Verilator with line and branch coverage, runs them and merges the data of the
-tests that pass. Points are merged by source position, so a line reached from
-a unit testbench and from the top level counts once. Only the design files of
-the synthesis file lists are counted, not the checkers, bind files or
-testbenches. A line point is one block of statements and a branch point is one
-arm of an ``if``, ``case`` or ``?:``. The target is 90% of both.
+``make coverage`` builds the unit testbenches and the top level in Verilator
+with line and branch coverage and runs the unit tests and a chosen set of
+top-level tests side by side. ``scripts/merge_coverage.py`` then merges the
+data of every test that passed or is a known issue. A test whose data is
+missing, a test that fails and is not a known issue, and a build that does not
+finish all fail the target. Points are merged by source position, so a line
+reached from a unit testbench and from the top level counts once. Only the
+design files of the units' file lists are counted, not the checkers, bind
+files or testbenches. A line point is one block of statements and a branch
+point is one arm of an ``if``, ``case`` or ``?:``. The target is 90% of both
+over the design. Every exclusion is a line range in
+``rtl/lint/coverage_exclude.txt`` with its reason, and the merge fails when a
+range no longer starts with its recorded text or matches no point.
 
-The figures below come from the unit testbenches alone
-(``make coverage COVERAGE_KIND=unit``, 47 passing tests). The top-level tests
-are not in them, because the coverage build of ``kr_tb`` had not finished when
-they were taken. The total is over the measured units only.
+The top level is built once, with its default parameters, because the
+parameter corners are reached by the unit tests. Verilator inlines every test
+task of the testbench into one function of about 150,000 lines of C++ (11 MB),
+and an optimized compile of the build had not finished after more than five
+minutes, so the build compiles without optimization and takes two to four
+minutes on three cores. A top-level test then runs about five times slower
+than in the simulator (``mixed_reset_decode`` took 224 s against 41 s), and
+the runner stretches every time limit by ``COVERAGE_TIMEOUT_SCALE`` (3). Only
+the top-level tests that reach lines or cover points that the unit tests miss
+are run (``COVERAGE_TOP``). We chose them greedily by the points each adds to
+the unit tests and the tests already chosen. The long random and queue tests
+(``host_random``, ``host_queue_full``, ``host_reset_phase``) are left out,
+because they add nothing and ran past ten minutes in this build.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are SVA ``cover property`` statements in
+``dv/tb/kr_cover.sv`` and ``dv/tb/kr_cover_sched.sv``, bound into the block by
+``dv/tb/kr_cover_bind.sv`` in every top-level build. ``make coverage`` reads
+their counts from the merged coverage data, and fails if one was not hit and
+is not named in the known-issues list as ``cover/NAME``.
+
+==================================  =====================================================
+Cover points                        Event
+==================================  =====================================================
+``c_status_*``                      A completion status beat with each of the ten status
+                                    codes
+``c_frame_sm1``, ``c_frame_sm2``    A completion with mark SM1 and with mark SM2
+``c_read_ok_sm2``, ``c_redecode_ok``  A READ that delivers data framed on SM2, a REDECODE
+                                    that delivers data
+``c_refused_opcode``,               A refused packet with a bad opcode, and with a bad
+``c_refused_fields``                field or length
+``c_error_*``                       Each error bit of the sequencer set, a read gate in a
+                                    replay and both gates at once counted apart
+``c_freq_writeback``                A read writes its zone frequency back
+``c_freq_write_in_read``,           A software write of the read's zone frequency during
+``c_freq_write_at_start``,          the read, in its start cycle, in the cycle of the
+``c_freq_write_meets_writeback``,   write-back, and of another zone during the read
+``c_freq_write_other_zone``
+``c_deadline_decoder_round``,       A deadline that aborts a decoder round, a global
+``c_deadline_global_pass``,         pass, a job waiting for either engine, or a job still
+``c_deadline_waiting``,             receiving, and one that finds the job past its last
+``c_deadline_receiving``,           round
+``c_deadline_after_last_round``
+``c_free_last_round``,              A slot freed on entry to the last round, on
+``c_free_converged``,               convergence, on SYNC_LOST and at a deadline
+``c_free_sync_lost``,
+``c_free_deadline``
+``c_reset_ch_*``, ``c_reset_host_*``  A channel or host reset during a write, a read, a
+                                    replay, a decoder round, a command packet, a
+                                    completion packet, an APB access, and (channel only)
+                                    a high gate
+==================================  =====================================================
+
+Figures
+~~~~~~~
+
+The figures below were merged by ``scripts/merge_coverage.py`` from separate
+runs of the same build and run commands that ``make coverage`` uses: all unit
+tests, and the top-level tests of ``COVERAGE_TOP`` other than
+``adapt_target_lms``. ``make coverage`` itself was not run end to end. Of 85
+tests, 82 passed and three known issues ran to their end
+(``unit/det_large_stress``, ``unit/tr_reset_mid`` and ``unit/tr_kick``).
 
 =================  =================  =================  ==============================================
 Unit               Lines              Branches           Notes
 =================  =================  =================  ==============================================
-Common             100.0% (31/31)     100.0% (42/42)
-Host interface     97.6% (41/42)      98.5% (67/68)
-Sequencer          97.3% (107/110)    100.0% (168/168)
-Write formatter    80.3% (114/142)    96.0% (144/150)    30 missed points are functions that
-                                                         elaboration evaluates
-Front end          57.6% (68/118)     83.0% (73/88)      49 missed points are arms of the AGC
-                                                         square-root table
-Timing recovery    not measured       not measured       ``tr`` fails (acquisition) and stops at its
-                                                         first error before coverage is written
-Detector bank      93.3% (97/104)     99.3% (133/134)
-Framer             97.1% (68/70)      99.1% (107/108)
-Interleave buffer  not measured       not measured       ``ilv`` fails in Verilator at the export check
-Decoder            82.7% (81/98)      84.8% (117/138)    ``ldpc_exact*`` only, because ``ldpc*`` stop
-                                                         at their watchdog in Verilator
-Scheduler          93.4% (99/106)     97.0% (159/164)
-Adaptation         100.0% (40/40)     100.0% (56/56)
-Top level          no points          no points          instances and wiring only
-Total              86.6% (746/861)    95.5% (1066/1116)  measured units only
+Common             100.0% (33/33)     100.0% (42/42)
+Host interface     97.8% (44/45)      98.6% (71/72)
+Sequencer          97.5% (115/118)    100.0% (176/176)
+Write formatter    96.7% (117/121)    100.0% (150/150)
+Front end          100.0% (76/76)     100.0% (68/68)     function arms that Verilator never counts
+                                                         are excluded
+Timing recovery    95.8% (161/168)    96.8% (209/216)
+Detector bank      100.0% (105/105)   99.3% (147/148)
+Framer             100.0% (68/68)     99.1% (107/108)
+Interleave buffer  100.0% (106/106)   99.5% (197/198)
+Decoder            97.8% (88/90)      99.2% (129/130)
+Scheduler          94.7% (107/113)    96.5% (164/170)
+Adaptation         98.7% (155/157)    97.8% (133/136)
+Top level          100.0% (1/1)       50.0% (1/2)        the adapted-target switch, reached by
+                                                         ``adapt_target_lms``
+Total              97.9% (1176/1201)  98.6% (1594/1616)  target 90% of both
 =================  =================  =================  ==============================================
+
+Verilator does not count an ``if`` arm or a ``case`` arm that ends in
+``return`` inside a function, although the arm runs. On a small function an
+arm that ran 18 times counted 0. Such arms in the front end's saturation and
+square-root functions are therefore excluded, as were the detector core's and
+the constant functions before them. Without the new exclusions the front end
+has 60.0% of its lines and 88.6% of its branches.
+
+Of the 54 cover points, 44 are hit and 10 are named in the known-issues list
+with their reasons: a deadline in a decoder round and during a receive, the
+OVERFLOW error, three of the four zone-frequency meetings, a channel or host
+reset during a decoder round, a host reset in mid-completion, and the
+TAG_MISMATCH status.
 
 System tests
 ------------
@@ -746,50 +823,6 @@ minutes each. On main's RTL the seed-12 run passes. The seed-11 run fails
 one read with capture and its REDECODE with DECODE_FAIL at 30 dB, where
 every other read passes, which points at a loss of timing lock on that read
 (the REDECODE replays the same bad samples).
-
-Coverage of all tests
-~~~~~~~~~~~~~~~~~~~~~
-
-``make coverage`` now builds every unit testbench and the top level in
-Verilator and runs all of them. The top level's C++ is split into small
-functions and compiled without optimization, which takes four to eight
-minutes a build, and a top-level test then runs about as fast as in the
-simulator. Tests go on past an ``$error``, so a known issue that misses a
-figure still writes its data, and its data is merged with that of the tests
-that pass. An error line of Verilator fails the test, because past the error
-limit a test can still print its pass line. ``COVERAGE_TOP`` limits the
-top-level tests to a list of names.
-
-The figures below come from one run of ``make coverage JOBS=3`` (76 minutes
-on a shared machine), merged from 98 tests that ran to their end: 87 that
-passed and 11 known issues. That run counted seven of the known issues as
-passing, because the error-line rule above was added after it. The merged
-data are the same either way.
-
-=================  =================  =================  ==============================================
-Unit               Lines              Branches           Notes
-=================  =================  =================  ==============================================
-Common             100.0% (31/31)     100.0% (42/42)
-Host interface     97.6% (41/42)      98.5% (67/68)
-Sequencer          97.3% (107/110)    100.0% (168/168)
-Write formatter    80.3% (114/142)    96.0% (144/150)
-Front end          60.2% (74/123)     87.8% (79/90)      ``fe_reset_mid`` fails in Verilator only and
-                                                         is not merged
-Timing recovery    96.4% (81/84)      96.9% (124/128)    ``tr`` and ``tr_asperity`` are known issues
-Detector bank      93.3% (97/104)     99.3% (133/134)
-Framer             97.1% (68/70)      99.1% (107/108)
-Interleave buffer  100.0% (92/92)     99.5% (183/184)
-Decoder            82.7% (81/98)      84.8% (117/138)
-Scheduler          82.4% (103/125)    97.1% (167/172)
-Adaptation         100.0% (40/40)     100.0% (56/56)
-Top level          no points          no points          instances and wiring only
-Total              87.6% (929/1061)   96.5% (1387/1438)  target 90% of both
-=================  =================  =================  ==============================================
-
-Lines miss the 90% target and branches meet it. The coverage configuration
-still excludes only the testbench and its models, so functions that
-elaboration evaluates, such as those of the write formatter and the front
-end's tables, count as missed lines. No exclusion of design code was added.
 
 Formal proofs
 -------------
