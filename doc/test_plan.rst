@@ -305,7 +305,8 @@ the top-level tests that reach lines or cover points that the unit tests miss
 are run (``COVERAGE_TOP``). We chose them greedily by the points each adds to
 the unit tests and the tests already chosen. The long random and queue tests
 (``host_random``, ``host_queue_full``, ``host_reset_phase``) are left out,
-because they add nothing and ran past ten minutes in this build.
+because they ran past their time limits in this build, so what they add was
+not measured.
 
 Cover points
 ~~~~~~~~~~~~
