@@ -354,9 +354,10 @@ Figures
 
 The figures below were merged by ``scripts/merge_coverage.py`` from separate
 runs of the same build and run commands that ``make coverage`` uses: all unit
-tests, and the top-level tests of ``COVERAGE_TOP`` other than
-``adapt_target_lms``. ``make coverage`` itself was not run end to end. Of 85
-tests, 82 passed and three known issues ran to their end
+tests and the 18 top-level tests of ``COVERAGE_TOP``, run in several calls of
+the runner on a shared machine. ``make coverage`` itself was run end to end
+only with one unit and one top-level test, to check its steps. Of 86 tests,
+83 passed and three known issues ran to their end
 (``unit/det_large_stress``, ``unit/tr_reset_mid`` and ``unit/tr_kick``).
 
 =================  =================  =================  ==============================================
@@ -375,9 +376,8 @@ Interleave buffer  100.0% (106/106)   99.5% (197/198)
 Decoder            97.8% (88/90)      99.2% (129/130)
 Scheduler          94.7% (107/113)    96.5% (164/170)
 Adaptation         98.7% (155/157)    97.8% (133/136)
-Top level          100.0% (1/1)       50.0% (1/2)        the adapted-target switch, reached by
-                                                         ``adapt_target_lms``
-Total              97.9% (1176/1201)  98.6% (1594/1616)  target 90% of both
+Top level          100.0% (1/1)       100.0% (2/2)
+Total              97.9% (1176/1201)  98.7% (1595/1616)  target 90% of both
 =================  =================  =================  ==============================================
 
 Verilator does not count an ``if`` arm or a ``case`` arm that ends in
