@@ -53,16 +53,18 @@ COVERAGE_DIR = $(BUILD)/coverage
 COVERAGE_TIMEOUT_SCALE ?= 3
 COVERAGE_ENV = SIM_RUN='$(COVERAGE_RUN)' SIM_PARAM='-G{name}={value}' SIM_INIT='$(COVERAGE_INIT)' \
   SIM_FAIL_LINE='$(COVERAGE_FAIL_LINE)' SIM_TIMEOUT_SCALE=$(COVERAGE_TIMEOUT_SCALE)
-# Top-level tests run for coverage: the ones that reach lines and cover points
-# that the unit tests miss (see the test plan, section Coverage)
+# Top-level tests run for coverage, chosen by the lines and cover points that
+# each adds (see the test plan, section Coverage)
 COVERAGE_TOP ?= host_regs host_bad_cmd host_write_gate host_reset_channel host_reset_host host_cut_output \
   read_wrong_lba read_asperity_sm1 read_low_snr_covers read_cut_output \
   mixed_random_s2 mixed_gate_errors mixed_freq_write mixed_reset_channel mixed_reset_decode \
   sys_deadline adapt_reset_replay adapt_target_lms
-# Unit tests run for coverage: all of them, or the full names given
-COVERAGE_UNIT ?=
-COVERAGE_TOP_JOBS ?= $(shell echo $$(( $(JOBS) > 3 ? $(JOBS) / 2 : 1 )))
-COVERAGE_UNIT_JOBS ?= $(shell echo $$(( $(JOBS) - $(COVERAGE_TOP_JOBS) > 0 ? $(JOBS) - $(COVERAGE_TOP_JOBS) : 1 )))
+# Unit tests run for coverage: the ones that reach points that the top-level
+# tests miss, chosen the same way, or all of them with COVERAGE_UNIT=all
+COVERAGE_UNIT ?= tr_kick tr_asperity adapt_lms adapt_llr adapt_capture adapt_hist sched ldpc seq_s1 \
+  det_exact fe_fir
+COVERAGE_UNIT_JOBS ?= $(shell echo $$(( $(JOBS) > 2 ? $(JOBS) / 3 : 1 )))
+COVERAGE_TOP_JOBS ?= $(shell echo $$(( $(JOBS) - $(COVERAGE_UNIT_JOBS) > 0 ? $(JOBS) - $(COVERAGE_UNIT_JOBS) : 1 )))
 # Files whose cover points must all be hit or named as known issues
 COVERAGE_POINTS := dv/tb/kr_cover.sv dv/tb/kr_cover_sched.sv
 
@@ -111,10 +113,10 @@ $(ELAB_JOBS): elab-%:
 
 coverage:
 	@rm -rf $(COVERAGE_DIR) && mkdir -p $(COVERAGE_DIR)
-	@echo "coverage: unit tests and $(words $(COVERAGE_TOP)) top-level tests, logs in $(COVERAGE_DIR)"
+	@echo "coverage: $(words $(COVERAGE_UNIT)) unit and $(words $(COVERAGE_TOP)) top-level tests, logs in $(COVERAGE_DIR)"
 	@status=0; \
 	$(COVERAGE_ENV) SIM_BUILD='$(COVERAGE_BUILD)' $(PYTHON) scripts/run_tests.py --kind unit \
-	  --build $(COVERAGE_DIR)/unit --jobs $(COVERAGE_UNIT_JOBS) $(if $(COVERAGE_UNIT),--only $(COVERAGE_UNIT)) \
+	  --build $(COVERAGE_DIR)/unit --jobs $(COVERAGE_UNIT_JOBS) $(if $(filter-out all,$(COVERAGE_UNIT)),--only $(addprefix unit/,$(COVERAGE_UNIT))) \
 	  > $(COVERAGE_DIR)/unit.log 2>&1 & unit=$$!; \
 	$(COVERAGE_ENV) SIM_BUILD='$(COVERAGE_BUILD_TOP)' $(PYTHON) scripts/run_tests.py --kind top \
 	  --build $(COVERAGE_DIR)/top --jobs $(COVERAGE_TOP_JOBS) --only $(addprefix top/,$(COVERAGE_TOP)) \
