@@ -280,8 +280,8 @@ Coverage
 --------
 
 ``make coverage`` builds the unit testbenches and the top level in Verilator
-with line and branch coverage and runs the unit tests and a chosen set of
-top-level tests side by side. ``scripts/merge_coverage.py`` then merges the
+with line and branch coverage and runs chosen unit and top-level tests side
+by side. ``scripts/merge_coverage.py`` then merges the
 data of every test that passed or is a known issue. A test whose data is
 missing, a test that fails and is not a known issue, and a build that does not
 finish all fail the target. Points are merged by source position, so a line
@@ -303,7 +303,11 @@ than in the simulator (``mixed_reset_decode`` took 224 s against 41 s), and
 the runner stretches every time limit by ``COVERAGE_TIMEOUT_SCALE`` (3). Only
 the top-level tests that reach lines or cover points that the unit tests miss
 are run (``COVERAGE_TOP``). We chose them greedily by the points each adds to
-the unit tests and the tests already chosen. The long random and queue tests
+all unit tests and the tests already chosen. The top-level tests so chosen
+reach 2,749 of the 2,815 points (lines, branches and cover points) that all
+tests together reach. The unit tests that add the other 66 were chosen the
+same way (``COVERAGE_UNIT``), 11 tests in 7 builds instead of 68 tests in 35
+builds, and ``COVERAGE_UNIT=all`` runs every one. The long random and queue tests
 (``host_random``, ``host_queue_full``, ``host_reset_phase``) are left out,
 because they ran past their time limits in this build, so what they add was
 not measured.
@@ -353,12 +357,17 @@ Figures
 ~~~~~~~
 
 The figures below were merged by ``scripts/merge_coverage.py`` from separate
-runs of the same build and run commands that ``make coverage`` uses: all unit
-tests and the 18 top-level tests of ``COVERAGE_TOP``, run in several calls of
-the runner on a shared machine. ``make coverage`` itself was run end to end
-only with one unit and one top-level test, to check its steps. Of 86 tests,
-83 passed and three known issues ran to their end
-(``unit/det_large_stress``, ``unit/tr_reset_mid`` and ``unit/tr_kick``).
+runs of the same build and run commands that ``make coverage`` uses: the 11
+unit tests of ``COVERAGE_UNIT`` and the 18 top-level tests of
+``COVERAGE_TOP``, run in several calls of the runner on a shared machine.
+``make coverage`` itself was run end to end only with one unit and one
+top-level test, to check its steps. All 29 tests passed, except
+``unit/tr_kick``, a known issue that ran to its end. Merging all 68 unit
+tests instead gives the same figures. Two unit tests fail in this build
+only, and are named in the known-issues list: ``unit/det_large_stress`` (one
+LLR of the wrong sign) and ``unit/tr_reset_mid`` (the sector after a reset in
+mid-sector differs from a fresh one), both with Verilator's random initial
+values.
 
 =================  =================  =================  ==============================================
 Unit               Lines              Branches           Notes
