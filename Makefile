@@ -239,9 +239,10 @@ tr-window:
 	$(PYTHON) dv/model/timing_study.py window --sectors 64 --jobs $(FIGURE_JOBS)
 
 # Formal proofs at small sizes. Each prints its result, its method and its
-# depth. A proof that fails, times out or cannot run fails the target, unless
+# depth. A harness that proves an induction step by itself says so in a
+# "# method:" line of its .sby file. A proof that fails, times out or cannot run fails the target, unless
 # the known-issues list names it (formal/NAME).
-FORMAL_PROOFS := kr_ilv_map kr_seq_queue kr_async_fifo kr_sched_jobs kr_det_acs
+FORMAL_PROOFS := kr_ilv_map kr_seq_queue kr_async_fifo kr_sched_jobs kr_det_acs kr_det_acs_backward
 FORMAL_TIMEOUT ?= 300
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
@@ -254,18 +255,20 @@ formal:
 	  mode=$$(sed -n 's/^mode *//p' dv/formal/$$proof.sby); \
 	  depth=$$(sed -n 's/^depth *//p' dv/formal/$$proof.sby); \
 	  engine=$$(sed -n '/^\[engines\]/{n;p;}' dv/formal/$$proof.sby); \
+	  method=$$(sed -n 's/^# method: *//p' dv/formal/$$proof.sby); \
 	  case "$$mode $$engine" in \
 	    "prove abc pdr") kind="unbounded (pdr)";; \
 	    prove*) kind="unbounded (k-induction, depth $${depth:-20})";; \
 	    *) kind="bounded, depth $${depth:-20}";; \
 	  esac; \
+	  kind=$${method:-$$kind}; \
 	  known=$$(awk -F'|' -v name=formal/$$proof '{ sub(/#.*/, ""); gsub(/^[ \t]+|[ \t]+$$/, "", $$1) } \
 	    $$1 == name { sub(/^[ \t]+/, "", $$2); print $$2 }' dv/tests/known_issues.txt); \
 	  note=""; \
 	  if [ "$$result" != PASS ] && [ -n "$$known" ]; then note="known issue: $$known"; result="$$result, KNOWN"; \
 	  elif [ "$$result" != PASS ]; then status=1; \
 	  elif [ -n "$$known" ]; then note="listed as a known issue but passes"; fi; \
-	  printf '%-16s %-16s %-36s %s\n' $$proof "$$result" "$$kind" "$$note"; \
+	  printf '%-20s %-16s %-42s %s\n' $$proof "$$result" "$$kind" "$$note"; \
 	done; \
 	exit $$status
 

@@ -321,37 +321,37 @@ The cover points are SVA ``cover property`` statements in
 their counts from the merged coverage data, and fails if one was not hit and
 is not named in the known-issues list as ``cover/NAME``.
 
-==================================  =====================================================
-Cover points                        Event
-==================================  =====================================================
-``c_status_*``                      A completion status beat with each of the ten status
-                                    codes
-``c_frame_sm1``, ``c_frame_sm2``    A completion with mark SM1 and with mark SM2
-``c_read_ok_sm2``, ``c_redecode_ok``  A READ that delivers data framed on SM2, a REDECODE
-                                    that delivers data
-``c_refused_opcode``,               A refused packet with a bad opcode, and with a bad
-``c_refused_fields``                field or length
-``c_error_*``                       Each error bit of the sequencer set, a read gate in a
-                                    replay and both gates at once counted apart
-``c_freq_writeback``                A read writes its zone frequency back
-``c_freq_write_in_read``,           A software write of the read's zone frequency during
-``c_freq_write_at_start``,          the read, in its start cycle, in the cycle of the
-``c_freq_write_meets_writeback``,   write-back, and of another zone during the read
+======================================  =====================================================
+Cover points                            Event
+======================================  =====================================================
+``c_status_*``                          A completion status beat with each of the ten status
+                                        codes
+``c_frame_sm1``, ``c_frame_sm2``        A completion with mark SM1 and with mark SM2
+``c_read_ok_sm2``, ``c_redecode_ok``    A READ that delivers data framed on SM2, a REDECODE
+                                        that delivers data
+``c_refused_opcode``,                   A refused packet with a bad opcode, and with a bad
+``c_refused_fields``                    field or length
+``c_error_*``                           Each error bit of the sequencer set, a read gate in a
+                                        replay and both gates at once counted apart
+``c_freq_writeback``                    A read writes its zone frequency back
+``c_freq_write_in_read``,               A software write of the read's zone frequency during
+``c_freq_write_at_start``,              the read, in its start cycle, in the cycle of the
+``c_freq_write_meets_writeback``,       write-back, and of another zone during the read
 ``c_freq_write_other_zone``
-``c_deadline_decoder_round``,       A deadline that aborts a decoder round, a global
-``c_deadline_global_pass``,         pass, a job waiting for either engine, or a job still
-``c_deadline_waiting``,             receiving, and one that finds the job past its last
-``c_deadline_receiving``,           round
+``c_deadline_decoder_round``,           A deadline that aborts a decoder round, a global
+``c_deadline_global_pass``,             pass, a job waiting for either engine, or a job still
+``c_deadline_waiting``,                 receiving, and one that finds the job past its last
+``c_deadline_receiving``,               round
 ``c_deadline_after_last_round``
-``c_free_last_round``,              A slot freed on entry to the last round, on
-``c_free_converged``,               convergence, on SYNC_LOST and at a deadline
+``c_free_last_round``,                  A slot freed on entry to the last round, on
+``c_free_converged``,                   convergence, on SYNC_LOST and at a deadline
 ``c_free_sync_lost``,
 ``c_free_deadline``
-``c_reset_ch_*``, ``c_reset_host_*``  A channel or host reset during a write, a read, a
-                                    replay, a decoder round, a command packet, a
-                                    completion packet, an APB access, and (channel only)
-                                    a high gate
-==================================  =====================================================
+``c_reset_ch_*``, ``c_reset_host_*``    A channel or host reset during a write, a read, a
+                                        replay, a decoder round, a command packet, a
+                                        completion packet, an APB access, and (channel only)
+                                        a high gate
+======================================  =====================================================
 
 Figures
 ~~~~~~~
@@ -866,16 +866,18 @@ Proof                  Property                                    Method       
 ``kr_async_fifo``      At depth 2, with both clocks free, every    PDR, unbounded      ``a_wr_level``,
                        written word is read once and in order.                         ``a_rd_level`` (level only)
 ``kr_sched_jobs``      A slot has at most one holding job, the     k-induction,        the slot-holder and slot-table
-                       slot table agrees with the job records, a   unbounded, depth 2, assertions, ``a_start_free_slot``,
-                       read starts only on a free slot, and the    8 jobs              ``f_load_slot``,
-                       decoder and the global bank touch only a                        ``f_pass_slot``,
+                       slot table agrees with the job records, a   unbounded,          assertions,
+                       read starts only on a free slot, and the    depth 2, 8 jobs     ``a_start_free_slot``,
+                       decoder and the global bank touch only a                        ``f_load_slot``, ``f_pass_slot``,
                        slot that the table gives them. A read                          ``a_no_lost_job``,
                        picked at its start stays in exactly one                        ``a_cpl_outstanding``
                        job record until its one completion.                            (``kr_sched_checker``)
-``kr_det_acs``         Two states whose newest ``k`` bits differ   k-induction,        ``a_spread_bound``
-                       have metrics within ``k`` branch ranges,    depth 2 (open)      (``kr_det_acs_checker``)
-                       so the spread stays within ``4R``, for any
+``kr_det_acs``         Two states whose newest ``k`` bits differ   induction step and  ``a_spread_bound``
+                       have metrics within ``k`` branch ranges,    base case, so       (``kr_det_acs_checker``)
+                       so the spread stays within ``4R``, for any  unbounded
                        branch metrics within one range per step.
+                       ``kr_det_acs_backward`` proves the same
+                       for the backward recursion.
 =====================  ==========================================  ==================  ==============================
 
 Together the queue proof and the job-record proof cover a sector from its
@@ -934,17 +936,22 @@ exactly 24 bits long.
 
 The detector proof checks the pairwise bound, which implies the spread bound
 of the detector bank specification, section Path-metric arithmetic, and is
-inductive on its own. A loaded vector is assumed to meet it, because it comes
-from a warm-up recursion of the same kind. The proof is run for the forward
-recursion at ``LLR_W = 7``, where the margin is smallest. It is still open.
-Its base case passes, but the induction step did not finish in ten minutes
-with yices, boolector or bitwuzla, and PDR had not finished after six
-minutes. We also split the step into one lemma per pair of states, with the
-load assumed to meet the bound only among the states that the pair reads:
-a pair then passes in 30 to 80 seconds with bitwuzla and in about 30 seconds
-with ABC's ``bmc3``, which is too slow for the 120 pairs in CI, and all pairs
-at once in ABC did not finish in 15 minutes. Until it closes, the spread
-bound rests on the argument of the detector bank specification and on
-``a_spread_bound`` in simulation. The FIFO checker asserts pointer levels
+inductive on its own. It is run for both recursions at ``LLR_W = 7``, where
+the margin is smallest. The harness proves the induction step on
+``kr_det_acs`` itself: any start vector that meets the bound and any branch
+metrics within one range give next metrics that meet it. The start vector of
+a step is the all-zero vector after a reset, a clear or a zero start (which
+the harness checks against the bound too), a loaded vector from a warm-up
+recursion of the same kind (assumed to meet it), or the metrics of the step
+before, so the bound holds at every step. A k-induction of the same bound
+over the flops did not finish in ten minutes with yices, boolector or
+bitwuzla, nor PDR in six, because the solvers had to work out from the
+modulo-4,096 metrics that the assumed vector lies in one window. The harness
+therefore writes the start vector as state 0's metric plus a 13-bit offset
+per state, with the bound on the offsets, which is the same set of vectors.
+ABC's ``bmc3`` then proves all 120 pairs in about 75 seconds. A planted fault
+that drops the sign extension of one branch metric fails it, while taking
+the larger candidate instead of the smaller keeps the bound, as the argument
+predicts. The FIFO checker asserts pointer levels
 only, so the order of the data is checked in simulation by the scoreboard of
 the FIFO unit testbench, not by a concurrent assertion.

@@ -1,9 +1,10 @@
+# method: unbounded (induction step and base case)
 [options]
-mode prove
+mode bmc
 depth 2
 
 [engines]
-smtbmc yices
+abc bmc3
 
 [script]
 read_slang kr_pkg.sv kr_det_acs.sv kr_det_acs_proof.sv --top kr_det_acs_proof -G LLR_W=7 -G BACKWARD=0
