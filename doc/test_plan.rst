@@ -880,6 +880,10 @@ Proof                  Property                                    Method       
                        for the backward recursion.
 =====================  ==========================================  ==================  ==============================
 
+One run of ``make formal JOBS=3`` on a shared machine (load average about
+15 on 8 cores) passed all six proofs in 89 seconds. The longest were the two
+detector proofs, at about 75 seconds each.
+
 Together the queue proof and the job-record proof cover a sector from its
 descriptor to its completion. The queue hands out and retires entries in
 order, and the scheduler neither drops nor repeats a read that it started.
