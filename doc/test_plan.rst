@@ -356,18 +356,16 @@ Cover points                            Event
 Figures
 ~~~~~~~
 
-The figures below were merged by ``scripts/merge_coverage.py`` from separate
-runs of the same build and run commands that ``make coverage`` uses: the 11
-unit tests of ``COVERAGE_UNIT`` and the 18 top-level tests of
-``COVERAGE_TOP``, run in several calls of the runner on a shared machine.
-``make coverage`` itself was run end to end only with one unit and one
-top-level test, to check its steps. All 29 tests passed, except
-``unit/tr_kick``, a known issue that ran to its end. Merging all 68 unit
-tests instead gives the same figures. Two unit tests fail in this build
-only, and are named in the known-issues list: ``unit/det_large_stress`` (one
-LLR of the wrong sign) and ``unit/tr_reset_mid`` (the sector after a reset in
-mid-sector differs from a fresh one), both with Verilator's random initial
-values.
+The figures below come from one run of ``make coverage JOBS=3`` on a shared
+machine (load average 15 to 29 on 8 cores), which passed in 23 minutes: 10
+minutes for the 11 unit tests in 7 builds on one core, and 4 minutes for the
+top-level build and 19 for its 18 tests on two. All 29 tests passed, except
+``unit/tr_kick``, a known issue that ran to its end. Merging all 68 unit tests
+from an earlier run instead gives the same figures. Two unit tests fail in
+this build only, and are named in the known-issues list:
+``unit/det_large_stress`` (one LLR of the wrong sign) and ``unit/tr_reset_mid``
+(the sector after a reset in mid-sector differs from a fresh one), both with
+Verilator's random initial values.
 
 =================  =================  =================  ==============================================
 Unit               Lines              Branches           Notes
