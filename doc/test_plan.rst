@@ -293,8 +293,9 @@ over the design. Every exclusion is a line range in
 ``rtl/lint/coverage_exclude.txt`` with its reason, and the merge fails when a
 range no longer starts with its recorded text or matches no point.
 
-The top level is built once, with its default parameters, because the
-parameter corners are reached by the unit tests. Verilator inlines every test
+The top level is built once, with its default parameters. Points are merged
+without their parameters, and over all 68 unit tests the builds at the
+parameter corners reach no point that the default builds miss. Verilator inlines every test
 task of the testbench into one function of about 150,000 lines of C++ (11 MB),
 and an optimized compile of the build had not finished after more than five
 minutes, so the build compiles without optimization and takes two to four
