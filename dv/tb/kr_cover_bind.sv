@@ -33,12 +33,14 @@ bind kr_rdc kr_cover u_cover (
 
 // The state codes come from the job records' own type
 bind kr_sched_jobs kr_cover_sched #(
-    .JOBS(JOBS)
+    .JOBS    (JOBS),
+    .DECODERS(DECODERS)
 ) u_cover (
     .clk          (clk),
     .rst_n        (rst_n),
     .state        (state_q),
     .expire       (expire),
+    .dec_live     (dec_live),
     .job_rx       (JOB_RX),
     .job_wait_dec (JOB_WAIT_DEC),
     .job_dec      (JOB_DEC),

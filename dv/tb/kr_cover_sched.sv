@@ -1,23 +1,25 @@
 // Cover points of the test plan in the scheduler's job records: deadline
-// outcomes and the rules that free a slot
+// outcomes, the rules that free a slot and the use of both decoders
 module kr_cover_sched #(
-    parameter int unsigned JOBS = 8
+    parameter int unsigned JOBS     = 8,
+    parameter int unsigned DECODERS = 2
 ) (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic [JOBS-1:0][3:0] state,
-    input logic [JOBS-1:0]      expire,
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic [    JOBS-1:0][3:0] state,
+    input logic [    JOBS-1:0]      expire,
+    input logic [DECODERS-1:0]      dec_live,
     // state codes of the job records
-    input logic [     3:0]      job_rx,
-    input logic [     3:0]      job_wait_dec,
-    input logic [     3:0]      job_dec,
-    input logic [     3:0]      job_wait_det,
-    input logic [     3:0]      job_det,
-    input logic [     3:0]      job_last_load,
-    input logic [     3:0]      job_last,
-    input logic [     3:0]      job_hard,
-    input logic [     3:0]      job_check,
-    input logic [     3:0]      job_cpl
+    input logic [         3:0]      job_rx,
+    input logic [         3:0]      job_wait_dec,
+    input logic [         3:0]      job_dec,
+    input logic [         3:0]      job_wait_det,
+    input logic [         3:0]      job_det,
+    input logic [         3:0]      job_last_load,
+    input logic [         3:0]      job_last,
+    input logic [         3:0]      job_hard,
+    input logic [         3:0]      job_check,
+    input logic [         3:0]      job_cpl
 );
 
   logic [JOBS-1:0][3:0] state_q;
@@ -84,5 +86,11 @@ module kr_cover_sched #(
   cover property (@(posedge clk) disable iff (!rst_n) |free_sync_lost);
   c_free_deadline :
   cover property (@(posedge clk) disable iff (!rst_n) |free_deadline);
+
+  // Decoder use
+  c_decoder_last_live :
+  cover property (@(posedge clk) disable iff (!rst_n) dec_live[DECODERS-1]);
+  c_decoders_all_live :
+  cover property (@(posedge clk) disable iff (!rst_n) &dec_live);
 
 endmodule

@@ -5,14 +5,14 @@ module kr_ilv_map_sva
   import kr_code_pkg::*;
   import kr_ilv_pkg::*;
 (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic                             restart,
-    input logic        [      STREAM_W-1:0] data_start,
-    input logic                             advance,
-    input logic        [       GROUP_W-1:0] group,
-    input logic signed [       LOCAL_W-1:0] local_index,
-    input logic        [DETECTOR_LANES-1:0] data_mask
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           restart,
+    input logic        [    STREAM_W-1:0] data_start,
+    input logic                           advance,
+    input logic        [     GROUP_W-1:0] group,
+    input logic signed [     LOCAL_W-1:0] local_index,
+    input logic        [GLOBAL_LANES-1:0] data_mask
 );
 
   localparam int unsigned GROUP = GROUP_ENTRIES;
@@ -29,7 +29,7 @@ module kr_ilv_map_sva
       started_q <= 1'b1;
       stream_q  <= -int'(data_start);
     end else if (advance) begin
-      stream_q <= stream_q + int'(DETECTOR_LANES);
+      stream_q <= stream_q + int'(GLOBAL_LANES);
     end
   end
 
@@ -41,8 +41,10 @@ module kr_ilv_map_sva
   endfunction
 
   function automatic logic entries_right();
-    for (int i = 0; i < DETECTOR_LANES; i++) begin
-      if (data_mask[i] && (int'(group) * int'(GROUP) + int'(local_index) + i != media_index(i))) begin
+    for (int i = 0; i < GLOBAL_LANES; i++) begin
+      if (data_mask[i] && (int'(group) * int'(GROUP) + int'(local_index) + i != media_index(
+              i
+          ))) begin
         return 1'b0;
       end
     end
@@ -52,7 +54,7 @@ module kr_ilv_map_sva
   function automatic logic banks_apart();
     logic [2*TRANSPOSE_BANKS-1:0] used;
     used = '0;
-    for (int i = 0; i < DETECTOR_LANES; i++) begin
+    for (int i = 0; i < GLOBAL_LANES; i++) begin
       if (data_mask[i]) begin
         int entry;
         int bank;
@@ -98,7 +100,8 @@ module kr_ilv_map_sva
     for (int o = 0; o < CIRC_BITS; o++) begin
       short_taken += int'(taken[SHORT_CIRC][o]);
     end
-    a_interleave_bijection : assert (repeats == 0 && short_taken == 0)
+    a_interleave_bijection :
+    assert (repeats == 0 && short_taken == 0)
     else $error("interleave: %0d circulant bits taken twice", repeats);
   end
 
