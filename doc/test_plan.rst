@@ -852,12 +852,16 @@ Proof                  Property                                    Method       
 ``kr_ilv_map``         The interleave of the package maps the      k-induction,        ``a_interleave_bijection``,
                        media bits one to one onto the circulant    unbounded, depth 3  ``a_media_entries``,
                        bits other than circulant 171. A group                          ``a_media_banks``
-                       column is one LLR word. 8, 16 or 24                             (``kr_ilv_map_sva``)
-                       consecutive group entries, the 24 rows of
-                       a column and the 16 words of a decoder
+                       column is one LLR word. Every address                           (``kr_ilv_map_sva``)
+                       function of the interleave package is one
+                       to one and gives the bank and address of
+                       the specification. The 2 words of an
+                       inline beat, the 3 words of a global beat,
+                       24 consecutive group entries, the 24 rows
+                       of a column and the 16 words of a decoder
                        beat each fall in distinct banks. The
-                       media map gives every data lane the group
-                       and entry of its own media index.
+                       24-lane media map gives every data lane
+                       the group and entry of its own media index.
 ``kr_seq_queue``       Every allocated descriptor retires exactly  k-induction,        ``a_retire_in_order``,
                        once, in allocation order. The queue has    unbounded           ``a_count_bound``
                        its full 16 entries, because the depth is                       (``kr_seq_checker``)
@@ -866,11 +870,12 @@ Proof                  Property                                    Method       
                        written word is read once and in order.                         ``a_rd_level`` (level only)
 ``kr_sched_jobs``      A slot has at most one holding job, the     k-induction,        the slot-holder and slot-table
                        slot table agrees with the job records, a   unbounded,          assertions,
-                       read starts only on a free slot, and the    depth 2, 8 jobs     ``a_start_free_slot``,
-                       decoder and the global bank touch only a                        ``f_load_slot``, ``f_pass_slot``,
-                       slot that the table gives them. A read                          ``a_no_lost_job``,
-                       picked at its start stays in exactly one                        ``a_cpl_outstanding``
-                       job record until its one completion.                            (``kr_sched_checker``)
+                       read starts only on a free slot, and the    depth 2, 8 jobs,    ``a_start_free_slot``,
+                       two decoders and the two global passes      2 decoders,         ``f_load_slot``, ``f_pass_slot``,
+                       touch only a slot that the table gives      2 passes            ``a_slots_apart``,
+                       them, never the same one. A read picked                         ``a_no_lost_job``,
+                       at its start stays in exactly one job                           ``a_cpl_outstanding``
+                       record until its one completion.                                (``kr_sched_checker``)
 ``kr_det_acs``         Two states whose newest ``k`` bits differ   induction step and  ``a_spread_bound``
                        have metrics within ``k`` branch ranges,    base case, so       (``kr_det_acs_checker``)
                        so the spread stays within ``4R``, for any  unbounded
@@ -880,8 +885,8 @@ Proof                  Property                                    Method       
 =====================  ==========================================  ==================  ==============================
 
 One run of ``make formal JOBS=3`` on a shared machine (load average about
-15 on 8 cores) passed all six proofs in 89 seconds. The longest were the two
-detector proofs, at about 75 seconds each.
+15 on 8 cores) passed all six proofs in 86 seconds. The scheduler proof took
+about 10 seconds of that.
 
 Together the queue proof and the job-record proof cover a sector from its
 descriptor to its completion. The queue hands out and retires entries in
@@ -902,40 +907,49 @@ or underrun without a head), and leaves completions, seeds, packet ends and
 flush marks free. Both resets of the FIFO are released once at the start, so
 resets in mid-traffic are left to the unit testbench.
 
-The scheduler harness is small on purpose, so that it can follow the
-scheduler as the second decoder is added. It models the sequencer as
+The scheduler harness runs ``kr_sched_jobs`` with its reception tracker,
+both decoders' round controls and the global bank engine. It models the sequencer as
 admitting a read or replay one cycle before it starts on the offered slot,
 with a tag that no unfinished read holds. The decoder loads in one unbroken
 stretch after its start, gives its hard decisions only after the load and
-its done only after them. The global bank gives a done only for a pass that
-was started, also after an abort. Every other input is free. The induction
-closes with a handful of invariants that tie the two engines and these
-models to the job records. They name these parts of ``kr_sched_jobs``, which
-a rework must keep or rename in the harness:
+its done only after them, and each of the two decoders has its own such
+model. The interleave buffer takes its two pass contexts in turn and gives
+a context's done only for a pass that was started in it, also after an
+abort. Its ready and every other input are free. The induction
+closes with a handful of invariants that tie the engines and these
+models to the job records, once per decoder where they concern a decoder.
+Among them, a job is on at most one decoder or pass, and a live engine holds exactly
+one job. They name these parts of the scheduler, which a rework must keep or
+rename in the harness:
 
-* the job, slot-owner and decoder state codes, ``state_q``, ``slot_owner_q``,
-  ``dec_state_q``, ``is_idle``, ``holds_slot``, ``job_slot``, ``job_q[].tag``
-  and ``older_q`` (the age order must stay antisymmetric between live jobs,
-  or two jobs can both be first and the grant index is their OR);
-* the decoder engine's ``dec_live_q``, ``dec_job_q`` and ``load_req_q``, and
-  the global bank's ``det_busy_q``, ``det_live_q`` and ``det_job_q``;
-* the completion register's ``cpl_valid_q`` and ``cpl_job_q``.
+* in ``kr_sched_jobs``, the job and slot-owner state codes, ``state_q``,
+  ``slot_owner_q``, ``is_idle``, ``holds_slot``, ``job_slot``,
+  ``job_q[].tag`` and ``older_q`` (the age order must stay antisymmetric
+  between live jobs, or two jobs can both be first and the grant is their
+  OR), and the completion register's ``cpl_valid_q`` and ``cpl_job_q``;
+* in each decoder's round control ``g_decoder[d].u_dec``, the state codes,
+  ``state_q``, ``live_q``, ``job_q``, ``job_index`` and ``load_req_q``;
+* in the global bank engine ``u_bank``, ``busy_q``, ``live_q``, ``job_q``
+  and ``next_q``, one entry per pass context. The start register's slot is
+  that of the last pass started.
 
-With two decoders each engine invariant is needed once per decoder, and the
-decoder model once per decoder port.
+Granting one job to both idle decoders at once, planted in a copy, fails the
+induction.
 
 The interleave harness checks the package's ``ILV_SKEW`` with the
-interleave formula of the sector format specification, the transposer
-banks of the interleave buffer specification (entry ``l`` of group ``g`` in
-bank ``l mod 32`` of half ``g mod 2``) and the slot LLR banks (word ``(c, b)``
-in bank ``(b, c mod 2)``), and it runs the RTL of ``kr_ilv_media_map``. The
-data start is held to the record (``D0`` at most 328) and the reader stops
-at the last beat, as both readers do. The 24-lane global path is being
-rebuilt, so the proof takes 24 consecutive entries over the bank function
-rather than over its RTL. When that path lands, its media map must be run
-through the same harness at 24 lanes, and the rule that a beat never holds
-data of both blocks then holds with no lane to spare, because the mark is
-exactly 24 bits long.
+interleave formula of the sector format specification. It calls the
+interleave package's address functions, the ones the RTL calls, and
+compares them with the formulas of the interleave buffer specification,
+which the harness writes out itself: sample word ``w`` in bank ``w mod 4``,
+LLR word ``(c, b)`` in bank ``2b + c mod 2``, entry ``l`` of group ``g`` in
+bank ``l mod 32`` of half ``g mod 2``, and row ``11 (k - p) mod 32`` of
+column ``p`` in bank ``k``. It runs the RTL of ``kr_ilv_media_map`` at the
+global bank's 24 lanes, with its straddle and group-end flags. The data start
+is held to the record (``D0`` at most 328) and the reader stops at the last
+beat, as both readers do. The rule that a beat never holds data of both
+blocks holds with no lane to spare, because the mark is exactly 24 bits
+long. A row function with 13 in place of 11, planted in a copy, fails the
+base case.
 
 The detector proof checks the pairwise bound, which implies the spread bound
 of the detector bank specification, section Path-metric arithmetic, and is

@@ -6,11 +6,14 @@ depth 2
 smtbmc bitwuzla
 
 [script]
-read_slang kr_pkg.sv kr_sched_grant.sv kr_sched_jobs.sv kr_sched_jobs_proof.sv --top kr_sched_jobs_proof
+read_slang kr_pkg.sv kr_sched_grant.sv kr_sched_rx.sv kr_sched_dec.sv kr_sched_bank.sv kr_sched_jobs.sv kr_sched_jobs_proof.sv --top kr_sched_jobs_proof
 prep -top kr_sched_jobs_proof
 
 [files]
 ../../rtl/pkg/kr_pkg.sv
 ../../rtl/sched/kr_sched_grant.sv
+../../rtl/sched/kr_sched_rx.sv
+../../rtl/sched/kr_sched_dec.sv
+../../rtl/sched/kr_sched_bank.sv
 ../../rtl/sched/kr_sched_jobs.sv
 kr_sched_jobs_proof.sv

@@ -1,7 +1,7 @@
 // Proof harness for slot ownership and job bookkeeping in the scheduler's job records
 // Every input of the job records is free. Each slot must have at most one
 // holding job, the slot table must agree with the job records, and the
-// decoder and the global bank may touch only a slot that the table gives them.
+// decoders and the global bank may touch only a slot that the table gives them.
 // A read picked freely at its start must stay in exactly one record until
 // its one completion, so no read is lost or completed twice.
 module kr_sched_jobs_proof
@@ -23,13 +23,14 @@ module kr_sched_jobs_proof
     input logic sync_sched_done,
     input mark_e sync_sched_mark,
     input logic ilv_sched_rx_done,
-    input logic ilv_sched_gdet_done,
-    input logic ldpc_sched_busy,
-    input logic ldpc_ilv_load_req,
-    input logic ldpc_sched_done,
-    input logic [2:0] ldpc_sched_iters,
-    input logic ldpc_sched_hd_valid,
-    input logic [RBUF_W-1:0] bind_rbuf,
+    input logic ilv_sched_gdet_ready,
+    input logic [GLOBAL_PASSES-1:0] ilv_sched_gdet_done,
+    input logic [DECODERS-1:0] ldpc_sched_busy,
+    input logic [DECODERS-1:0] ldpc_ilv_load_req,
+    input logic [DECODERS-1:0] ldpc_sched_done,
+    input logic [DECODERS-1:0][2:0] ldpc_sched_iters,
+    input logic [DECODERS-1:0] ldpc_sched_hd_valid,
+    input logic [DECODERS-1:0][RBUF_W-1:0] bind_rbuf,
     input logic [$clog2(RESULT_BUFFERS+1)-1:0] free_count,
     input logic check_done,
     input logic [JOB_W-1:0] check_job,
@@ -46,18 +47,18 @@ module kr_sched_jobs_proof
   rd_cpl_t sched_seq_cpl;
   logic sched_ilv_gdet_start;
   logic [SLOT_W-1:0] sched_ilv_gdet_slot;
-  logic sched_ilv_gdet_abort;
-  logic [SLOT_W-1:0] sched_ilv_ldpc_slot;
-  logic sched_ilv_ldpc_export;
+  logic [GLOBAL_PASSES-1:0] sched_ilv_gdet_abort;
+  logic [DECODERS-1:0][SLOT_W-1:0] sched_ilv_ldpc_slot;
+  logic [DECODERS-1:0] sched_ilv_ldpc_export;
   logic [TARGET_TAPS-1:0][TARGET_W-1:0] sched_gdet_target;
   logic [7:0] sched_gdet_llr_scale;
-  logic sched_ldpc_start;
-  logic [2:0] sched_ldpc_local_iters;
-  logic sched_ldpc_abort;
-  logic dec_live;
-  logic [JOB_W-1:0] dec_job;
-  logic [LFSR_W-1:0] dec_seed;
-  logic [TAG_W-1:0] dec_tag;
+  logic [DECODERS-1:0] sched_ldpc_start;
+  logic [DECODERS-1:0][2:0] sched_ldpc_local_iters;
+  logic [DECODERS-1:0] sched_ldpc_abort;
+  logic [DECODERS-1:0] dec_live;
+  logic [DECODERS-1:0][JOB_W-1:0] dec_job;
+  logic [DECODERS-1:0][LFSR_W-1:0] dec_seed;
+  logic [DECODERS-1:0][TAG_W-1:0] dec_tag;
   logic cpl_take;
   logic cpl_has_rbuf;
   logic cpl_ok;
@@ -83,6 +84,7 @@ module kr_sched_jobs_proof
       .sync_sched_done(sync_sched_done),
       .sync_sched_mark(sync_sched_mark),
       .ilv_sched_rx_done(ilv_sched_rx_done),
+      .ilv_sched_gdet_ready(ilv_sched_gdet_ready),
       .ilv_sched_gdet_done(ilv_sched_gdet_done),
       .sched_ilv_gdet_start(sched_ilv_gdet_start),
       .sched_ilv_gdet_slot(sched_ilv_gdet_slot),
@@ -133,8 +135,8 @@ module kr_sched_jobs_proof
     end
   end
 
-  // Decoder side: after a start it loads the slot in one unbroken stretch,
-  // and gives hard decisions and then its done only after the load
+  // Decoder side: after a start each decoder loads its slot in one unbroken
+  // stretch, and gives hard decisions and then its done only after the load
   typedef enum logic [1:0] {
     DECODER_IDLE,
     DECODER_ARMED,
@@ -142,66 +144,81 @@ module kr_sched_jobs_proof
     DECODER_RUN
   } decoder_e;
 
-  decoder_e decoder_q;
+  decoder_e [DECODERS-1:0] decoder_q;
+
+  for (genvar d = 0; d < DECODERS; d++) begin : g_decoder_model
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        decoder_q[d] <= DECODER_IDLE;
+      end else if (sched_ldpc_abort[d]) begin
+        decoder_q[d] <= DECODER_IDLE;
+      end else if (sched_ldpc_start[d]) begin
+        decoder_q[d] <= DECODER_ARMED;
+      end else begin
+        unique case (decoder_q[d])
+          DECODER_ARMED: begin
+            if (ldpc_ilv_load_req[d]) begin
+              decoder_q[d] <= DECODER_LOAD;
+            end
+          end
+          DECODER_LOAD: begin
+            if (!ldpc_ilv_load_req[d]) begin
+              decoder_q[d] <= DECODER_RUN;
+            end
+          end
+          DECODER_RUN: begin
+            if (ldpc_sched_done[d]) begin
+              decoder_q[d] <= DECODER_IDLE;
+            end
+          end
+          default: ;
+        endcase
+      end
+    end
+
+    always_comb begin
+      if ((decoder_q[d] == DECODER_IDLE) || (decoder_q[d] == DECODER_RUN)) begin
+        assume (!ldpc_ilv_load_req[d]);
+      end
+      if (decoder_q[d] != DECODER_RUN) begin
+        assume (!ldpc_sched_done[d]);
+        assume (!ldpc_sched_hd_valid[d]);
+      end
+      // Done comes two cycles after the last hard-decision beat
+      assume (!(ldpc_sched_hd_valid[d] && ldpc_sched_done[d]));
+    end
+  end
+
+  // Global bank side: the buffer takes its pass contexts in turn, and gives
+  // a context's done only for a pass that was started in it. An aborted pass
+  // still runs to its done, because the buffer drains the bank. Its ready is
+  // free.
+  logic [GLOBAL_PASSES-1:0] pass_running_q;
+  logic [GLOBAL_PASS_W-1:0] pass_next_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      decoder_q <= DECODER_IDLE;
-    end else if (sched_ldpc_abort) begin
-      decoder_q <= DECODER_IDLE;
-    end else if (sched_ldpc_start) begin
-      decoder_q <= DECODER_ARMED;
+      pass_running_q <= '0;
+      pass_next_q    <= '0;
     end else begin
-      unique case (decoder_q)
-        DECODER_ARMED: begin
-          if (ldpc_ilv_load_req) begin
-            decoder_q <= DECODER_LOAD;
-          end
+      if (sched_ilv_gdet_start) begin
+        pass_next_q <= pass_next_q + 1'b1;
+      end
+      for (int p = 0; p < GLOBAL_PASSES; p++) begin
+        if (sched_ilv_gdet_start && (pass_next_q == GLOBAL_PASS_W'(p))) begin
+          pass_running_q[p] <= 1'b1;
+        end else if (ilv_sched_gdet_done[p]) begin
+          pass_running_q[p] <= 1'b0;
         end
-        DECODER_LOAD: begin
-          if (!ldpc_ilv_load_req) begin
-            decoder_q <= DECODER_RUN;
-          end
-        end
-        DECODER_RUN: begin
-          if (ldpc_sched_done) begin
-            decoder_q <= DECODER_IDLE;
-          end
-        end
-        default: ;
-      endcase
+      end
     end
   end
 
   always_comb begin
-    if ((decoder_q == DECODER_IDLE) || (decoder_q == DECODER_RUN)) begin
-      assume (!ldpc_ilv_load_req);
-    end
-    if (decoder_q != DECODER_RUN) begin
-      assume (!ldpc_sched_done);
-      assume (!ldpc_sched_hd_valid);
-    end
-    // Done comes two cycles after the last hard-decision beat
-    assume (!(ldpc_sched_hd_valid && ldpc_sched_done));
-  end
-
-  // Global bank side: a done only for a pass that was started. An aborted
-  // pass still runs to its done, because the buffer drains the bank.
-  logic pass_running_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pass_running_q <= 1'b0;
-    end else if (sched_ilv_gdet_start) begin
-      pass_running_q <= 1'b1;
-    end else if (ilv_sched_gdet_done) begin
-      pass_running_q <= 1'b0;
-    end
-  end
-
-  always_comb begin
-    if (!pass_running_q) begin
-      assume (!ilv_sched_gdet_done);
+    for (int p = 0; p < GLOBAL_PASSES; p++) begin
+      if (!pass_running_q[p]) begin
+        assume (!ilv_sched_gdet_done[p]);
+      end
     end
   end
 
@@ -298,11 +315,63 @@ module kr_sched_jobs_proof
   localparam logic [1:0] DEC_RUN = 2'd2;
   localparam logic [1:0] DEC_DRAIN = 2'd3;
 
-  logic [1:0] dec_state;
-  logic [3:0] dec_job_state;
+  // Decoder engines as seen from the records
+  logic [DECODERS-1:0][1:0] dec_state;
+  logic [DECODERS-1:0] dec_engine_live;
+  logic [DECODERS-1:0][JOBS-1:0] dec_engine_job;
+  logic [DECODERS-1:0][JOB_W-1:0] dec_engine_index;
+  logic [DECODERS-1:0] dec_load_req;
+  logic [DECODERS-1:0][3:0] dec_job_state;
+  logic [DECODERS-1:0] dec_loading;
 
-  assign dec_state = 2'(u_jobs.dec_state_q);
-  assign dec_job_state = 4'(u_jobs.state_q[u_jobs.dec_job_q]);
+  for (genvar d = 0; d < DECODERS; d++) begin : g_decoder_state
+    assign dec_state[d] = 2'(u_jobs.g_decoder[d].u_dec.state_q);
+    assign dec_engine_live[d] = u_jobs.g_decoder[d].u_dec.live_q;
+    assign dec_engine_job[d] = u_jobs.g_decoder[d].u_dec.job_q;
+    assign dec_engine_index[d] = u_jobs.g_decoder[d].u_dec.job_index;
+    assign dec_load_req[d] = u_jobs.g_decoder[d].u_dec.load_req_q;
+    assign dec_job_state[d] = 4'(u_jobs.state_q[dec_engine_index[d]]);
+    assign dec_loading[d] = dec_engine_live[d] && (dec_job_state[d] inside {JOB_DEC, JOB_LAST_LOAD});
+  end
+
+  // Global bank engine: its passes in flight, and the context of the last
+  // start, whose slot the start register still holds
+  logic [GLOBAL_PASSES-1:0] bank_busy;
+  logic [GLOBAL_PASSES-1:0] bank_live;
+  logic [GLOBAL_PASSES-1:0][JOBS-1:0] bank_job;
+  logic [GLOBAL_PASS_W-1:0] bank_next;
+  logic [GLOBAL_PASS_W-1:0] bank_last;
+  logic [JOBS-1:0] job_on_pass;
+  logic [JOBS-1:0] job_on_two_passes;
+
+  assign bank_busy = u_jobs.u_bank.busy_q;
+  assign bank_live = u_jobs.u_bank.live_q;
+  assign bank_job  = u_jobs.u_bank.job_q;
+  assign bank_next = u_jobs.u_bank.next_q;
+  assign bank_last = bank_next - 1'b1;
+
+  always_comb begin
+    job_on_pass = '0;
+    job_on_two_passes = '0;
+    for (int p = 0; p < GLOBAL_PASSES; p++) begin
+      job_on_two_passes = job_on_two_passes | (job_on_pass & (bank_live[p] ? bank_job[p] : '0));
+      job_on_pass = job_on_pass | (bank_live[p] ? bank_job[p] : '0);
+    end
+  end
+
+  // Jobs on a decoder, by job
+  logic [JOBS-1:0] job_on_decoder;
+  logic [JOBS-1:0] job_on_two_decoders;
+
+  always_comb begin
+    job_on_decoder = '0;
+    job_on_two_decoders = '0;
+    for (int d = 0; d < DECODERS; d++) begin
+      job_on_two_decoders = job_on_two_decoders |
+          (job_on_decoder & (dec_engine_live[d] ? dec_engine_job[d] : '0));
+      job_on_decoder = job_on_decoder | (dec_engine_live[d] ? dec_engine_job[d] : '0);
+    end
+  end
 
   always_comb begin
     if (rst_n) begin
@@ -314,39 +383,58 @@ module kr_sched_jobs_proof
           end
         end
         assert ((4'(u_jobs.state_q[j]) inside {JOB_DEC, JOB_LAST_LOAD, JOB_LAST, JOB_HARD}) ==
-                (u_jobs.dec_live_q && (u_jobs.dec_job_q == JOB_W'(j))));
-        assert ((4'(u_jobs.state_q[j]) == JOB_DET) == (u_jobs.det_live_q && (u_jobs.det_job_q == JOB_W'(j))));
+                job_on_decoder[j]);
+        assert ((4'(u_jobs.state_q[j]) == JOB_DET) == job_on_pass[j]);
+        if (bank_live[bank_last] && bank_job[bank_last][j]) begin
+          assert (sched_ilv_gdet_slot == u_jobs.job_slot[j]);
+        end
       end
-      assert (u_jobs.dec_live_q == ((dec_state == DEC_ARM) || (dec_state == DEC_RUN)));
-      assert (!u_jobs.det_live_q || u_jobs.det_busy_q);
-      assert (u_jobs.det_busy_q == (pass_running_q || sched_ilv_gdet_start));
-      if (decoder_q != DECODER_IDLE) begin
-        assert ((dec_state == DEC_RUN) || ((dec_state == DEC_DRAIN) && sched_ldpc_abort));
+      assert (job_on_two_decoders == '0);
+      assert (job_on_two_passes == '0);
+      assert (bank_next == pass_next_q + GLOBAL_PASS_W'(sched_ilv_gdet_start));
+      for (int p = 0; p < GLOBAL_PASSES; p++) begin
+        assert (!bank_live[p] ||
+                ((bank_job[p] != '0) && ((bank_job[p] & (bank_job[p] - 1'b1)) == '0)));
+        assert (!bank_live[p] || bank_busy[p]);
+        assert (bank_busy[p] == (pass_running_q[p] ||
+                                 (sched_ilv_gdet_start && (bank_last == GLOBAL_PASS_W'(p)))));
       end
-      if (((decoder_q == DECODER_ARMED) || (decoder_q == DECODER_LOAD)) && !sched_ldpc_abort) begin
-        assert (u_jobs.dec_live_q && (dec_job_state inside {JOB_DEC, JOB_LAST_LOAD}));
-      end
-      if (decoder_q == DECODER_LOAD) begin
-        assert (u_jobs.load_req_q);
-      end
-      if (decoder_q == DECODER_ARMED) begin
-        assert (!u_jobs.load_req_q);
-      end
-      if ((decoder_q == DECODER_IDLE) && (dec_state == DEC_RUN)) begin
-        assert (sched_ldpc_start);
-      end
-      if (sched_ldpc_start) begin
-        assert (u_jobs.dec_live_q && (dec_job_state inside {JOB_DEC, JOB_LAST_LOAD}) && !u_jobs.load_req_q);
-        assert (decoder_q == DECODER_IDLE);
-      end
-      if ((decoder_q == DECODER_RUN) && u_jobs.dec_live_q) begin
-        assert (dec_job_state != JOB_LAST_LOAD);
-      end
-      if (u_jobs.dec_live_q && (dec_job_state inside {JOB_DEC, JOB_LAST_LOAD})) begin
-        assert (sched_ilv_ldpc_slot == u_jobs.job_slot[u_jobs.dec_job_q]);
-      end
-      if (u_jobs.det_live_q) begin
-        assert (sched_ilv_gdet_slot == u_jobs.job_slot[u_jobs.det_job_q]);
+    end
+  end
+
+  for (genvar d = 0; d < DECODERS; d++) begin : g_decoder_invariants
+    always_comb begin
+      if (rst_n) begin
+        assert (dec_engine_live[d] == ((dec_state[d] == DEC_ARM) || (dec_state[d] == DEC_RUN)));
+        if (dec_engine_live[d]) begin
+          assert (dec_engine_job[d] == (JOBS'(1) << dec_engine_index[d]));
+        end
+        if (decoder_q[d] != DECODER_IDLE) begin
+          assert ((dec_state[d] == DEC_RUN) || ((dec_state[d] == DEC_DRAIN) && sched_ldpc_abort[d]));
+        end
+        if (((decoder_q[d] == DECODER_ARMED) || (decoder_q[d] == DECODER_LOAD)) &&
+            !sched_ldpc_abort[d]) begin
+          assert (dec_loading[d]);
+        end
+        if (decoder_q[d] == DECODER_LOAD) begin
+          assert (dec_load_req[d]);
+        end
+        if (decoder_q[d] == DECODER_ARMED) begin
+          assert (!dec_load_req[d]);
+        end
+        if ((decoder_q[d] == DECODER_IDLE) && (dec_state[d] == DEC_RUN)) begin
+          assert (sched_ldpc_start[d]);
+        end
+        if (sched_ldpc_start[d]) begin
+          assert (dec_loading[d] && !dec_load_req[d]);
+          assert (decoder_q[d] == DECODER_IDLE);
+        end
+        if ((decoder_q[d] == DECODER_RUN) && dec_engine_live[d]) begin
+          assert (dec_job_state[d] != JOB_LAST_LOAD);
+        end
+        if (dec_loading[d]) begin
+          assert (sched_ilv_ldpc_slot[d] == u_jobs.job_slot[dec_engine_index[d]]);
+        end
       end
     end
   end
@@ -380,11 +468,23 @@ module kr_sched_jobs_proof
         assert ((slot_holders[s] & (slot_holders[s] - 1'b1)) == '0);
         assert (record_known[s] && (3'(u_jobs.slot_owner_q[s]) == record_owner[s]));
       end
-      if (u_jobs.dec_live_q && ldpc_ilv_load_req) begin
-        assert (3'(u_jobs.slot_owner_q[sched_ilv_ldpc_slot]) == SLOT_DECODER);
+      for (int d = 0; d < DECODERS; d++) begin
+        if (dec_engine_live[d] && ldpc_ilv_load_req[d]) begin
+          assert (3'(u_jobs.slot_owner_q[sched_ilv_ldpc_slot[d]]) == SLOT_DECODER);
+          for (int e = 0; e < DECODERS; e++) begin
+            if ((e != d) && dec_engine_live[e] && ldpc_ilv_load_req[e]) begin
+              assert (sched_ilv_ldpc_slot[e] != sched_ilv_ldpc_slot[d]);
+            end
+          end
+        end
       end
-      if (u_jobs.det_live_q) begin
+      if (bank_live[bank_last]) begin
         assert (3'(u_jobs.slot_owner_q[sched_ilv_gdet_slot]) == SLOT_PASS);
+      end
+      for (int j = 0; j < JOBS; j++) begin
+        if (job_on_pass[j]) begin
+          assert (3'(u_jobs.slot_owner_q[u_jobs.job_slot[j]]) == SLOT_PASS);
+        end
       end
       if (seq_rx_start) begin
         assert (3'(u_jobs.slot_owner_q[seq_rx_cmd.slot]) == SLOT_FREE);
