@@ -861,7 +861,8 @@ Proof                  Property                                    Method       
                        of a column and the 16 words of a decoder
                        beat each fall in distinct banks. The
                        24-lane media map gives every data lane
-                       the group and entry of its own media index.
+                       the group and entry of its own media
+                       index.
 ``kr_seq_queue``       Every allocated descriptor retires exactly  k-induction,        ``a_retire_in_order``,
                        once, in allocation order. The queue has    unbounded           ``a_count_bound``
                        its full 16 entries, because the depth is                       (``kr_seq_checker``)
