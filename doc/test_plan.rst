@@ -285,41 +285,127 @@ fail.
 Coverage
 --------
 
-``make coverage`` builds the unit testbenches and the top-level tests in
-Verilator with line and branch coverage, runs them and merges the data of the
-tests that pass. Points are merged by source position, so a line reached from
-a unit testbench and from the top level counts once. Only the design files of
-the synthesis file lists are counted, not the checkers, bind files or
-testbenches. A line point is one block of statements and a branch point is one
-arm of an ``if``, ``case`` or ``?:``. The target is 90% of both.
+``make coverage`` builds the unit testbenches and the top level in Verilator
+with line and branch coverage and runs chosen unit and top-level tests side
+by side. ``scripts/merge_coverage.py`` then merges the
+data of every test that passed or is a known issue. A test whose data is
+missing, a test that fails and is not a known issue, and a build that does not
+finish all fail the target. Points are merged by source position, so a line
+reached from a unit testbench and from the top level counts once. Only the
+design files of the units' file lists are counted, not the checkers, bind
+files or testbenches. A line point is one block of statements and a branch
+point is one arm of an ``if``, ``case`` or ``?:``. The target is 90% of both
+over the design. Every exclusion is a line range in
+``rtl/lint/coverage_exclude.txt`` with its reason, and the merge fails when a
+range no longer starts with its recorded text or matches no point.
 
-The figures below come from the unit testbenches alone
-(``make coverage COVERAGE_KIND=unit``, 47 passing tests). The top-level tests
-are not in them, because the coverage build of ``kr_tb`` had not finished when
-they were taken. The total is over the measured units only.
+The top level is built once, with its default parameters. Points are merged
+without their parameters, and over all 68 unit tests the builds at the
+parameter corners reach no point that the default builds miss. Verilator inlines every test
+task of the testbench into one function of about 150,000 lines of C++ (11 MB),
+and an optimized compile of the build had not finished after more than five
+minutes, so the build compiles without optimization and takes two to four
+minutes on three cores. A top-level test then runs about five times slower
+than in the simulator (``mixed_reset_decode`` took 224 s against 41 s), and
+the runner stretches every time limit by ``COVERAGE_TIMEOUT_SCALE`` (3). Only
+the top-level tests that reach lines or cover points that the unit tests miss
+are run (``COVERAGE_TOP``). We chose them greedily by the points each adds to
+all unit tests and the tests already chosen. The top-level tests so chosen
+reach 2,749 of the 2,815 points (lines, branches and cover points) that all
+tests together reach. The unit tests that add the other 66 were chosen the
+same way (``COVERAGE_UNIT``), 11 tests in 7 builds instead of 68 tests in 35
+builds, and ``COVERAGE_UNIT=all`` runs every one. The long random and queue tests
+(``host_random``, ``host_queue_full``, ``host_reset_phase``) are left out,
+because they ran past their time limits in this build, so what they add was
+not measured.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are SVA ``cover property`` statements in
+``dv/tb/kr_cover.sv`` and ``dv/tb/kr_cover_sched.sv``, bound into the block by
+``dv/tb/kr_cover_bind.sv`` in every top-level build. ``make coverage`` reads
+their counts from the merged coverage data, and fails if one was not hit and
+is not named in the known-issues list as ``cover/NAME``.
+
+======================================  =====================================================
+Cover points                            Event
+======================================  =====================================================
+``c_status_*``                          A completion status beat with each of the ten status
+                                        codes
+``c_frame_sm1``, ``c_frame_sm2``        A completion with mark SM1 and with mark SM2
+``c_read_ok_sm2``, ``c_redecode_ok``    A READ that delivers data framed on SM2, a REDECODE
+                                        that delivers data
+``c_refused_opcode``,                   A refused packet with a bad opcode, and with a bad
+``c_refused_fields``                    field or length
+``c_error_*``                           Each error bit of the sequencer set, a read gate in a
+                                        replay and both gates at once counted apart
+``c_freq_writeback``                    A read writes its zone frequency back
+``c_freq_write_in_read``,               A software write of the read's zone frequency during
+``c_freq_write_at_start``,              the read, in its start cycle, in the cycle of the
+``c_freq_write_meets_writeback``,       write-back, and of another zone during the read
+``c_freq_write_other_zone``
+``c_deadline_decoder_round``,           A deadline that aborts a decoder round, a global
+``c_deadline_global_pass``,             pass, a job waiting for either engine, or a job still
+``c_deadline_waiting``,                 receiving, and one that finds the job past its last
+``c_deadline_receiving``,               round
+``c_deadline_after_last_round``
+``c_free_last_round``,                  A slot freed on entry to the last round, on
+``c_free_converged``,                   convergence, on SYNC_LOST and at a deadline
+``c_free_sync_lost``,
+``c_free_deadline``
+``c_reset_ch_*``, ``c_reset_host_*``    A channel or host reset during a write, a read, a
+                                        replay, a decoder round, a command packet, a
+                                        completion packet, an APB access, and (channel only)
+                                        a high gate
+======================================  =====================================================
+
+Figures
+~~~~~~~
+
+The figures below come from one run of ``make coverage JOBS=3`` on a shared
+machine (load average 15 to 29 on 8 cores), which passed in 23 minutes: 10
+minutes for the 11 unit tests in 7 builds on one core, and 4 minutes for the
+top-level build and 19 for its 18 tests on two. All 29 tests passed, except
+``unit/tr_kick``, a known issue that ran to its end. Merging all 68 unit tests
+from an earlier run instead gives the same figures. Two unit tests fail in
+this build only, and are named in the known-issues list:
+``unit/det_large_stress`` (one LLR of the wrong sign) and ``unit/tr_reset_mid``
+(the sector after a reset in mid-sector differs from a fresh one), both with
+Verilator's random initial values.
 
 =================  =================  =================  ==============================================
 Unit               Lines              Branches           Notes
 =================  =================  =================  ==============================================
-Common             100.0% (31/31)     100.0% (42/42)
-Host interface     97.6% (41/42)      98.5% (67/68)
-Sequencer          97.3% (107/110)    100.0% (168/168)
-Write formatter    80.3% (114/142)    96.0% (144/150)    30 missed points are functions that
-                                                         elaboration evaluates
-Front end          57.6% (68/118)     83.0% (73/88)      49 missed points are arms of the AGC
-                                                         square-root table
-Timing recovery    not measured       not measured       ``tr`` fails (acquisition) and stops at its
-                                                         first error before coverage is written
-Detector bank      93.3% (97/104)     99.3% (133/134)
-Framer             97.1% (68/70)      99.1% (107/108)
-Interleave buffer  not measured       not measured       ``ilv`` fails in Verilator at the export check
-Decoder            82.7% (81/98)      84.8% (117/138)    ``ldpc_exact*`` only, because ``ldpc*`` stop
-                                                         at their watchdog in Verilator
-Scheduler          93.4% (99/106)     97.0% (159/164)
-Adaptation         100.0% (40/40)     100.0% (56/56)
-Top level          no points          no points          instances and wiring only
-Total              86.6% (746/861)    95.5% (1066/1116)  measured units only
+Common             100.0% (33/33)     100.0% (42/42)
+Host interface     97.8% (44/45)      98.6% (71/72)
+Sequencer          97.5% (115/118)    100.0% (176/176)
+Write formatter    96.7% (117/121)    100.0% (150/150)
+Front end          100.0% (76/76)     100.0% (68/68)     function arms that Verilator never counts
+                                                         are excluded
+Timing recovery    95.8% (161/168)    96.8% (209/216)
+Detector bank      100.0% (105/105)   99.3% (147/148)
+Framer             100.0% (68/68)     99.1% (107/108)
+Interleave buffer  100.0% (106/106)   99.5% (197/198)
+Decoder            97.8% (88/90)      99.2% (129/130)
+Scheduler          94.7% (107/113)    96.5% (164/170)
+Adaptation         98.7% (155/157)    97.8% (133/136)
+Top level          100.0% (1/1)       100.0% (2/2)
+Total              97.9% (1176/1201)  98.7% (1595/1616)  target 90% of both
 =================  =================  =================  ==============================================
+
+Verilator does not count an ``if`` arm or a ``case`` arm that ends in
+``return`` inside a function, although the arm runs. On a small function an
+arm that ran 18 times counted 0. Such arms in the front end's saturation and
+square-root functions are therefore excluded, as were the detector core's and
+the constant functions before them. Without the new exclusions the front end
+has 60.0% of its lines and 88.6% of its branches.
+
+Of the 54 cover points, 44 are hit and 10 are named in the known-issues list
+with their reasons: a deadline in a decoder round and during a receive, the
+OVERFLOW error, three of the four zone-frequency meetings, a channel or host
+reset during a decoder round, a host reset in mid-completion, and the
+TAG_MISMATCH status.
 
 System tests
 ------------
@@ -761,80 +847,69 @@ one read with capture and its REDECODE with DECODE_FAIL at 30 dB, where
 every other read passes, which points at a loss of timing lock on that read
 (the REDECODE replays the same bad samples).
 
-Coverage of all tests
-~~~~~~~~~~~~~~~~~~~~~
-
-``make coverage`` now builds every unit testbench and the top level in
-Verilator and runs all of them. The top level's C++ is split into small
-functions and compiled without optimization, which takes four to eight
-minutes a build, and a top-level test then runs about as fast as in the
-simulator. Tests go on past an ``$error``, so a known issue that misses a
-figure still writes its data, and its data is merged with that of the tests
-that pass. An error line of Verilator fails the test, because past the error
-limit a test can still print its pass line. ``COVERAGE_TOP`` limits the
-top-level tests to a list of names.
-
-The figures below come from one run of ``make coverage JOBS=3`` (76 minutes
-on a shared machine), merged from 98 tests that ran to their end: 87 that
-passed and 11 known issues. That run counted seven of the known issues as
-passing, because the error-line rule above was added after it. The merged
-data are the same either way.
-
-=================  =================  =================  ==============================================
-Unit               Lines              Branches           Notes
-=================  =================  =================  ==============================================
-Common             100.0% (31/31)     100.0% (42/42)
-Host interface     97.6% (41/42)      98.5% (67/68)
-Sequencer          97.3% (107/110)    100.0% (168/168)
-Write formatter    80.3% (114/142)    96.0% (144/150)
-Front end          60.2% (74/123)     87.8% (79/90)      ``fe_reset_mid`` fails in Verilator only and
-                                                         is not merged
-Timing recovery    96.4% (81/84)      96.9% (124/128)    ``tr`` and ``tr_asperity`` are known issues
-Detector bank      93.3% (97/104)     99.3% (133/134)
-Framer             97.1% (68/70)      99.1% (107/108)
-Interleave buffer  100.0% (92/92)     99.5% (183/184)
-Decoder            82.7% (81/98)      84.8% (117/138)
-Scheduler          82.4% (103/125)    97.1% (167/172)
-Adaptation         100.0% (40/40)     100.0% (56/56)
-Top level          no points          no points          instances and wiring only
-Total              87.6% (929/1061)   96.5% (1387/1438)  target 90% of both
-=================  =================  =================  ==============================================
-
-Lines miss the 90% target and branches meet it. The coverage configuration
-still excludes only the testbench and its models, so functions that
-elaboration evaluates, such as those of the write formatter and the front
-end's tables, count as missed lines. No exclusion of design code was added.
-
 Formal proofs
 -------------
 
 ``make formal`` runs one SymbiYosys proof per harness in ``dv/formal``, in
-parallel, and prints one line per proof with its result and its depth. It
-fails if any proof fails or does not finish within five minutes. It is not
-part of CI yet. Each harness drives the block from free inputs, restricted
-only by the block's stated contract with its neighbours, and states each
-property as an immediate assertion. The same property is written as
-concurrent SVA in the unit's bound checker, which runs in every simulation.
+parallel, and prints one line per proof with its result, its method and its
+depth. It is part of CI. A proof that fails, times out after five minutes or
+cannot run fails the target, unless the known-issues list names it as
+``formal/NAME``, in which case it is reported as known. Each harness drives
+the block from free inputs, restricted only by the block's stated contract
+with its neighbours, and states each property as an immediate assertion. The
+same property is written as concurrent SVA in a bound checker, which runs in
+every simulation.
 
-=====================  ==========================================  ==================  ===========================
-Proof                  Property                                    Method              Checker assertion
-=====================  ==========================================  ==================  ===========================
+=====================  ==========================================  ==================  ==============================
+Proof                  Property                                    Method              Simulation assertion
+=====================  ==========================================  ==================  ==============================
+``kr_ilv_map``         The interleave of the package maps the      k-induction,        ``a_interleave_bijection``,
+                       media bits one to one onto the circulant    unbounded, depth 3  ``a_media_entries``,
+                       bits other than circulant 171. A group                          ``a_media_banks``
+                       column is one LLR word. Every address                           (``kr_ilv_map_sva``)
+                       function of the interleave package is one
+                       to one and gives the bank and address of
+                       the specification. The 2 words of an
+                       inline beat, the 3 words of a global beat,
+                       24 consecutive group entries, the 24 rows
+                       of a column and the 16 words of a decoder
+                       beat each fall in distinct banks. The
+                       24-lane media map gives every data lane
+                       the group and entry of its own media
+                       index.
 ``kr_seq_queue``       Every allocated descriptor retires exactly  k-induction,        ``a_retire_in_order``,
                        once, in allocation order. The queue has    unbounded           ``a_count_bound``
                        its full 16 entries, because the depth is                       (``kr_seq_checker``)
                        a package constant.
 ``kr_async_fifo``      At depth 2, with both clocks free, every    PDR, unbounded      ``a_wr_level``,
                        written word is read once and in order.                         ``a_rd_level`` (level only)
-``kr_sched_jobs``      A slot has at most one holding job, the     bounded, 14 cycles  ``f_one_owner``,
-                       slot table agrees with the job records, a   from reset          ``f_slot_table``,
-                       read starts only on a free slot, and the                        ``f_load_slot``,
-                       decoder and the global bank touch only a                        ``f_pass_slot``,
-                       slot that the table gives them.                                 ``a_start_free_slot``
-``kr_det_acs``         Two states whose newest ``k`` bits differ   k-induction         ``a_spread_bound``
-                       have metrics within ``k`` branch ranges,                        (``kr_det_acs_checker``)
-                       so the spread stays within ``4R``, for any
+``kr_sched_jobs``      A slot has at most one holding job, the     k-induction,        the slot-holder and slot-table
+                       slot table agrees with the job records, a   unbounded,          assertions,
+                       read starts only on a free slot, and the    depth 2, 8 jobs,    ``a_start_free_slot``,
+                       two decoders and the two global passes      2 decoders,         ``f_load_slot``, ``f_pass_slot``,
+                       touch only a slot that the table gives      2 passes            ``a_slots_apart``,
+                       them, never the same one. A read picked                         ``a_no_lost_job``,
+                       at its start stays in exactly one job                           ``a_cpl_outstanding``
+                       record until its one completion.                                (``kr_sched_checker``)
+``kr_det_acs``         Two states whose newest ``k`` bits differ   induction step and  ``a_spread_bound``
+                       have metrics within ``k`` branch ranges,    base case, so       (``kr_det_acs_checker``)
+                       so the spread stays within ``4R``, for any  unbounded
                        branch metrics within one range per step.
-=====================  ==========================================  ==================  ===========================
+                       ``kr_det_acs_backward`` proves the same
+                       for the backward recursion.
+=====================  ==========================================  ==================  ==============================
+
+One run of ``make formal JOBS=3`` on a shared machine (load average about
+15 on 8 cores) passed all six proofs in 86 seconds. The scheduler proof took
+about 10 seconds of that.
+
+Together the queue proof and the job-record proof cover a sector from its
+descriptor to its completion. The queue hands out and retires entries in
+order, and the scheduler neither drops nor repeats a read that it started.
+The scheduler's completions leave in job order, not start order, and the
+sequencer matches them to queue entries by tag, so the order itself rests on
+the queue proof. That every read completes at all is a liveness property and
+is not proved. The deadline is what bounds it in the design.
 
 The queue and FIFO harnesses follow one item, picked freely as it enters,
 which alone carries a marker bit. We count the items ahead of it, and an
@@ -847,47 +922,68 @@ or underrun without a head), and leaves completions, seeds, packet ends and
 flush marks free. Both resets of the FIFO are released once at the start, so
 resets in mid-traffic are left to the unit testbench.
 
-The scheduler proof covers the job records and engine grants
-(``kr_sched_jobs``) with the sequencer modelled as admitting a read or replay
-one cycle before it starts on the offered slot. The decoder is modelled as
-loading in one unbroken stretch after its start and giving hard decisions and
-its done only after the load, and the global bank gives a done only for a
-pass that was started. Every other input is free. Induction does not close
-without invariants on the grant logic, so the proof is bounded.
+The scheduler harness runs ``kr_sched_jobs`` with its reception tracker,
+both decoders' round controls and the global bank engine. It models the sequencer as
+admitting a read or replay one cycle before it starts on the offered slot,
+with a tag that no unfinished read holds. The decoder loads in one unbroken
+stretch after its start, gives its hard decisions only after the load and
+its done only after them, and each of the two decoders has its own such
+model. The interleave buffer takes its two pass contexts in turn and gives
+a context's done only for a pass that was started in it, also after an
+abort. Its ready and every other input are free. The induction
+closes with a handful of invariants that tie the engines and these
+models to the job records, once per decoder where they concern a decoder.
+Among them, a job is on at most one decoder or pass, and a live engine holds exactly
+one job. They name these parts of the scheduler, which a rework must keep or
+rename in the harness:
+
+* in ``kr_sched_jobs``, the job and slot-owner state codes, ``state_q``,
+  ``slot_owner_q``, ``is_idle``, ``holds_slot``, ``job_slot``,
+  ``job_q[].tag`` and ``older_q`` (the age order must stay antisymmetric
+  between live jobs, or two jobs can both be first and the grant is their
+  OR), and the completion register's ``cpl_valid_q`` and ``cpl_job_q``;
+* in each decoder's round control ``g_decoder[d].u_dec``, the state codes,
+  ``state_q``, ``live_q``, ``job_q``, ``job_index`` and ``load_req_q``;
+* in the global bank engine ``u_bank``, ``busy_q``, ``live_q``, ``job_q``
+  and ``next_q``, one entry per pass context. The start register's slot is
+  that of the last pass started.
+
+Granting one job to both idle decoders at once, planted in a copy, fails the
+induction.
+
+The interleave harness checks the package's ``ILV_SKEW`` with the
+interleave formula of the sector format specification. It calls the
+interleave package's address functions, the ones the RTL calls, and
+compares them with the formulas of the interleave buffer specification,
+which the harness writes out itself: sample word ``w`` in bank ``w mod 4``,
+LLR word ``(c, b)`` in bank ``2b + c mod 2``, entry ``l`` of group ``g`` in
+bank ``l mod 32`` of half ``g mod 2``, and row ``11 (k - p) mod 32`` of
+column ``p`` in bank ``k``. It runs the RTL of ``kr_ilv_media_map`` at the
+global bank's 24 lanes, with its straddle and group-end flags. The data start
+is held to the record (``D0`` at most 328) and the reader stops at the last
+beat, as both readers do. The rule that a beat never holds data of both
+blocks holds with no lane to spare, because the mark is exactly 24 bits
+long. A row function with 13 in place of 11, planted in a copy, fails the
+base case.
 
 The detector proof checks the pairwise bound, which implies the spread bound
 of the detector bank specification, section Path-metric arithmetic, and is
-inductive on its own. A loaded vector is assumed to meet it, because it comes
-from a warm-up recursion of the same kind. The proof is run for the forward
-recursion at ``LLR_W = 7``, where the margin is smallest.
-
-The interleave is a constant table, so it is checked exhaustively by the
-Python tests rather than by a proof. ``test_interleave_is_bijection`` maps
-every media bit and finds each circulant bit exactly once, and
-``test_burst_meets_each_circulant_at_most_eight_times`` slides the 1,536-bit
-window over the whole sector. ``test_decoder_pair_access_has_no_bank_conflict``
-and ``test_transposer_input_has_no_bank_conflict`` check every pair of
-circulants and every detector word against the bank assignment. These tests
-use the model's mapping. That the RTL follows the same mapping is checked by
-simulation only.
-
-Results of one ``make formal JOBS=4`` run with other jobs on the machine:
-
-=====================  ==========  ===================================================
-Proof                  Result      Note
-=====================  ==========  ===================================================
-``kr_seq_queue``       passes      induction closes at depth 4, about 20 seconds
-``kr_async_fifo``      passes      about one minute
-``kr_sched_jobs``      passes      no failure within 14 cycles, about 35 seconds
-``kr_det_acs``         open        the solver does not finish the induction step in
-                                   five minutes, so the target fails
-=====================  ==========  ===================================================
-
-The detector proof is still open. Its base case passes, but the induction
-step did not finish in ten minutes with yices, boolector or bitwuzla, PDR
-had not finished after six minutes, and a bounded run with yices did not get
-past its third step. Until it closes, the spread bound rests on the
-argument of the detector bank specification and on ``a_spread_bound`` in
-simulation. The FIFO checker asserts pointer levels only, so the order of the
-data is checked in simulation by the scoreboard of the FIFO unit testbench,
-not by a concurrent assertion.
+inductive on its own. It is run for both recursions at ``LLR_W = 7``, where
+the margin is smallest. The harness proves the induction step on
+``kr_det_acs`` itself: any start vector that meets the bound and any branch
+metrics within one range give next metrics that meet it. The start vector of
+a step is the all-zero vector after a reset, a clear or a zero start (which
+the harness checks against the bound too), a loaded vector from a warm-up
+recursion of the same kind (assumed to meet it), or the metrics of the step
+before, so the bound holds at every step. A k-induction of the same bound
+over the flops did not finish in ten minutes with yices, boolector or
+bitwuzla, nor PDR in six, because the solvers had to work out from the
+modulo-4,096 metrics that the assumed vector lies in one window. The harness
+therefore writes the start vector as state 0's metric plus a 13-bit offset
+per state, with the bound on the offsets, which is the same set of vectors.
+ABC's ``bmc3`` then proves all 120 pairs in about 75 seconds. A planted fault
+that drops the sign extension of one branch metric fails it, while taking
+the larger candidate instead of the smaller keeps the bound, as the argument
+predicts. The FIFO checker asserts pointer levels
+only, so the order of the data is checked in simulation by the scoreboard of
+the FIFO unit testbench, not by a concurrent assertion.

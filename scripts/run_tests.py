@@ -18,7 +18,7 @@ UNIT_LIST = "dv/unit/tests.txt"
 TOP_LIST = "dv/tests/top_tests.txt"
 TOP_GLOB = "dv/tests/*/tests.txt"
 KNOWN_LIST = "dv/tests/known_issues.txt"
-TOP_FILES = ["rtl/kr_rdc.f", "rtl/kr_rdc_sva.f", "dv/tb/tb.f"]
+TOP_FILES = ["rtl/kr_rdc.f", "rtl/kr_rdc_sva.f", "dv/tb/tb.f", "dv/tb/cover.f"]
 TOP_MODULE = "kr_tb"
 DUT_MODULE = "kr_rdc"
 # A testbench ends with one of these lines; exit 0 alone is no pass
@@ -72,6 +72,7 @@ class Runner:
     build: Path
     templates: dict
     results: list = field(default_factory=list)
+    timeout_scale: float = 1.0
 
 
 def read_rows(path, columns):
@@ -256,12 +257,13 @@ def run_test(runner, test):
         command = expand(runner.templates["SIM_RUN"], fields,
                          {"params": group.params_words, "args": args})
         mark = log.stat().st_size
-        code = run_logged(command, log, runner.root, test.timeout)
+        timeout = int(test.timeout * runner.timeout_scale)
+        code = run_logged(command, log, runner.root, timeout)
         with open(log) as out:
             out.seek(mark)
             lines = out.read().splitlines()
         if code is None:
-            test.status, test.note = "timeout", f"no end after {test.timeout} s"
+            test.status, test.note = "timeout", f"no end after {timeout} s"
             return
         if code != 0:
             test.note = f"simulation exit {code}"
@@ -341,7 +343,9 @@ def main():
     # Child processes find the same Python first
     os.environ["PATH"] = str(Path(sys.executable).parent) + os.pathsep + os.environ["PATH"]
 
-    runner = Runner(root, build, templates)
+    # A slower simulator build, such as the coverage build, stretches every
+    # test's time limit by this factor
+    runner = Runner(root, build, templates, timeout_scale=float(os.environ.get("SIM_TIMEOUT_SCALE") or 1))
     try:
         top_lists = None if options.top_list is None else [root / path for path in options.top_list]
         tests = load_tests(root, top_lists)
@@ -402,7 +406,8 @@ def main():
         print(f"{label:8} {result.name:50} {result.seconds:7.1f} s  {result.note}")
         lines.append(f"{result.name}\t{result.status}\t{result.seconds:.1f}\t{result.log}\t{result.note}\n")
     (build / "results.tsv").write_text("".join(lines))
-    for name in sorted(set(known) - {result.name for result in runner.results}):
+    tests_known = {name for name in known if name.split("/")[0] in ("unit", "top", "pytest")}
+    for name in sorted(tests_known - {result.name for result in runner.results}):
         if not options.only and options.kind == "all":
             print(f"note: known issue {name} names no test that ran")
 
