@@ -348,6 +348,8 @@ Cover points                            Event
 ``c_free_converged``,                   convergence, on SYNC_LOST and at a deadline
 ``c_free_sync_lost``,
 ``c_free_deadline``
+``c_decoder_last_live``,                A job on the last decoder, and a job on every
+``c_decoders_all_live``                 decoder at once
 ``c_reset_ch_*``, ``c_reset_host_*``    A channel or host reset during a write, a read, a
                                         replay, a decoder round, a command packet, a
                                         completion packet, an APB access, and (channel only)
@@ -358,15 +360,12 @@ Figures
 ~~~~~~~
 
 The figures below come from one run of ``make coverage JOBS=3`` on a shared
-machine (load average 15 to 29 on 8 cores), which passed in 23 minutes: 10
-minutes for the 11 unit tests in 7 builds on one core, and 4 minutes for the
-top-level build and 19 for its 18 tests on two. All 29 tests passed, except
-``unit/tr_kick``, a known issue that ran to its end. Merging all 68 unit tests
-from an earlier run instead gives the same figures. Two unit tests fail in
-this build only, and are named in the known-issues list:
-``unit/det_large_stress`` (one LLR of the wrong sign) and ``unit/tr_reset_mid``
-(the sector after a reset in mid-sector differs from a fresh one), both with
-Verilator's random initial values.
+machine (load average 12 to 30 on 8 cores), which took 38 minutes and
+failed. The scheduler's unit testbench did not build in Verilator (a
+declaration behind a statement in ``tb_kr_sched``), so ``unit/sched`` is
+not merged, and two cover points were not hit. The other 28 tests ran to
+their end and passed, except ``unit/tr_kick``, a known issue. The
+scheduler's figures below therefore come from the top-level tests alone.
 
 =================  =================  =================  ==============================================
 Unit               Lines              Branches           Notes
@@ -378,14 +377,14 @@ Write formatter    96.7% (117/121)    100.0% (150/150)
 Front end          100.0% (76/76)     100.0% (68/68)     function arms that Verilator never counts
                                                          are excluded
 Timing recovery    95.8% (161/168)    96.8% (209/216)
-Detector bank      100.0% (105/105)   99.3% (147/148)
+Detector bank      100.0% (114/114)   99.4% (161/162)
 Framer             100.0% (68/68)     99.1% (107/108)
-Interleave buffer  100.0% (106/106)   99.5% (197/198)
-Decoder            97.8% (88/90)      99.2% (129/130)
-Scheduler          94.7% (107/113)    96.5% (164/170)
-Adaptation         98.7% (155/157)    97.8% (133/136)
+Interleave buffer  100.0% (116/116)   98.6% (207/210)
+Decoder            97.8% (88/90)      99.2% (131/132)
+Scheduler          94.3% (132/140)    91.9% (193/210)    without ``unit/sched``, which did not build
+Adaptation         99.4% (154/155)    99.2% (129/130)
 Top level          100.0% (1/1)       100.0% (2/2)
-Total              97.9% (1176/1201)  98.7% (1595/1616)  target 90% of both
+Total              97.9% (1219/1245)  98.1% (1646/1678)  target 90% of both
 =================  =================  =================  ==============================================
 
 Verilator does not count an ``if`` arm or a ``case`` arm that ends in
@@ -395,11 +394,14 @@ square-root functions are therefore excluded, as were the detector core's and
 the constant functions before them. Without the new exclusions the front end
 has 60.0% of its lines and 88.6% of its branches.
 
-Of the 54 cover points, 44 are hit and 10 are named in the known-issues list
-with their reasons: a deadline in a decoder round and during a receive, the
-OVERFLOW error, three of the four zone-frequency meetings, a channel or host
-reset during a decoder round, a host reset in mid-completion, and the
-TAG_MISMATCH status.
+Of the 56 cover points, 44 are hit and 12 are not. Ten are named in the
+known-issues list with their reasons: a deadline in a decoder round and
+during a receive, the OVERFLOW error, three of the four zone-frequency
+meetings, a channel or host reset during a decoder round, a host reset in
+mid-completion, and the TAG_MISMATCH status. The other two, a deadline in a
+global pass and one after the last round, were hit before the global bank
+took two passes in flight and were not hit in this run. They are in the
+known-issues list as well, and their cause has not been looked into.
 
 System tests
 ------------
