@@ -662,8 +662,8 @@ module tb_kr_sched;
 
   always @(posedge clk) begin
     logic [DECODERS-1:0] want_rounds;
-    want_rounds = '0;
     logic [GLOBAL_PASSES-1:0] want_passes;
+    want_rounds = '0;
     want_passes = '0;
     if (pulse_seen) begin
       pulse_count <= pulse_count + 1;
