@@ -17,11 +17,12 @@ over APB4 and two 128-bit AXI4-Stream ports on a 240 MHz host clock.
                                   |   +--------+
                                   |     |    ^ completions and read data
                                   |     v    |
- adc_sample ---> kr_fe ------> kr_ilv (4 slots) <----> kr_ldpc      kr_sched (jobs, deadlines,
+ adc_sample ---> kr_fe ------> kr_ilv (4 slots) <----> 2 x kr_ldpc  kr_sched (jobs, deadlines,
  pi_code <------ kr_tr           |    ^    |    ^                   result buffers, CRC, tag)
                                  v    |    v    |
-                       kr_det (inline) |  kr_det (global)           kr_adapt (LMS, capture,
-                                 |     |                            replay, histograms)
+                       kr_det (inline, |  kr_det (global,           kr_adapt (LMS, capture,
+                         10 cores)     |    24 cores)               replay, histograms)
+                                 |     |
                                  v     |
                                kr_sync -+
 ```
@@ -32,8 +33,8 @@ over APB4 and two 128-bit AXI4-Stream ports on a 240 MHz host clock.
 |---|---|
 | Shared packages, code tables, common wrappers | built |
 | Host interface `kr_hif`, sequencer `kr_seq`, write formatter `kr_wrf` | built, tested at the top level |
-| Front end `kr_fe`, framer `kr_sync`, detector bank `kr_det`, interleave buffer `kr_ilv`, decoder `kr_ldpc`, scheduler `kr_sched` | built, tested by their own testbenches and at the top level; the scheduler's slot table and the global-pass transposer miss the channel clock in synthesis (see known issues) |
-| Timing recovery `kr_tr` | built with the preamble fit, the windowed Viterbi decisions and the per-zone frequency; misses the channel clock in synthesis (see known issues) |
+| Front end `kr_fe`, framer `kr_sync`, detector banks `kr_det` (inline 10 cores, global 24 cores), interleave buffer `kr_ilv`, two decoders `kr_ldpc`, scheduler `kr_sched` | built, tested by their own testbenches and at the top level |
+| Timing recovery `kr_tr` | built with the octant-table and rotation acquisition, the windowed Viterbi decisions and the per-zone frequency; misses the channel clock in synthesis and use case 3 with jitter (see known issues) |
 | Adaptation `kr_adapt` | LMS of the taps and target, capture, replay, error and LLR histograms built, tested against its bit-exact model |
 
 Host WRITE commands become NRZ bits and precompensation codes at the
@@ -64,14 +65,22 @@ read at the wrong LBA fails its CRC and delivers no data.
   spreads any 1,536-bit burst to at most 2 erased bits per check.
 - Sync marks whose runs of equal bits are all two bits or longer, so the
   detector's common error events seldom reach them.
-- Max-log-MAP detector bank with modulo path metrics, layered normalized
-  min-sum decoder with extrinsic export, dual sync-mark framer, four-slot
-  interleave buffer and a deadline scheduler. The detector and the decoder
-  are compared exactly with bit-exact models in their unit testbenches.
-- Timing recovery that fits phase and drift over the preamble on a four-cycle
-  path from the ADC word to the PI code, tracks with Mueller-Muller errors on
-  the decisions of a windowed 16-state Viterbi, keeps the loop frequency per
-  zone and pulls in on it after a lost preamble.
+- Max-log-MAP detector bank with modulo path metrics, instantiated as the
+  inline bank (10 cores, 16-lane streams) and the global bank (24 cores,
+  24-lane streams). Two global passes can be in flight, so back-to-back
+  passes overlap their transposer fill and drain.
+- Two layered normalized min-sum decoders with extrinsic export, each on its
+  own slot, with check messages scaled by 7/8, rounded down and saturated.
+- Dual sync-mark framer, four-slot interleave buffer routed to one owner per
+  slot, and a scheduler that grants the global bank and either decoder in
+  deadline order without preemption. The detector and the decoder are
+  compared exactly with bit-exact models in their unit testbenches.
+- Timing recovery that takes the first preamble word's phase from an octant
+  table and later words by rotation against the fit's prediction, fits phase
+  and drift over the preamble on a four-cycle path from the ADC word to the
+  PI code, tracks with Mueller-Muller errors on the decisions of a windowed
+  16-state Viterbi, keeps the loop frequency per zone and pulls in on it
+  after a lost preamble. The preamble start threshold is a zone profile field.
 - Read record of 4,724 words from the read gate, so the gate may rise up to
   64 bits before the preamble.
 - LMS of the FIR taps and the detector target, LLR histogram and sample
@@ -96,7 +105,7 @@ read at the wrong LBA fails its CRC and delivers no data.
 The test command is
 
 ```
-make lint test elab mutants
+make lint test elab coverage formal mutants
 ```
 
 `make lint` runs Verilator `-Wall` and slang on the default build and on each
@@ -105,16 +114,23 @@ testbenches and the top-level tests in the simulator and ends with a line
 `N passed, N failed` (tests listed in `dv/tests/known_issues.txt` run and are
 reported as known). `make elab` reads the whole design in synthesis and
 rejects latches, combinational loops and undriven or multiply driven nets for
-every build. `make mutants` plants each fault of `dv/mutants/table.tsv` in a
+every build. `make coverage` builds the testbenches in Verilator, runs the
+chosen unit and top-level tests and requires 90% of the design's lines and
+branches and every cover point of the test plan hit or listed as known.
+`make formal` runs the SymbiYosys proofs and fails on any result other than a
+proof. `make mutants` plants each fault of `dv/mutants/table.tsv` in a
 copy of the RTL and requires its test to fail. `.ci/run` installs the Python
-packages it needs into a virtual environment and calls the same command. The
+packages it needs into a virtual environment and calls the same command. On
+8 cores it took 32 minutes (lint 107 s, test 564 s, elab 6 s, coverage
+1,125 s, formal 67 s, mutants 42 s). The
 tools are named in `tools/`.
 
 ## Measured results
 
-Each figure names the command that measured it. `make test` figures come from
-the CI run of the landed tree. The use case 1 and 4 runs, synthesis and
-coverage run outside CI.
+Each figure names the command that measured it. `make test`, `make coverage`,
+`make formal` and `make mutants` figures come from the CI run of the landed
+tree. The use case runs, the model's figure runs, synthesis and layout run
+outside CI.
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
@@ -127,33 +143,37 @@ coverage run outside CI.
 | Decoder against its bit-exact model | exact | 0 mismatches in 7 builds | `make test` (`unit/ldpc_exact_*`) |
 | Detector core throughput | 256 LLRs per 288 cycles | 288.00 | `make test` (`unit/det_exact`) |
 | Last inline LLR after the last sample, 10 cores, media rate | about 320 cycles | 296 cycles | `make test` (`unit/det_exact`) |
-| Detector against its bit-exact model | exact | 0 mismatches in 5 builds | `make test` (`unit/det_exact*`) |
+| Detector against its bit-exact model | exact | 0 mismatches in 5 builds at 16 lanes, and at 24 lanes on 6 and 24 cores | `make test` (`unit/det_exact*`) |
 | Loop decisions against the model's windowed Viterbi | exact | 0 mismatches | `make test` (`unit/tr_viterbi`) |
 | Operating points, floating-point read model through its own timing loop (zone frequency known, AWGN only), 200 sectors each | 30%, 10%, 1% | 17.62 dB (25.5%), 17.67 dB (11.5%), 17.76 dB (1.5%), all DECODE_FAIL, no lock loss | `make operating-points OP_SNR="17.62 17.67 17.76"` |
-| Decoder fixed-point loss, bit-exact detector and decoder against the floating-point model, samples at the bit centres, 200 sectors at 17.6, 17.7 and 18.7 dB, earlier sync marks | at most 2 more per point (use case 1) | floating point 49, 15, 2; bit-exact 38, 12, 0 at `LLR_W` 5, 6 and 7; global iterations at 18.7 dB 255 against 207 | `make codec-study` |
-| Use case 3, RMS timing error over preamble bits 128 to 191, 32 phases at ±0.2%, no noise | below 3% of T | worst 2.27% of T | `make test` (`unit/tr`) |
-| Use case 3, the same on the model with 2% jitter, 64 runs | below 3% of T | 63 of 64, worst 3.33% of T | `make tr-uc3` |
-| Use case 3, RMS timing error through a sector with 2% jitter | below 5% of T | 0.77% to 1.25% of T in the unit testbench; 3.64% (+0.2%) and 2.95% (-0.2%) of T from the worst phase at 17.76 dB at the top level | `make test` (`unit/tr`, `top/sys_track_*`) |
-| Loop lock losses, windowed Viterbi, 2% jitter, ±0.2%, 200 reads per case, at the points of the earlier sync marks | none at 10% and 1%, at most 2 at 30% | 0 with the zone frequency known; 67 to 77 (30%, 10%) and 40 to 44 (1%) on cold reads | `make tr-lock` |
-| Use case 1, block failures against the floating-point model on the same samples | at most 2 more per point | 20 reads at 17.62, 17.67 and 17.76 dB: block 2, 0, 0, model 4, 2, 0; 200 reads at 17.6, 17.7 and 18.7 dB, the points of the earlier sync marks: block 61, 15, 3, model 85, 21, 5; at every point the wrong-LBA read rejected, no wrong data, no DEADLINE and no lock loss | `make uc1 UC1_SNR="17.62 17.67 17.76" UC1_SECTORS=20`; `make uc1 UC1_SNR="17.6 17.7 18.7" UC1_SECTORS=200` before the mark change |
-| Use case 4, 64 reads at full rate at the 1% point with completion backpressure | no OVERFLOW, deadline misses only where the model fails | at 17.76 dB no OVERFLOW, no ignored gate, completions in order, but 63 reads end DEADLINE where the model decodes 63 (the model itself needs three global iterations on 52 reads and two on 12); at 18.7 dB, the 1% point of the earlier marks, 64 of 64 OK | `make uc4 UC4_SNR=17.76`; `make uc4 UC4_SNR=18.7` |
+| Decoder fixed-point loss, bit-exact detector and decoder against the floating-point model, samples through the model's timing loop, 200 sectors at 17.62, 17.67 and 17.76 dB | at most 2 more per point (use case 1) | floating point 51, 23, 3; bit-exact 36, 9 (10 at `LLR_W` 5), 0 at `LLR_W` 5, 6 and 7; global iterations at 17.76 dB 548 against 523 | `make codec-study CODEC_SECTORS=200` |
+| Use case 3, RMS timing error over preamble bits 128 to 191, 32 phases at ±0.2%, no noise | below 3% of T | worst 2.86% of T | `make test` (`unit/tr`) |
+| Use case 3, the same with 2% jitter, each run with its own jitter | below 3% of T | model: 90 of 256 runs at 3% or more, median 2.43%, worst 9.43% of T; block: 22 of 64, worst 6.61% of T | `make tr-uc3`; `make test` (`unit/tr_uc3`, a known issue) |
+| Use case 3, RMS timing error through a sector with 2% jitter | below 5% of T | worst 1.14% of T in the unit testbench; 2.99% (+0.2%) and 5.36% (-0.2%, lock lost) of T from the worst phase on cold reads at 17.76 dB at the top level | `make test` (`unit/tr`, `top/sys_track_*`) |
+| Loop lock losses, windowed Viterbi, 2% jitter, ±0.2% | none at 10% and 1%, at most 2 at 30% | 0 with the zone frequency known (earlier acquisition, not rerun); cold reads at 17.76 dB 147 of 400 (149 of 400 with the earlier CORDIC acquisition on the same sectors), at 17.62 and 17.67 dB 47 and 41 of 100; the lowest SNR where 200 cold reads at each offset lose none is 26 dB | `timing_study.py lock` (`make tr-lock` with the sector counts cut) |
+| Use case 1, block failures against the floating-point model on the same samples | at most 2 more per point | 200 reads at 17.62 and 17.67 dB: block 29 and 9, model 62 and 21, no wrong data, the wrong-LBA read rejected (DECODE_FAIL, CRC_FAIL), no DEADLINE and no lock loss; 17.76 dB not run with 200 reads; 20 reads at 17.62, 17.67 and 17.76 dB: block 3, 0, 0, model 3, 2, 0, wrong-LBA read rejected at every point | `make uc1 UC1_SECTORS=200` (stopped after two points); `make uc1 UC1_SNR="17.62 17.67 17.76" UC1_SECTORS=20` |
+| Use case 4, 64 reads at full rate at the 1% point with completion backpressure | no OVERFLOW, deadline misses only where the model fails | at 17.76 dB 63 OK and 1 DECODE_FAIL that the model also fails, no OVERFLOW, no DEADLINE, no ignored gate, completions in order; loads: global bank 79.8%, decoders 59.0% and 35.3% | `make uc4 UC4_SNR=17.76` |
 | Use case 5, 1,000-bit asperity in data block 1 at 1 dB above the 1% point (18.76 dB) | decodes, erased | decodes with the erasure count | `make test` (`top/sys_asperity_data`) |
-| Use case 5, SM1 corrupted by 3 errors at the 1% point (17.76 dB), SM2 frames | decodes | decodes on SM2 with the mark used in its completion; the test is listed for its cold read's lock window | `make test` (`top/sys_sm1_lost`) |
-| Use case 6, a read failed under a mis-set target recovers on REDECODE of its capture | data as written | recovered, target fixed in the profile or through LMS_TARGET | `make test` (`top/adapt_target_*`) |
-| Use case 6, LMS from the default taps against the Wiener solution, PW50/T 2.8 plant at 30 dB | within 0.5 dB | 2.03 dB above with the default taps, 0.15 dB after the live read, 0.08 dB after two replays | `make test` (`top/adapt_lms_short`) |
-| Global detector pass, 10 cores, at the top level | about 4,600 cycles | 4,878 cycles (before the detector's early segment start), and the bank alone 4,476 | `+sched_trace` in `top/sys_late_converge`; `make test` (`unit/det_exact`) |
+| Use case 5, SM1 corrupted by 3 errors at the 1% point (17.76 dB), SM2 frames | decodes | on this cold read the loop loses lock and the sector ends SYNC_LOST (a known issue); with the zone frequency known, a 1,000-bit asperity from preamble bit 150 over SM1 at 18.76 dB is framed on SM2 and decodes with its erasures counted | `make test` (`top/sys_sm1_lost`, `top/sys_asperity_sm1_long`) |
+| Use case 6, a read failed under a mis-set target recovers on REDECODE of its capture | data as written | recovered at 30 dB and at 18.76 dB (1% point plus 1 dB), target fixed in the profile or through LMS_TARGET | `make test` (`top/adapt_target_*`) |
+| Use case 6, LMS from the default taps against the Wiener solution, PW50/T 2.5 and 2.8 at 17.76 and 30 dB | within 0.5 dB, live read no more than 0.5 dB worse than the default taps | at most 0.15 dB after six replays, live reads 0.03 to 0.19 dB | `make uc6`; `make test` (`top/adapt_lms_short`, 2.8 plant at 30 and 17.76 dB) |
+| Global detector pass, 24 cores, 24-lane streams | about 2,150 cycles | bank alone 2,094 (four cores take seven of 148 segments), 1,771 a record back to back; at the top level 2,490 for a pass alone and 1,800 between back-to-back passes | `make test` (`unit/det_exact_global`); `+sched_trace` in `top/sys_full_rate` |
+| Engine loads from the bit-exact chain's iteration counts, 64 sectors at 17.76 dB, plan's job times | at most 85% | global bank 75.2%, decoders 56.2% and 36.5%; final-round iterations 1, 2, 3, 4 on 0, 2, 39, 23 sectors | `make engine-load` |
+| Smallest build (`DET_CORES` 6, `GLOBAL_CORES` 6, `DEC_CPC` 1), a sector needing three global iterations, pulses 10,000 cycles apart | decodes | decodes in round 3, 34,328 cycles after its gate | `make test` (`top/sys_small_spaced`) |
 | Hard sector among easy ones at full rate | three global iterations, slot and result buffer owned once | three, no ownership assertion fired | `make test` (`top/sys_hard_sector`, `top/sys_late_converge`) |
-| Formal proofs | proved at small sizes | descriptor queue and asynchronous FIFO proved unbounded, scheduler slot ownership bounded at 14 cycles, detector path-metric bound not finished in 300 s | `make formal` |
-| Mutants killed | all, at most 2 waived | 30 of 30 | `make mutants` |
-| Line and branch coverage, unit tests and two top-level tests (the top-level coverage build did not finish on a loaded machine) | 90% | 93.7% lines, 97.2% branches with the listed exclusions (89.7% and 95.8% without); timing recovery 96.5% and 95.5%, interleave buffer 99.0% and 98.1% | `make coverage` (`COVERAGE_MERGE_ONLY`) |
-| Setup slack, whole design, slow corner, `clk_ch` at 2,046 ps | 0 or more | -666.3 ps, 112 failing endpoints: timing recovery's acquisition path (loop -666.3, preamble fit -464.7, CORDIC -312.2 ps), the scheduler's slot table (-169.8 ps), the global-pass transposer's bank address (-86.8 ps) and one LLR histogram counter (-2.2 ps); the windowed Viterbi and the Mueller-Muller products now meet it | `make synth` |
-| Setup slack, whole design, slow corner, `clk_host` at 4,167 ps | 0 or more | +1,008.8 ps | `make synth` |
+| Formal proofs | proved at small sizes | all six unbounded: interleave bijection, bank maps of the detector, global and decoder accesses and the 24-lane media map (k-induction, depth 3); descriptor queue (k-induction, depth 4); asynchronous FIFO (PDR); slot ownership and the job records' bookkeeping over both decoders and both global pass contexts at 8 jobs (k-induction, depth 2); path-metric bound of the add-compare-select, forward and backward (induction step and base case) | `make formal` |
+| Mutants killed, 30 rows, 18 in control logic | all, at most 2 waived | 30 of 30 killed, none waived | `make mutants` |
+| Line and branch coverage of the design files, chosen unit and top-level tests | 90% | 97.7% of lines, 98.9% of branches with the listed exclusions, from 11 unit and 18 top-level tests; lowest unit timing recovery, 92.8% and 98.2% | `make coverage` |
+| Cover points of the test plan | hit or listed | 44 of 56 hit, the other 12 listed as known issues | `make coverage` |
+| Setup slack, whole design, slow corner, `clk_ch` at 2,046 ps | 0 or more | -145.5 ps, 52 failing endpoints, all but one in timing recovery (acquisition fit -145.5, loop code -115.8, phase table -98.5 ps) and one in the front end's AGC product (-17.5 ps); the detector banks, interleave buffer, decoders, scheduler and adaptation unit meet it | `make synth` |
+| Setup slack, whole design, slow corner, `clk_host` at 4,167 ps | 0 or more | +1,018.0 ps | `make synth` |
+| Whole design in synthesis, default parameters | none | 6,743,519 cells, 1,287,030 um², 1,753 s of CPU and 19.5 GB peak memory | `make synth` |
 
-`make synth`, `make coverage`, `make uc1`, `make uc4`, `make uc6`,
-`make mixed-long` and the model's figure runs (`make operating-points`,
-`make operating-points-centres`, `make codec-study`, `make tr-uc3`,
-`make tr-lock`, `make tr-decode`, `make tr-pullin`, `make tr-window`) and
-`make formal` are outside CI, as are layout (`make pnr`), the equivalence
+`make synth`, `make uc1`, `make uc4`, `make uc6`, `make mixed-long` and the
+model's figure runs (`make operating-points`, `make operating-points-centres`,
+`make codec-study`, `make engine-load`, `make uc6-model`, `make tr-uc3`,
+`make tr-lock`, `make tr-decode`, `make tr-pullin`, `make tr-window`) are
+outside CI, as are layout (`make pnr`), the equivalence
 checks of the routed netlists (`make equiv`) and the gate-level runs
 (`make gls`).
 
@@ -164,8 +184,8 @@ OpenROAD flow, from one config and one set of unit constraints (`syn/pnr`),
 with `clk_ch` at 2,046 ps, `clk_host` at 4,167 ps and separate minimum and
 maximum delays on every port. Slack is the worst after routing at the slow
 (WC) and fast (BC) corners, in ps. The figures below come from the tree of
-the global-bank package change. Those of the adaptation unit and the
-detector core are provisional, since both units are being reworked.
+the global-bank package change, before the later changes of the detector
+bank, the decoder, the scheduler, timing recovery and the adaptation unit.
 
 | Unit | Sizes | Cells | Area (um²) | Setup WC | Hold WC | Setup BC | Hold BC | Router DRC | Unrouted nets | Routed netlist equal to RTL |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -183,7 +203,8 @@ Slack, DRC and unrouted nets are from `make pnr`, equivalence from
 `make equiv`. The decoder does not yet route (see known issues), and the
 timing recovery, interleave buffer and scheduler have not been laid out.
 
-The synthesized whole design (`make synth`, 4,392,418 cells) passes
+The synthesized whole design of the tree before the 24-core global bank and
+the second decoder (`make synth`, 4,392,418 cells) passes
 `top/write_basic` and `top/read_basic` at gate level, and from unknown flop
 values every control output (APB ready and error, command ready, completion
 valid, interrupt, PI code and write-driver outputs) is known from 16 cycles
@@ -195,61 +216,101 @@ Each line is a missing feature, a failing test kept in the suite, or an unmet
 target. Failing tests are listed with their reasons in
 `dv/tests/known_issues.txt`.
 
-- Use case 4 misses at the 1% point. At 17.76 dB, where the floating-point
-  model read through its timing loop fails 1.5% of sectors, the model itself
-  needs three global iterations on 52 of 64 sectors and two on the other 12,
-  while one global bank gives about one pass per sector period (4,878 cycles
-  against 4,736). At full rate 63 of 64 reads therefore end DEADLINE
-  (`make uc4 UC4_SNR=17.76`, `top/sys_full_rate`). The plan's budget assumed
-  that most sectors stop in their first round at the 1% point, which held at
-  18.7 dB with the earlier sync marks (64 of 64 OK), whose failures were
-  mostly SYNC_LOST. It is a limit of the plan's single global bank.
-- The decoder rounds its check normalization down (0.75 |Q| rounded down),
-  which brings the bit-exact chain within the use case 1 limit at every
-  `LLR_W` but costs convergence speed: at the 1% point of the earlier code
-  table the block needed a second global iteration on 68 of 194 reads that
-  the model decoded in its first, and over 200 sectors the bit-exact chain
-  ran 255 global iterations where the floating-point model ran 207
-  (`make codec-study`). Use case 4 still holds, with the global bank carrying
-  about twice the model's load. The decoder's `LLR_W` 5 bring-up case draws
-  its correct bits from magnitude 2 up, because with magnitude-1 bits the
-  model itself needs five or six iterations; that draw stays in the exact
-  tests.
-- The 200-read use case 1 run was made on the tree before the sync marks
-  changed, at the points of that tree (17.6, 17.7 and 18.7 dB). At the
-  current points only 20 reads per point were run.
-- The global detector pass takes 4,878 cycles against the plan's 4,600. A
-  hard sector with idle engines now gets its third global iteration at full
-  rate, with about 258 cycles to spare before its deadline pulse. The bank's
-  pass bound holds only when its input never waits.
-- The timing loop loses lock on cold reads (no zone frequency known) at every
-  operating point on the model (`make tr-lock`). After an asperity over the
-  preamble and SM1 no clean stretch before SM2 lets every read pull in (1 of
-  20 still lost with a whole clean data block 0, `make tr-pullin`), so the
-  specification states no bound (finding R10), and
-  `top/sys_asperity_preamble*`, `top/sys_asperity_sm1_long` and
-  `unit/tr_kick` fail.
-- Cold reads from the worst phase can exceed the 10% of T lock window just
-  after the preamble (`top/sys_sm1_lost`, which decodes on SM2 as use case 5
-  asks, and `top/sys_track_pos`). On the model 20 to 25 of 64 cold reads at each offset limit exceed
-  it, and none with the zone frequency known (`make tr-window`). The drift
-  that a 192-bit preamble leaves is corrected too late on the 36-cycle
-  tracking path. Use case 3 is met only without noise in RTL, and on the
-  model misses 1 of 64 runs with 2% jitter.
-- Synthesis misses the channel clock (worst -666.3 ps in `make synth`): the
-  four-cycle path from the ADC word to the PI code through the CORDIC and the
-  preamble fit cannot close (a plan limit), the scheduler's slot table misses
-  by 169.8 ps, the global-pass transposer with 32 banks per half by 86.8 ps
-  and one LLR histogram counter by 2.2 ps.
-- The preamble strength threshold `acq_detect` is a port tied to 100 at the
-  top, not a zone profile field.
-- Use case 6 at the 1% point fails: the LMS on the loop's decisions at 18.5 dB
-  drives the taps toward zero (`make uc6`, measured before the reworked loop).
-- The top-level coverage build did not finish on a loaded machine, so the
-  coverage figure rests on the unit tests and two top-level tests.
-- The formal proof of the detector's path-metric bound did not finish, and
-  the scheduler's slot proof is bounded at 14 cycles. `make formal` is not in
-  CI.
+- Use case 3 with 2% jitter misses: over preamble bits 128 to 191, 90 of 256
+  model runs (`make tr-uc3`) and 22 of 64 block reads (`unit/tr_uc3`) reach
+  3% of T or more, each run with its own jitter. The code of the first
+  window words rests on only 6 to 13 fitted preamble words, so this is a
+  latency limit of the four-cycle path and the 192-bit preamble. A fifth
+  cycle makes it worse on the model (160 of 256). The earlier figure of 63 of
+  64 had rested on one jitter draw shared by every run. Without jitter every
+  read stays below 2.86% of T.
+- Cold reads (no zone frequency known) lose lock on the model in 147 of 400
+  at 17.76 dB, and 41 to 47 of 100 at 17.62 and 17.67 dB; from 26 dB on, 200
+  cold reads at each offset limit lose none. The earlier CORDIC acquisition
+  lost 149 of the same 400. Software must therefore set a zone's frequency
+  before its first read at the operating point, by a read at 26 dB or more
+  or by a write of its ZONE_FREQ register (timing-recovery specification).
+  On their own draws `top/sys_track_neg` and `top/sys_sm1_lost` now lose lock,
+  where the CORDIC acquisition held it on the same draws, so both tests that
+  passed before (the second decoded on SM2) now fail and are listed.
+  `top/sys_track_pos` holds lock but has 5.71% of T over bits 128 to 191,
+  because at 17.76 dB one word's phase carries about 9 codes of noise.
+  `top/sys_asperity_sm1_cold`, the cold twin of the asperity over SM1, slips
+  and ends DECODE_FAIL in block and model.
+- After an asperity over the preamble and SM1 no clean stretch before SM2
+  lets every read pull in (1 of 20 still lost with a whole clean data block 0,
+  `make tr-pullin`), so the specification states no bound (finding R10), and
+  `top/sys_asperity_preamble*` and `unit/tr_kick` fail.
+- Synthesis misses the channel clock by 145.5 ps (`make synth`). Timing
+  recovery holds 51 of the 52 failing endpoints: the acquisition fit
+  (-145.5 ps), the loop code (-115.8 ps) and the octant table's index, which
+  fans out to an 8,192-entry table (-98.5 ps). Closing them needs a fifth
+  acquisition cycle, which the model says costs use case 3 more (see above).
+  One AGC product of the front end misses by 17.5 ps in this run. The
+  detector bank alone at 24 cores and 24 lanes missed by 55.7 ps in one
+  core's backward add-compare-select in its own synthesis, but meets in the
+  whole design.
+- A global pass alone takes 2,490 cycles at the top level against the plan's
+  2,150: the bank alone needs 2,094 (148 segments on 24 cores, so four cores
+  take seven), and the buffer adds about 205 cycles of fill and 203 of drain.
+  Back-to-back passes overlap and end 1,800 cycles apart, which keeps the
+  measured bank load at 79.8% in use case 4. With an always-ready bank the
+  global path averages 23.5 lanes a cycle, because the reverse transposer
+  needs about 200 cycles to refill a half against the 195 that the media side
+  spends on the other.
+- The decoder scales check messages by 7/8, rounded down and saturated to
+  `LLR_W` bits, where the floating-point model uses 0.75. Rules that keep
+  magnitudes 1 and 2 at full weight fail nearly every sector in the bit-exact
+  chain (the decoder specification gives the sweep). At 17.76 dB the bit-exact chain runs
+  548 global iterations over 200 sectors against the model's 523. The
+  floating-point decoder on the bit-exact detector's LLRs runs 560, so the
+  gap lies in the detector's fixed-point LLRs (`make codec-study`).
+- Use case 1 with 200 reads has been run on this tree at 17.62 and 17.67 dB
+  only (block 29 and 9 failures against the model's 62 and 21); the run was
+  stopped before 17.76 dB for time. With 20 reads per point the block fails
+  3, 0 and 0 where the model fails 3, 2 and 0. The block fails fewer sectors
+  than the floating-point model, as the bit-exact chain does in
+  `make codec-study`.
+- In `make uc6` the sectors read from the default taps at 17.76 dB end
+  DECODE_FAIL on the live read and on every replay, on both plants, and in
+  `top/adapt_lms_short` the 17.76 dB replays frame on SM2. Neither affects
+  the tap figures, and neither has been investigated.
+- The scheduler now gives the global bank to the waiting sector with the
+  nearest deadline as soon as a pass context is free, and a sector in its
+  last period whose pass can no longer end before its deadline pulse does not
+  take it. This replaces the earlier fix of finding S4 (the bank held for the
+  earlier-deadline sector). A review of the
+  new rule (design review, findings V2 to V4) found that it reads the last
+  pulse period, so uneven pulse spacing can keep out a sector that would
+  have made its deadline or start a pass that the deadline aborts in
+  mid-feed, and that it assumes a free decoder and a last round after the
+  pass. No fix is in yet. None of these cases cost a deadline in the
+  full-rate runs or in the reviewer's event simulation.
+- `kr_sched_jobs.sv` holds about 660 lines of logic, above the team's split
+  guide of about 600.
+- The unit synthesis constraints (`syn/kr_*.sdc`) were written unit by unit
+  and give the neighbours 20% or 40% of the cycle; layout uses
+  `syn/pnr/kr_unit.sdc` for every unit.
+- The interleave buffer's unit testbench runs `DEC_CPC` 2 and `LLR_W` 6
+  only, and the scheduler's `DEC_CPC` 2 only; the other values run at the
+  top level.
+- Twelve cover points of the test plan are reached by no test yet (each is
+  listed in `dv/tests/known_issues.txt` with its reason), among them the
+  OVERFLOW error row, TAG_MISMATCH, a deadline during a decoder round or a
+  reception, a software write of a zone frequency meeting its write-back,
+  and resets of either domain during decoding. Two of them, a deadline
+  during a global pass and one after a job's last round, were hit before
+  two global passes could be in flight, and why they no longer are has not
+  been looked into.
+- Two unit tests fail only in the coverage build, where Verilator starts
+  every flop from a random value: `unit/det_large_stress` (one LLR of the
+  wrong sign at seed 3) and `unit/tr_reset_mid` (the sector after a reset in
+  mid-sector differs from a fresh one). Both pass in the simulator. Either
+  may point to state that relies on its initial value, and neither has been
+  investigated.
+- `top/host_random`, `top/host_queue_full` and `top/host_reset_phase` run
+  past their time limits in the coverage build and are left out of it, so
+  what they alone reach is not measured.
 - A channel reset returns `pi_code` to 0 in one step, beyond the 16-code slew
   limit; the channel logic stays in reset through the short cycle that follows.
 - The framer's layout (`kr_sync`) leaves 317 router spacing faults on M4 at
@@ -257,8 +318,8 @@ target. Failing tests are listed with their reasons in
   and the macros' own power stripes (`make pnr`).
 - The decoder at its smallest sizes (`DEC_CPC` 1, `LLR_W` 5, 174,390 cells
   in synthesis) does not route: 6,384 faults are left, nearly all on M4, and
-  some nets stay unrouted (`make pnr-ldpc`, provisional while the decoder is
-  reworked).
+  some nets stay unrouted (`make pnr-ldpc`, on the tree before the decoder's
+  normalization change).
 - The timing recovery, interleave buffer and scheduler have not been laid
   out, the detector bank only as one core, and the adaptation unit only at
   its smallest sizes.
