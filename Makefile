@@ -190,7 +190,7 @@ $(GLS_FILES): $(GLS_NETLIST)
 	@test -n "$(GLS_CELL_MODELS)" || { echo "gls: no cell models in $(PLATFORM_DIR)/verilog/stdcell"; exit 1; }
 	@mkdir -p $(GLS_DIR)
 	@sed '0,/^module $(TOP)\b/s//module $(TOP)_gates/' $(GLS_NETLIST) > $(GLS_DIR)/$(TOP)_gates.v
-	@printf '%s\n' $(PNR_PKG_FILES) $(GLS_CELL_MODELS) $(GLS_MODELS) $(abspath $(GLS_DIR)/$(TOP)_gates.v) > $@
+	@printf '%s\n' +define+KR_GATE_LEVEL $(PNR_PKG_FILES) $(GLS_CELL_MODELS) $(GLS_MODELS) $(abspath $(GLS_DIR)/$(TOP)_gates.v) > $@
 
 gls-reset: $(GLS_FILES)
 	@echo "gate-level reset test, log in $(GLS_DIR)/reset.log"

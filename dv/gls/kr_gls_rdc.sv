@@ -4,10 +4,11 @@
 module kr_rdc
   import kr_pkg::*;
 #(
-    parameter int unsigned LLR_W     = 6,
-    parameter int unsigned FIR_TAPS  = 12,
-    parameter int unsigned DET_CORES = 10,
-    parameter int unsigned DEC_CPC   = 2
+    parameter int unsigned LLR_W        = 6,
+    parameter int unsigned FIR_TAPS     = 12,
+    parameter int unsigned DET_CORES    = 10,
+    parameter int unsigned GLOBAL_CORES = 24,
+    parameter int unsigned DEC_CPC      = 2
 ) (
     input  logic                                 clk_ch,
     input  logic                                 rst_ch_n,
@@ -43,7 +44,7 @@ module kr_rdc
 );
 
   initial begin
-    if (LLR_W != 6 || FIR_TAPS != 12 || DET_CORES != 10 || DEC_CPC != 2) begin
+    if (LLR_W != 6 || FIR_TAPS != 12 || DET_CORES != 10 || GLOBAL_CORES != 24 || DEC_CPC != 2) begin
       $fatal(1, "the netlist is built at the default parameters only");
     end
   end

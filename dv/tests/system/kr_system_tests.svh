@@ -42,6 +42,9 @@ longint unsigned system_first_gate;
 longint unsigned system_last_busy;
 bit system_gate_seen;
 
+// The engines are probed inside the design, which a gate-level netlist does
+// not have, so the gate-level build leaves the count out
+`ifndef KR_GATE_LEVEL
 always @(posedge clk_ch) begin
   logic [DECODERS:0] busy;
   for (int d = 0; d < DECODERS; d++) busy[d] = dut.ldpc_sched_busy[d];
@@ -57,6 +60,7 @@ always @(posedge clk_ch) begin
     if (busy != '0) system_last_busy = ch_cycle;
   end
 end
+`endif
 
 function automatic bit system_test_exists(input string name);
   return name.substr(0, 3) == "sys_";
