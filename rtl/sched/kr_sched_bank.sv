@@ -2,10 +2,7 @@
 // at the job's deadline pulse, and keeps the pass until the interleave buffer
 // ends it, aborted or not. Two passes can be in flight, in the buffer's two
 // pass contexts taken in turn, and the next one starts as soon as the buffer
-// has fed the bank the last one's record. It also predicts whether a pass
-// that started now would end before the next sector pulse, from the last
-// period between two pulses and the length of the last pass that ran to its
-// end.
+// has fed the bank the last one's record.
 module kr_sched_bank
   import kr_pkg::*;
 #(
@@ -31,49 +28,14 @@ module kr_sched_bank
     output logic [              7:0]               sched_gdet_llr_scale,
     // engine events
     output logic                                   grant,
-    output logic [         JOBS-1:0]               pass_done,
-    output logic                                   pass_late
+    output logic [         JOBS-1:0]               pass_done
 );
-
-  // Sector period and pass timing. A pass that starts later in a job's last
-  // period than the pass length and a last-round load before the pulse would
-  // only be aborted at the deadline, and the bank would finish it on padding
-  // all the same.
-  localparam int unsigned PERIOD_W = 16;
-  localparam logic [PERIOD_W:0] LAST_LOAD_MARGIN = 256;
-
-  logic [PERIOD_W-1:0] since_pulse_q;
-  logic [PERIOD_W-1:0] period_q;
-  logic [1:0] pulses_seen_q;
-  logic [PERIOD_W-1:0] pass_cycles_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      since_pulse_q <= '0;
-      period_q      <= '0;
-      pulses_seen_q <= '0;
-      pass_late     <= 1'b0;
-    end else begin
-      if (sector_pulse) begin
-        since_pulse_q <= '0;
-        period_q      <= (since_pulse_q == '1) ? '1 : since_pulse_q + PERIOD_W'(1);
-        if (pulses_seen_q != 2'd2) begin
-          pulses_seen_q <= pulses_seen_q + 2'd1;
-        end
-      end else if (since_pulse_q != '1) begin
-        since_pulse_q <= since_pulse_q + PERIOD_W'(1);
-      end
-      pass_late <= (pulses_seen_q == 2'd2) && (pass_cycles_q != '0) &&
-          ({1'b0, since_pulse_q} + {1'b0, pass_cycles_q} + LAST_LOAD_MARGIN > {1'b0, period_q});
-    end
-  end
 
   // Passes in flight. The start register is checked as well as the buffer's
   // ready, because the ready falls only in the cycle after the start.
   logic [GLOBAL_PASSES-1:0] busy_q;
   logic [GLOBAL_PASSES-1:0] live_q;
   logic [GLOBAL_PASSES-1:0][JOBS-1:0] job_q;
-  logic [GLOBAL_PASSES-1:0][PERIOD_W-1:0] pass_count_q;
   logic [GLOBAL_PASS_W-1:0] next_q;
   logic [GLOBAL_PASSES-1:0] done;
   logic [GLOBAL_PASSES-1:0] abort;
@@ -124,25 +86,6 @@ module kr_sched_bank
         end else if (abort[p]) begin
           live_q[p]               <= 1'b0;
           sched_ilv_gdet_abort[p] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  // Length of the last pass that ran to its end, from grant to done
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pass_count_q  <= '0;
-      pass_cycles_q <= '0;
-    end else begin
-      for (int p = 0; p < GLOBAL_PASSES; p++) begin
-        if (grant && (next_q == GLOBAL_PASS_W'(p))) begin
-          pass_count_q[p] <= PERIOD_W'(1);
-        end else if (busy_q[p] && (pass_count_q[p] != '1)) begin
-          pass_count_q[p] <= pass_count_q[p] + PERIOD_W'(1);
-        end
-        if (finished[p]) begin
-          pass_cycles_q <= pass_count_q[p];
         end
       end
     end

@@ -204,22 +204,19 @@ module kr_sched_jobs
   logic [JOBS-1:0] det_pick_hot;
   logic det_grant;
   logic [JOBS-1:0] det_pass_done;
-  logic pass_late;
 
   logic [JOBS-1:0] next_round_last;
 
   // Every engine goes to the waiting job with the nearest deadline as soon as
   // it is free. Holding the bank for an earlier job whose round still runs
   // would leave it idle for up to a round, and the bank has no such margin on
-  // a full-rate stream. A job in its last period whose pass can no longer end
-  // in time does not ask for the bank and meets its deadline waiting.
+  // a full-rate stream.
   always_comb begin
     for (int j = 0; j < JOBS; j++) begin
       next_round_last[j] = (32'(job_q[j].rounds) + 1 >=
                             ((job_q[j].rounds_max == 2'd0) ? 32'd3 : 32'(job_q[j].rounds_max)));
       dec_request[j] = (state_q[j] == JOB_WAIT_DEC);
-      det_request[j] = (state_q[j] == JOB_WAIT_DET) &&
-          !((remain_q[j] == REMAIN_W'(1)) && pass_late);
+      det_request[j] = (state_q[j] == JOB_WAIT_DET);
     end
   end
 
@@ -397,8 +394,7 @@ module kr_sched_jobs
       .sched_gdet_target   (sched_gdet_target),
       .sched_gdet_llr_scale(sched_gdet_llr_scale),
       .grant               (det_grant),
-      .pass_done           (det_pass_done),
-      .pass_late           (pass_late)
+      .pass_done           (det_pass_done)
   );
 
   // Completion register

@@ -148,6 +148,7 @@ module tb_kr_sched;
     int          converge_round;
     int          converge_iters;
     int          round_cycles;
+    int          first_round_cycles;
     int          pass_cycles;
     int          second_pass_cycles;
     mark_e       mark;
@@ -452,7 +453,10 @@ module tb_kr_sched;
                 load_end_cycle[d] <= cycle;
                 load_end_slot[d] <= sched_ilv_ldpc_slot[d];
                 dec_phase[d] <= D_RUN;
-                dec_left[d] <= plan[dec_tag[d]].round_cycles - LOAD_CYCLES - EXPORT_CYCLES;
+                dec_left[d] <= ((rounds_run[dec_tag[d]] == 1 &&
+                                 plan[dec_tag[d]].first_round_cycles != 0) ?
+                                plan[dec_tag[d]].first_round_cycles : plan[dec_tag[d]].round_cycles) -
+                    LOAD_CYCLES - EXPORT_CYCLES;
               end else begin
                 dec_left[d] <= dec_left[d] - 1;
               end
@@ -729,14 +733,8 @@ module tb_kr_sched;
   // of its reception, when it was framed, or of its pass, and for the global
   // bank from a failed round that was not its last. A free engine must take a
   // waiting job within a few cycles, and it must take the one with the nearest
-  // deadline pulse, the older of two with the same pulse. A job in its last
-  // period does not wait for the bank once the cycles left to the next pulse,
-  // predicted from the last period, are fewer than the last whole pass and a
-  // last load of 256 cycles. Within a few cycles of that point either outcome
-  // is taken.
+  // deadline pulse, the older of two with the same pulse.
   localparam int GRANT_DELAY = 6;
-  localparam int LATE_MARGIN = 256;
-  localparam int LATE_GUARD = 16;
   int round_wait_since[TAGS];
   int pass_wait_since[TAGS];
   int admit_seq[TAGS];
@@ -745,37 +743,17 @@ module tb_kr_sched;
   int bank_idle_cycles;
   int rx_open_tag[$];
   int order_checks;
-  int pulse_cycles[$];
-  int pass_start_seen[GLOBAL_PASSES];
-  int whole_pass_cycles;
-
-  // -1 when the job can still use the bank, 1 when its pass is too late, 0
-  // near the point between
-  function automatic int pass_too_late(input int tag);
-    int left;
-    if (deadline_pulse[tag] != pulse_count + 1 || pulse_cycles.size() < 2 || whole_pass_cycles == 0)
-      return -1;
-    left = (pulse_cycles[$] - pulse_cycles[$-1]) - (int'(cycle) - pulse_cycles[$]);
-    if (whole_pass_cycles + LATE_MARGIN > left + LATE_GUARD) return 1;
-    if (whole_pass_cycles + LATE_MARGIN < left - LATE_GUARD) return -1;
-    return 0;
-  endfunction
 
   function automatic bit comes_first(input int tag, input int other);
     return (deadline_pulse[tag] < deadline_pulse[other]) ||
         ((deadline_pulse[tag] == deadline_pulse[other]) && (admit_seq[tag] < admit_seq[other]));
   endfunction
 
-  task automatic check_pick(input string engine, input int tag, input int waits[TAGS],
-                            input bit bank);
-    if (bank && pass_too_late(tag) == 1)
-      fail($sformatf("global bank went to tag %0d too late in its last period", tag));
+  task automatic check_pick(input string engine, input int tag, input int waits[TAGS]);
     for (int u = 0; u < TAGS; u++) begin
       if (u != tag && waits[u] >= 0 && waits[u] <= int'(cycle) - GRANT_DELAY && !comes_first(
               tag, u
-          ) && !(bank && pass_too_late(
-              u
-          ) >= 0))
+          ))
         fail($sformatf(
              "%s went to tag %0d while tag %0d with an earlier deadline waited", engine, tag, u));
     end
@@ -789,14 +767,7 @@ module tb_kr_sched;
       foreach (decoder_idle_cycles[d]) decoder_idle_cycles[d] <= 0;
       bank_idle_cycles <= 0;
       rx_open_tag.delete();
-      pulse_cycles.delete();
-      whole_pass_cycles <= 0;
     end else begin
-      for (int p = 0; p < GLOBAL_PASSES; p++) begin
-        if (ilv_sched_gdet_done[p] && !det_aborted[p])
-          whole_pass_cycles <= int'(cycle) - pass_start_seen[p] + 1;
-      end
-      if (pulse_seen) pulse_cycles.push_back(cycle);
       if (seq_rx_start) begin
         admit_seq[seq_rx_cmd.tag] <= admit_count;
         admit_count <= admit_count + 1;
@@ -819,7 +790,7 @@ module tb_kr_sched;
         if (sched_ldpc_start[d]) begin
           int tag;
           tag = slot_tag[sched_ilv_ldpc_slot[d]];
-          check_pick($sformatf("decoder %0d", d), tag, round_wait_since, 1'b0);
+          check_pick($sformatf("decoder %0d", d), tag, round_wait_since);
           round_wait_since[tag] <= -1;
         end
         decoder_idle_cycles[d] <= (dec_phase[d] == D_IDLE) ? decoder_idle_cycles[d] + 1 : 0;
@@ -827,9 +798,8 @@ module tb_kr_sched;
       if (sched_ilv_gdet_start) begin
         int tag;
         tag = slot_tag[sched_ilv_gdet_slot];
-        check_pick("global bank", tag, pass_wait_since, 1'b1);
+        check_pick("global bank", tag, pass_wait_since);
         pass_wait_since[tag] <= -1;
-        pass_start_seen[det_next] <= cycle;
       end
       bank_idle_cycles <= (ilv_sched_gdet_ready && !sched_ilv_gdet_start) ? bank_idle_cycles + 1 : 0;
       for (int t = 0; t < TAGS; t++) begin
@@ -838,9 +808,7 @@ module tb_kr_sched;
           pass_wait_since[t]  <= -1;
         end else begin
           if (pass_wait_since[t] >= 0 && pass_wait_since[t] == int'(cycle) - 2 * GRANT_DELAY &&
-              bank_idle_cycles >= 2 * GRANT_DELAY && pass_too_late(
-                  t
-              ) < 0)
+              bank_idle_cycles >= 2 * GRANT_DELAY)
             fail($sformatf("global bank idle while tag %0d waits", t));
           for (int d = 0; d < DECODERS; d++) begin
             if (round_wait_since[t] >= 0 && round_wait_since[t] == int'(cycle) - 2 * GRANT_DELAY &&
@@ -970,6 +938,100 @@ module tb_kr_sched;
                det_aborts + dec_aborts, cycle);
     end else begin
       $error("FAIL tb_kr_sched spacing %0d: %0d errors", period, errors);
+    end
+  endtask
+
+  // A job may take the global bank in its last period even when its pass
+  // cannot lead to a decoded sector, and the cases below check that this costs
+  // the other jobs nothing. Passes take 2,490 cycles and rounds 1,765, as at
+  // the top level, and each job's first round is stretched to end about 200
+  // cycles into a chosen period.
+  localparam int BANK_PASS = 2490;
+  localparam int BANK_ROUND = 1765;
+  localparam int LONG_PERIOD = 6000;
+  localparam int SHORT_PERIOD = 2000;
+
+  function automatic int first_round_to(input int pulse_offset);
+    return pulse_offset + 200 - (GATE_DELAY + RX_CYCLES + 3);
+  endfunction
+
+  task automatic bank_test();
+    check_aborts = 1'b1;
+
+    // Uneven spacing. H's whole pass comes first. A's last period is short and
+    // follows a long one, so A's pass is aborted in mid-feed. B's last period
+    // is a full one after the short one, and B's pass starts as soon as A's
+    // feed has ended and leads to its second round well before its deadline.
+    plan_sector(0, 2, 521, BANK_PASS, ST_OK, 2);
+    plan_sector(1, 2, BANK_ROUND, BANK_PASS, ST_DEADLINE, 1);
+    plan[1].first_round_cycles = first_round_to(2 * PERIOD + LONG_PERIOD);
+    plan[1].expect_abort = ABORT_PASS;
+    plan_sector(2, 2, BANK_ROUND, BANK_PASS, ST_OK, 2);
+    plan[2].first_round_cycles = first_round_to(PERIOD + LONG_PERIOD + SHORT_PERIOD) + 100;
+    for (int t = 0; t <= 2; t++) plan[t].global_iters = 2'd2;
+    for (int t = 0; t <= 2; t++) make_sector(t, 48'h0000_0800_0000 + 48'(t));
+    det_order.delete();
+    for (int t = 0; t <= 2; t++) det_start_cycle[t].delete();
+    for (int t = 0; t <= 2; t++) sector(t, 1'b1);
+    period = LONG_PERIOD;
+    idle_pulses(1);
+    period = SHORT_PERIOD;
+    idle_pulses(1);
+    period = PERIOD;
+    idle_pulses(4);
+    wait_all(0, 2);
+    if (det_order.size() != 3 || det_order[0] != 0 || det_order[1] != 1 || det_order[2] != 2)
+      fail($sformatf("global bank order %p, expected H A B", det_order));
+    $display("%0d: uneven spacing done, bank order %p", cycle, det_order);
+
+    // C is two rounds from its end in its last period and takes the bank. D's
+    // round ends during C's feed, and its pass follows C's feed and still
+    // leads to its second round in time. C's second round runs into its
+    // deadline.
+    plan_sector(3, 0, 2500, BANK_PASS, ST_DEADLINE, 1);
+    plan[3].first_round_cycles = first_round_to(3 * PERIOD);
+    plan[3].expect_abort = ABORT_ROUND;
+    plan_sector(4, 2, BANK_ROUND, BANK_PASS, ST_OK, 2);
+    plan[4].first_round_cycles = first_round_to(2 * PERIOD) + 800;
+    plan[4].global_iters = 2'd2;
+    for (int t = 3; t <= 4; t++) make_sector(t, 48'h0000_0800_0100 + 48'(t));
+    det_order.delete();
+    for (int t = 3; t <= 4; t++) sector(t, 1'b1);
+    idle_pulses(6);
+    wait_all(3, 4);
+    if (det_order.size() != 2 || det_order[0] != 3 || det_order[1] != 4)
+      fail($sformatf("global bank order %p, expected C D", det_order));
+    $display("%0d: two rounds from the end done, bank order %p", cycle, det_order);
+
+    // E's pass ends in its last period while F's and G's long rounds hold both
+    // decoders, G's having started during the pass. E waits for a decoder
+    // until its deadline, and F and G decode.
+    plan_sector(5, 2, BANK_ROUND, BANK_PASS, ST_DEADLINE, 1);
+    plan[5].first_round_cycles = first_round_to(3 * PERIOD);
+    plan[5].global_iters = 2'd2;
+    plan_sector(6, 1, 9500, BANK_PASS, ST_OK, 1);
+    plan_sector(7, 1, 5000, BANK_PASS, ST_OK, 1);
+    for (int t = 5; t <= 7; t++) make_sector(t, 48'h0000_0800_0200 + 48'(t));
+    det_order.delete();
+    for (int t = 5; t <= 7; t++) sector(t, 1'b1);
+    idle_pulses(6);
+    wait_all(5, 7);
+    if (det_order.size() != 1 || det_order[0] != 5)
+      fail($sformatf("global bank order %p, expected E", det_order));
+    if (round_start_cycle[7].size() != 1 || det_start_cycle[5].size() != 1 ||
+        round_start_cycle[7][0] < det_start_cycle[5][0] ||
+        round_start_cycle[7][0] > det_start_cycle[5][0] + BANK_PASS)
+      fail("G's round did not start during E's pass");
+    $display("%0d: both decoders busy done", cycle);
+
+    if (completions != admitted)
+      fail($sformatf("%0d completions for %0d reads", completions, admitted));
+    if (order_checks < admitted) fail($sformatf("only %0d engine picks checked", order_checks));
+    if (errors == 0) begin
+      $display("PASS tb_kr_sched bank: %0d reads, %0d aborts, %0d cycles", admitted,
+               det_aborts + dec_aborts, cycle);
+    end else begin
+      $error("FAIL tb_kr_sched bank: %0d errors", errors);
     end
   endtask
 
@@ -1149,6 +1211,10 @@ module tb_kr_sched;
       spacing_test();
       $finish;
     end
+    if ($test$plusargs("bank")) begin
+      bank_test();
+      $finish;
+    end
 
     // Output checks at full rate: good, bad CRC, wrong tag, lost, SM2, second round
     plan_sector(0, 1, 521, 4600, ST_OK, 1);
@@ -1171,11 +1237,11 @@ module tb_kr_sched;
     // Overload: A and B both fail their first two rounds, and a pass takes
     // about a sector period. B's first pass goes while A decodes its second
     // round, since the bank is never held for a job that does not wait for it.
-    // When that pass ends, A is in its last period and its pass could not end
-    // in time, so A does not take the bank and ends DEADLINE after two rounds,
-    // while B gets its second pass and converges in its third round.
+    // When that pass's feed ends, A is in its last period and takes the bank
+    // for a pass that its deadline aborts. B's second pass waits for that
+    // pass's feed and is aborted too, so both end DEADLINE after two rounds.
     plan_sector(6, 3, 1763, 4600, ST_DEADLINE, 2);
-    plan_sector(7, 3, 1763, 4600, ST_OK, 3);
+    plan_sector(7, 3, 1763, 4600, ST_DEADLINE, 2);
     make_sector(6, 48'h0000_0000_0100);
     make_sector(7, 48'h0000_0000_0101);
     det_order.delete();
@@ -1183,8 +1249,9 @@ module tb_kr_sched;
     sector(7, 1'b1);
     idle_pulses(6);
     wait_all(6, 7);
-    if (det_order.size() != 3 || det_order[0] != 6 || det_order[1] != 7 || det_order[2] != 7)
-      fail($sformatf("global bank order %p, expected A B B", det_order));
+    if (det_order.size() != 4 || det_order[0] != 6 || det_order[1] != 7 || det_order[2] != 6 ||
+        det_order[3] != 7)
+      fail($sformatf("global bank order %p, expected A B A B", det_order));
     $display("%0d: overload done, bank order %p", cycle, det_order);
 
     // Deadline: C's second pass is longer than its first, so it is aborted
@@ -1223,9 +1290,9 @@ module tb_kr_sched;
     $display("%0d: admission done, %0d admitted, %0d refused", cycle, admitted, refused);
 
     // A's first pass ends after its third pulse and B waits for the bank
-    // meanwhile. B's pass starts as soon as A's ends, while A decodes its
-    // second round, so A then waits for the bank until its deadline and B
-    // converges in its second round.
+    // meanwhile. B's pass starts as soon as A's feed ends. A's second pass
+    // follows B's feed in A's last period and is aborted at A's deadline, and
+    // B converges in its second round.
     plan_sector(8, 3, 1763, 7200, ST_DEADLINE, 2);
     plan_sector(9, 2, 1763, 4600, ST_OK, 2);
     plan_sector(10, 1, 521, 4600, ST_OK, 1);
@@ -1234,8 +1301,8 @@ module tb_kr_sched;
     for (int t = 8; t <= 10; t++) sector(t, 1'b1);
     idle_pulses(6);
     wait_all(8, 10);
-    if (det_order.size() != 2 || det_order[0] != 8 || det_order[1] != 9)
-      fail($sformatf("global bank order %p, expected A B", det_order));
+    if (det_order.size() != 3 || det_order[0] != 8 || det_order[1] != 9 || det_order[2] != 8)
+      fail($sformatf("global bank order %p, expected A B A", det_order));
     $display("%0d: late pass done, bank order %p", cycle, det_order);
 
     two_decoder_test();
