@@ -325,11 +325,11 @@ module kr_sched_jobs_proof
   logic [DECODERS-1:0] dec_loading;
 
   for (genvar d = 0; d < DECODERS; d++) begin : g_decoder_state
-    assign dec_state[d] = 2'(u_jobs.g_decoder[d].u_dec.state_q);
-    assign dec_engine_live[d] = u_jobs.g_decoder[d].u_dec.live_q;
-    assign dec_engine_job[d] = u_jobs.g_decoder[d].u_dec.job_q;
-    assign dec_engine_index[d] = u_jobs.g_decoder[d].u_dec.job_index;
-    assign dec_load_req[d] = u_jobs.g_decoder[d].u_dec.load_req_q;
+    assign dec_state[d] = 2'(u_jobs.u_engines.g_decoder[d].u_dec.state_q);
+    assign dec_engine_live[d] = u_jobs.u_engines.g_decoder[d].u_dec.live_q;
+    assign dec_engine_job[d] = u_jobs.u_engines.g_decoder[d].u_dec.job_q;
+    assign dec_engine_index[d] = u_jobs.u_engines.g_decoder[d].u_dec.job_index;
+    assign dec_load_req[d] = u_jobs.u_engines.g_decoder[d].u_dec.load_req_q;
     assign dec_job_state[d] = 4'(u_jobs.state_q[dec_engine_index[d]]);
     assign dec_loading[d] = dec_engine_live[d] && (dec_job_state[d] inside {JOB_DEC, JOB_LAST_LOAD});
   end
@@ -344,10 +344,10 @@ module kr_sched_jobs_proof
   logic [JOBS-1:0] job_on_pass;
   logic [JOBS-1:0] job_on_two_passes;
 
-  assign bank_busy = u_jobs.u_bank.busy_q;
-  assign bank_live = u_jobs.u_bank.live_q;
-  assign bank_job  = u_jobs.u_bank.job_q;
-  assign bank_next = u_jobs.u_bank.next_q;
+  assign bank_busy = u_jobs.u_engines.u_bank.busy_q;
+  assign bank_live = u_jobs.u_engines.u_bank.live_q;
+  assign bank_job  = u_jobs.u_engines.u_bank.job_q;
+  assign bank_next = u_jobs.u_engines.u_bank.next_q;
   assign bank_last = bank_next - 1'b1;
 
   always_comb begin
@@ -460,9 +460,9 @@ module kr_sched_jobs_proof
       if (cpl_take && marked_q && !reused_q && (sched_seq_cpl.tag == mark_tag_q)) begin
         assert (outstanding_q);
       end
-      if (u_jobs.cpl_valid_q) begin
-        assert ((4'(u_jobs.state_q[u_jobs.cpl_job_q]) == JOB_CPL) &&
-                (sched_seq_cpl.tag == u_jobs.job_q[u_jobs.cpl_job_q].tag));
+      if (u_jobs.u_picks.cpl_valid_q) begin
+        assert ((4'(u_jobs.state_q[u_jobs.u_picks.cpl_job_q]) == JOB_CPL) &&
+                (sched_seq_cpl.tag == u_jobs.job_q[u_jobs.u_picks.cpl_job_q].tag));
       end
       for (int s = 0; s < SLOTS; s++) begin
         assert ((slot_holders[s] & (slot_holders[s] - 1'b1)) == '0);

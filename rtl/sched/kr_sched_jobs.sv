@@ -1,9 +1,8 @@
-// Job records and engine grants. Every admitted read gets a record at its
-// receive start that follows it through reception, its global iterations and
-// the output check until its completion is taken. Both decoders and the global
-// bank are granted in deadline order without preemption, one job to an engine,
-// and the sector pulse that is a job's deadline aborts it while it still holds
-// its slot.
+// Job records. Every admitted read gets a record at its receive start that
+// follows it through reception, its global iterations and the output check
+// until its completion is taken. Both decoders and the global bank are granted
+// in deadline order without preemption, one job to an engine, and the sector
+// pulse that is a job's deadline aborts it while it still holds its slot.
 module kr_sched_jobs
   import kr_pkg::*;
 #(
@@ -67,7 +66,6 @@ module kr_sched_jobs
 );
 
   localparam int unsigned REMAIN_W = 3;
-  localparam int unsigned COUNT_W = $clog2(RESULT_BUFFERS + 1);
 
   typedef enum logic [3:0] {
     JOB_IDLE,
@@ -124,6 +122,9 @@ module kr_sched_jobs
   logic [JOBS-1:0] holds_slot;
   logic [JOBS-1:0] in_flight;
   logic [JOBS-1:0] is_idle;
+  logic [JOBS-1:0] job_in_cpl;
+  rd_cpl_t [JOBS-1:0] job_cpl;
+  logic [JOBS-1:0] job_has_rbuf;
 
   always_comb begin
     for (int j = 0; j < JOBS; j++) begin
@@ -135,6 +136,15 @@ module kr_sched_jobs
       job_slot[j] = job_q[j].slot;
       job_rbuf[j] = job_q[j].rbuf;
       job_decoder[j] = job_q[j].decoder;
+      job_in_cpl[j] = (state_q[j] == JOB_CPL);
+      job_has_rbuf[j] = job_q[j].has_rbuf;
+      job_cpl[j].tag = job_q[j].tag;
+      job_cpl[j].status = job_q[j].status;
+      job_cpl[j].global_iters = job_q[j].rounds;
+      job_cpl[j].local_iters = job_q[j].local_sum;
+      job_cpl[j].mark = job_q[j].mark;
+      job_cpl[j].erasures = job_q[j].erasures;
+      job_cpl[j].rbuf = job_rbuf[j];
     end
   end
 
@@ -194,104 +204,132 @@ module kr_sched_jobs
     end
   end
 
-  // Grants
+  // Engine requests. Every engine goes to the waiting job with the nearest
+  // deadline as soon as it is free. Holding the bank for an earlier job whose
+  // round still runs would leave it idle for up to a round, and the bank has
+  // no such margin on a full-rate stream.
   logic [JOBS-1:0] dec_request;
   logic [JOBS-1:0] det_request;
-  logic dec_pick_valid;
-  logic [JOBS-1:0] dec_pick_hot;
-  logic [JOB_W-1:0] dec_pick;
-  logic det_pick_valid;
-  logic [JOBS-1:0] det_pick_hot;
-  logic det_grant;
-  logic [JOBS-1:0] det_pass_done;
-
   logic [JOBS-1:0] next_round_last;
+  logic [JOBS-1:0][2:0] job_local_max;
+  logic [JOBS-1:0][LFSR_W-1:0] job_seed;
+  logic [JOBS-1:0][TAG_W-1:0] job_lba;
+  logic [JOBS-1:0][TARGET_TAPS-1:0][TARGET_W-1:0] job_target;
+  logic [JOBS-1:0][7:0] job_llr_scale;
 
-  // Every engine goes to the waiting job with the nearest deadline as soon as
-  // it is free. Holding the bank for an earlier job whose round still runs
-  // would leave it idle for up to a round, and the bank has no such margin on
-  // a full-rate stream.
   always_comb begin
     for (int j = 0; j < JOBS; j++) begin
       next_round_last[j] = (32'(job_q[j].rounds) + 1 >=
                             ((job_q[j].rounds_max == 2'd0) ? 32'd3 : 32'(job_q[j].rounds_max)));
       dec_request[j] = (state_q[j] == JOB_WAIT_DEC);
       det_request[j] = (state_q[j] == JOB_WAIT_DET);
+      job_local_max[j] = job_q[j].local_max;
+      job_seed[j] = job_q[j].seed;
+      job_lba[j] = job_q[j].lba;
+      job_target[j] = job_q[j].target;
+      job_llr_scale[j] = job_q[j].llr_scale;
     end
   end
 
-  kr_sched_grant #(
-      .JOBS    (JOBS),
-      .REMAIN_W(REMAIN_W)
-  ) u_dec_grant (
-      .request     (dec_request),
-      .remain      (remain_q),
-      .older       (older_q),
-      .grant_valid (dec_pick_valid),
-      .grant_onehot(dec_pick_hot)
-  );
+  // Slots held
+  logic [SLOTS-1:0] slot_held;
+  logic [ JOBS-1:0] job_in_rx;
 
-  kr_sched_grant #(
-      .JOBS    (JOBS),
-      .REMAIN_W(REMAIN_W)
-  ) u_det_grant (
-      .request     (det_request),
-      .remain      (remain_q),
-      .older       (older_q),
-      .grant_valid (det_pick_valid),
-      .grant_onehot(det_pick_hot)
-  );
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_held[s] = (slot_owner_q[s] != SLOT_FREE);
+    end
+    for (int j = 0; j < JOBS; j++) begin
+      job_in_rx[j] = (state_q[j] == JOB_RX);
+    end
+  end
 
-  // Fields of the picked jobs, selected by their one-hot grants
+  // Picks
+  logic [DECODERS-1:0] dec_idle;
+  logic [DECODERS-1:0] dec_grant;
+  logic dec_granted;
+  logic [DECODER_W-1:0] grant_decoder;
+  logic [JOBS-1:0] dec_pick_hot;
+  logic [JOB_W-1:0] dec_pick;
   logic dec_pick_last;
   logic [SLOT_W-1:0] dec_pick_slot;
   logic [2:0] dec_pick_local;
   logic [LFSR_W-1:0] dec_pick_seed;
   logic [TAG_W-1:0] dec_pick_tag;
+  logic det_pick_valid;
+  logic [JOBS-1:0] det_pick_hot;
   logic [SLOT_W-1:0] det_pick_slot;
   logic [TARGET_TAPS-1:0][TARGET_W-1:0] det_pick_target;
   logic [7:0] det_pick_scale;
+  logic [JOB_W-1:0] cpl_job;
 
-  always_comb begin
-    dec_pick_last   = |(dec_pick_hot & next_round_last);
-    dec_pick        = '0;
-    dec_pick_slot   = '0;
-    dec_pick_local  = '0;
-    dec_pick_seed   = '0;
-    dec_pick_tag    = '0;
-    det_pick_slot   = '0;
-    det_pick_target = '0;
-    det_pick_scale  = '0;
-    for (int j = 0; j < JOBS; j++) begin
-      if (dec_pick_hot[j]) begin
-        dec_pick       = dec_pick | JOB_W'(j);
-        dec_pick_slot  = dec_pick_slot | job_q[j].slot;
-        dec_pick_local = dec_pick_local | job_q[j].local_max;
-        dec_pick_seed  = dec_pick_seed | job_q[j].seed;
-        dec_pick_tag   = dec_pick_tag | job_q[j].lba;
-      end
-      if (det_pick_hot[j]) begin
-        det_pick_slot   = det_pick_slot | job_q[j].slot;
-        det_pick_target = det_pick_target | job_q[j].target;
-        det_pick_scale  = det_pick_scale | job_q[j].llr_scale;
-      end
-    end
-  end
+  kr_sched_picks #(
+      .JOBS    (JOBS),
+      .REMAIN_W(REMAIN_W)
+  ) u_picks (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .sector_pulse       (sector_pulse),
+      .seq_rx_start       (seq_rx_start),
+      .slot_held          (slot_held),
+      .is_idle            (is_idle),
+      .in_flight          (in_flight),
+      .job_in_rx          (job_in_rx),
+      .free_count         (free_count),
+      .sched_seq_admit    (sched_seq_admit),
+      .sched_seq_slot     (sched_seq_slot),
+      .rx_seq_busy        (rx_seq_busy),
+      .dec_request        (dec_request),
+      .det_request        (det_request),
+      .remain             (remain_q),
+      .older              (older_q),
+      .job_next_round_last(next_round_last),
+      .job_slot           (job_slot),
+      .job_local_max      (job_local_max),
+      .job_seed           (job_seed),
+      .job_lba            (job_lba),
+      .job_target         (job_target),
+      .job_llr_scale      (job_llr_scale),
+      .dec_idle           (dec_idle),
+      .dec_grant          (dec_grant),
+      .dec_granted        (dec_granted),
+      .grant_decoder      (grant_decoder),
+      .dec_pick_hot       (dec_pick_hot),
+      .dec_pick           (dec_pick),
+      .dec_pick_last      (dec_pick_last),
+      .dec_pick_slot      (dec_pick_slot),
+      .dec_pick_local     (dec_pick_local),
+      .dec_pick_seed      (dec_pick_seed),
+      .dec_pick_tag       (dec_pick_tag),
+      .det_pick_valid     (det_pick_valid),
+      .det_pick_hot       (det_pick_hot),
+      .det_pick_slot      (det_pick_slot),
+      .det_pick_target    (det_pick_target),
+      .det_pick_scale     (det_pick_scale),
+      .job_in_cpl         (job_in_cpl),
+      .job_cpl            (job_cpl),
+      .job_has_rbuf       (job_has_rbuf),
+      .seq_sched_cpl_ready(seq_sched_cpl_ready),
+      .sched_seq_cpl_valid(sched_seq_cpl_valid),
+      .sched_seq_cpl      (sched_seq_cpl),
+      .cpl_job            (cpl_job),
+      .cpl_take           (cpl_take),
+      .cpl_has_rbuf       (cpl_has_rbuf),
+      .cpl_ok             (cpl_ok),
+      .cpl_rbuf           (cpl_rbuf)
+  );
 
-  // Decoders. The lowest idle decoder takes the picked job, so at most one
-  // grant is made a cycle and the second decoder picks from the rest a cycle
-  // later.
-  logic [DECODERS-1:0] dec_idle;
-  logic [DECODERS-1:0] dec_grant;
+  // Engines
   logic [JOBS-1:0] job_in_dec;
   logic [JOBS-1:0] job_in_last_load;
   logic [JOBS-1:0] job_in_hard;
-  logic [DECODERS-1:0][JOBS-1:0] dec_hot;
-  logic [DECODERS-1:0] hard_first;
-  logic [DECODERS-1:0] dec_done;
-  logic [DECODERS-1:0] load_end;
-  logic dec_granted;
-  logic [DECODER_W-1:0] grant_decoder;
+  logic [JOBS-1:0] job_hard_first;
+  logic [JOBS-1:0] job_round_done;
+  logic [JOBS-1:0] job_load_end;
+  logic [JOBS-1:0][2:0] job_iters;
+  logic [JOBS-1:0][RBUF_W-1:0] job_bind_rbuf;
+  logic det_grant;
+  logic [JOBS-1:0] det_pass_done;
 
   always_comb begin
     for (int j = 0; j < JOBS; j++) begin
@@ -299,191 +337,63 @@ module kr_sched_jobs
       job_in_last_load[j] = (state_q[j] == JOB_LAST_LOAD);
       job_in_hard[j]      = (state_q[j] == JOB_HARD);
     end
-    dec_grant = '0;
-    grant_decoder = '0;
-    for (int d = DECODERS - 1; d >= 0; d--) begin
-      if (dec_idle[d]) begin
-        dec_grant = '0;
-        dec_grant[d] = dec_pick_valid && !sector_pulse;
-        grant_decoder = DECODER_W'(d);
-      end
-    end
-    dec_granted = |dec_grant;
   end
 
-  for (genvar d = 0; d < DECODERS; d++) begin : g_decoder
-    kr_sched_dec #(
-        .JOBS(JOBS)
-    ) u_dec (
-        .clk                   (clk),
-        .rst_n                 (rst_n),
-        .grant                 (dec_grant[d]),
-        .grant_job             (dec_pick_hot),
-        .grant_index           (dec_pick),
-        .grant_last            (dec_pick_last),
-        .grant_slot            (dec_pick_slot),
-        .grant_local_iters     (dec_pick_local),
-        .grant_seed            (dec_pick_seed),
-        .grant_tag             (dec_pick_tag),
-        .expire                (expire),
-        .job_in_dec            (job_in_dec),
-        .job_in_last_load      (job_in_last_load),
-        .job_in_hard           (job_in_hard),
-        .sched_ldpc_start      (sched_ldpc_start[d]),
-        .sched_ldpc_local_iters(sched_ldpc_local_iters[d]),
-        .sched_ldpc_abort      (sched_ldpc_abort[d]),
-        .sched_ilv_ldpc_slot   (sched_ilv_ldpc_slot[d]),
-        .sched_ilv_ldpc_export (sched_ilv_ldpc_export[d]),
-        .ldpc_sched_busy       (ldpc_sched_busy[d]),
-        .ldpc_ilv_load_req     (ldpc_ilv_load_req[d]),
-        .ldpc_sched_done       (ldpc_sched_done[d]),
-        .ldpc_sched_hd_valid   (ldpc_sched_hd_valid[d]),
-        .idle                  (dec_idle[d]),
-        .live                  (dec_live[d]),
-        .job                   (dec_hot[d]),
-        .job_index             (dec_job[d]),
-        .seed                  (dec_seed[d]),
-        .tag                   (dec_tag[d]),
-        .hard_first            (hard_first[d]),
-        .round_done            (dec_done[d]),
-        .load_end              (load_end[d])
-    );
-  end
-
-  // Round events by job
-  logic [JOBS-1:0] job_hard_first;
-  logic [JOBS-1:0] job_round_done;
-  logic [JOBS-1:0] job_load_end;
-  logic [JOBS-1:0][2:0] job_iters;
-  logic [JOBS-1:0][RBUF_W-1:0] job_bind_rbuf;
-
-  always_comb begin
-    job_hard_first = '0;
-    job_round_done = '0;
-    job_load_end   = '0;
-    for (int d = 0; d < DECODERS; d++) begin
-      job_hard_first = job_hard_first | (dec_hot[d] & {JOBS{hard_first[d]}});
-      job_round_done = job_round_done | (dec_hot[d] & {JOBS{dec_done[d]}});
-      job_load_end   = job_load_end | (dec_hot[d] & {JOBS{load_end[d]}});
-    end
-    for (int j = 0; j < JOBS; j++) begin
-      job_iters[j]     = ldpc_sched_iters[job_decoder[j]];
-      job_bind_rbuf[j] = bind_rbuf[job_decoder[j]];
-    end
-  end
-
-  // Global bank engine
-
-  kr_sched_bank #(
+  kr_sched_engines #(
       .JOBS(JOBS)
-  ) u_bank (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .sector_pulse        (sector_pulse),
-      .pick_valid          (det_pick_valid),
-      .pick_job            (det_pick_hot),
-      .pick_slot           (det_pick_slot),
-      .pick_target         (det_pick_target),
-      .pick_llr_scale      (det_pick_scale),
-      .expire              (expire),
-      .ilv_sched_gdet_ready(ilv_sched_gdet_ready),
-      .ilv_sched_gdet_done (ilv_sched_gdet_done),
-      .sched_ilv_gdet_start(sched_ilv_gdet_start),
-      .sched_ilv_gdet_slot (sched_ilv_gdet_slot),
-      .sched_ilv_gdet_abort(sched_ilv_gdet_abort),
-      .sched_gdet_target   (sched_gdet_target),
-      .sched_gdet_llr_scale(sched_gdet_llr_scale),
-      .grant               (det_grant),
-      .pass_done           (det_pass_done)
+  ) u_engines (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .sector_pulse          (sector_pulse),
+      .dec_grant             (dec_grant),
+      .dec_pick_hot          (dec_pick_hot),
+      .dec_pick              (dec_pick),
+      .dec_pick_last         (dec_pick_last),
+      .dec_pick_slot         (dec_pick_slot),
+      .dec_pick_local        (dec_pick_local),
+      .dec_pick_seed         (dec_pick_seed),
+      .dec_pick_tag          (dec_pick_tag),
+      .det_pick_valid        (det_pick_valid),
+      .det_pick_hot          (det_pick_hot),
+      .det_pick_slot         (det_pick_slot),
+      .det_pick_target       (det_pick_target),
+      .det_pick_scale        (det_pick_scale),
+      .expire                (expire),
+      .job_in_dec            (job_in_dec),
+      .job_in_last_load      (job_in_last_load),
+      .job_in_hard           (job_in_hard),
+      .job_decoder           (job_decoder),
+      .ilv_sched_gdet_ready  (ilv_sched_gdet_ready),
+      .ilv_sched_gdet_done   (ilv_sched_gdet_done),
+      .sched_ilv_gdet_start  (sched_ilv_gdet_start),
+      .sched_ilv_gdet_slot   (sched_ilv_gdet_slot),
+      .sched_ilv_gdet_abort  (sched_ilv_gdet_abort),
+      .sched_ilv_ldpc_slot   (sched_ilv_ldpc_slot),
+      .sched_ilv_ldpc_export (sched_ilv_ldpc_export),
+      .sched_gdet_target     (sched_gdet_target),
+      .sched_gdet_llr_scale  (sched_gdet_llr_scale),
+      .sched_ldpc_start      (sched_ldpc_start),
+      .sched_ldpc_local_iters(sched_ldpc_local_iters),
+      .sched_ldpc_abort      (sched_ldpc_abort),
+      .ldpc_sched_busy       (ldpc_sched_busy),
+      .ldpc_ilv_load_req     (ldpc_ilv_load_req),
+      .ldpc_sched_done       (ldpc_sched_done),
+      .ldpc_sched_iters      (ldpc_sched_iters),
+      .ldpc_sched_hd_valid   (ldpc_sched_hd_valid),
+      .bind_rbuf             (bind_rbuf),
+      .dec_idle              (dec_idle),
+      .dec_live              (dec_live),
+      .dec_job               (dec_job),
+      .dec_seed              (dec_seed),
+      .dec_tag               (dec_tag),
+      .job_hard_first        (job_hard_first),
+      .job_round_done        (job_round_done),
+      .job_load_end          (job_load_end),
+      .job_iters             (job_iters),
+      .job_bind_rbuf         (job_bind_rbuf),
+      .det_grant             (det_grant),
+      .det_pass_done         (det_pass_done)
   );
-
-  // Completion register
-  logic cpl_valid_q;
-  logic [JOB_W-1:0] cpl_job_q;
-  logic cpl_pick_valid;
-  logic [JOB_W-1:0] cpl_pick;
-
-  always_comb begin
-    cpl_pick_valid = 1'b0;
-    cpl_pick = '0;
-    for (int j = JOBS - 1; j >= 0; j--) begin
-      if ((state_q[j] == JOB_CPL) && !(cpl_valid_q && (cpl_job_q == JOB_W'(j)))) begin
-        cpl_pick_valid = 1'b1;
-        cpl_pick = JOB_W'(j);
-      end
-    end
-  end
-
-  assign cpl_take = cpl_valid_q && seq_sched_cpl_ready;
-  assign cpl_has_rbuf = job_q[cpl_job_q].has_rbuf;
-  assign cpl_ok = (job_q[cpl_job_q].status == ST_OK);
-  assign cpl_rbuf = job_rbuf[cpl_job_q];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cpl_valid_q   <= 1'b0;
-      cpl_job_q     <= '0;
-      sched_seq_cpl <= '0;
-    end else if (!cpl_valid_q) begin
-      if (cpl_pick_valid) begin
-        cpl_valid_q <= 1'b1;
-        cpl_job_q <= cpl_pick;
-        sched_seq_cpl.tag <= job_q[cpl_pick].tag;
-        sched_seq_cpl.status <= job_q[cpl_pick].status;
-        sched_seq_cpl.global_iters <= job_q[cpl_pick].rounds;
-        sched_seq_cpl.local_iters <= job_q[cpl_pick].local_sum;
-        sched_seq_cpl.mark <= job_q[cpl_pick].mark;
-        sched_seq_cpl.erasures <= job_q[cpl_pick].erasures;
-        sched_seq_cpl.rbuf <= job_q[cpl_pick].rbuf;
-      end
-    end else if (seq_sched_cpl_ready) begin
-      cpl_valid_q <= 1'b0;
-    end
-  end
-
-  assign sched_seq_cpl_valid = cpl_valid_q;
-
-  // Admission
-  logic [SLOTS-1:0] slot_held;
-  logic [SLOT_W-1:0] free_slot;
-  logic free_slot_valid;
-  logic [COUNT_W-1:0] flight_count;
-
-  always_comb begin
-    flight_count = '0;
-    for (int j = 0; j < JOBS; j++) begin
-      flight_count = flight_count + COUNT_W'(in_flight[j]);
-    end
-    for (int s = 0; s < SLOTS; s++) begin
-      slot_held[s] = (slot_owner_q[s] != SLOT_FREE);
-    end
-    free_slot = '0;
-    free_slot_valid = 1'b0;
-    for (int s = SLOTS - 1; s >= 0; s--) begin
-      if (!slot_held[s]) begin
-        free_slot = SLOT_W'(s);
-        free_slot_valid = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sched_seq_admit <= 1'b0;
-      sched_seq_slot  <= '0;
-      rx_seq_busy     <= 1'b0;
-    end else begin
-      sched_seq_admit <= free_slot_valid && (|is_idle) && (free_count > flight_count) &&
-          !seq_rx_start;
-      sched_seq_slot <= free_slot;
-      rx_seq_busy <= seq_rx_start;
-      for (int j = 0; j < JOBS; j++) begin
-        if (state_q[j] == JOB_RX) begin
-          rx_seq_busy <= 1'b1;
-        end
-      end
-    end
-  end
 
   // Record transitions. Each job names the next owner of the slot it touches,
   // so the slot table below is written from one-hot events instead of a slot
@@ -640,7 +550,7 @@ module kr_sched_jobs
           end
         end
         JOB_CPL: begin
-          if (cpl_take && (cpl_job_q == JOB_W'(j))) begin
+          if (cpl_take && (cpl_job == JOB_W'(j))) begin
             state_next[j] = JOB_IDLE;
           end
         end

@@ -48,7 +48,7 @@ bit system_gate_seen;
 always @(posedge clk_ch) begin
   logic [DECODERS:0] busy;
   for (int d = 0; d < DECODERS; d++) busy[d] = dut.ldpc_sched_busy[d];
-  busy[DECODERS] = |dut.u_sched.u_jobs.u_bank.busy_q;
+  busy[DECODERS] = |dut.u_sched.u_jobs.u_engines.u_bank.busy_q;
   if (read_gate && !system_gate_seen) begin
     system_gate_seen  = 1'b1;
     system_first_gate = ch_cycle;
