@@ -1,9 +1,10 @@
 // Testbench of the iteration scheduler, with behavioural stand-ins for the
 // sequencer, the receive path, the two decoders and the global bank
-module tb_kr_sched;
+module tb_kr_sched
   import kr_pkg::*;
-
-  localparam int unsigned DEC_CPC = 2;
+#(
+    parameter int unsigned DEC_CPC = 2
+);
   localparam int unsigned TAGS = CMD_QUEUE_DEPTH;
   localparam int unsigned PAYLOAD_BYTES = PAYLOAD_BITS / 8;
   localparam int unsigned PERIOD = FULL_RATE_CYCLES;
@@ -12,7 +13,7 @@ module tb_kr_sched;
   localparam int unsigned DECIDE_CYCLES = 4000;
   localparam int unsigned LOAD_CYCLES = 100;
   localparam int unsigned EXPORT_CYCLES = 98;
-  localparam int unsigned HD_BEATS = (PAYLOAD_CIRCS + 1) / 2;
+  localparam int unsigned HD_BEATS = (PAYLOAD_CIRCS + DEC_CPC - 1) / DEC_CPC;
   localparam int unsigned WATCHDOG = 800_000;
   localparam int ABORT_NONE = 0;
   localparam int ABORT_PASS = 1;
@@ -475,9 +476,10 @@ module tb_kr_sched;
               int beat;
               beat = dec_beat[d];
               ldpc_sched_hd_valid[d] <= 1'b1;
-              ldpc_sched_hd_circ[d] <= 8'(2 * beat);
-              ldpc_sched_hd[d][0] <= codeword[dec_tag[d]][CIRC_BITS*2*beat+:CIRC_BITS];
-              ldpc_sched_hd[d][1] <= codeword[dec_tag[d]][CIRC_BITS*(2*beat+1)+:CIRC_BITS];
+              ldpc_sched_hd_circ[d]  <= 8'(DEC_CPC * beat);
+              for (int c = 0; c < DEC_CPC; c++) begin
+                ldpc_sched_hd[d][c] <= codeword[dec_tag[d]][CIRC_BITS*(DEC_CPC*beat+c)+:CIRC_BITS];
+              end
               if (beat == HD_BEATS - 1) begin
                 dec_phase[d] <= D_DONE;
                 dec_left[d]  <= 2;

@@ -1,0 +1,2 @@
+-f dv/unit/sched/files.f
+-GDEC_CPC=1
