@@ -169,18 +169,21 @@ V1     The buffer's unit figure of 1,958 cycles from   Low       None needed. Th
                                                                  into its segment buffers, so at the top level a
                                                                  feed takes 1,594 cycles and passes start 1,799
                                                                  apart
-V2     The last-period rule reads the last pulse       Medium    None yet. The rule should predict the deadline      None yet
-       period, so after a long period a sector that              from a known nominal sector period, and judge a
-       would have made its deadline stays out of the             pass's waste by the end of its feed
-       bank, and after a short one a pass starts that
-       the deadline pulse aborts in mid-feed
-V3     The rule allows only the load of a last round   Low       None yet. Use the load plus the shortest round      None yet
-       after the pass, so a sector two rounds from               when the next round is not the last
+V2     The last-period rule reads the last pulse       Medium    The rule is dropped, and every job that waits for   ``unit/sched_bank`` (uneven
+       period, so after a long period a sector that              the bank asks for it. An aborted pass costs the     spacing), ``make uc4
+       would have made its deadline stays out of the             other jobs at most its feed, after which the next   UC4_SNR=17.76``
+       bank, and after a short one a pass starts that            pass starts on the other context. Use case 4 gives
+       the deadline pulse aborts in mid-feed                     the same reads and engine loads without it. With
+                                                                 passes of about a sector period a late pass can
+                                                                 still cost the next sector (``unit/sched``,
+                                                                 overload case)
+V3     The rule allows only the load of a last round   Low       Dropped with V2. The pass is wasted, and the next   ``unit/sched_bank`` (two
+       after the pass, so a sector two rounds from               job's pass follows its feed and still decodes       rounds from the end)
        the end takes the bank for a pass whose round
        cannot finish
-V4     The rule assumes that a decoder is free when    Low       None yet. Include the earliest decoder free time    None yet
-       the pass ends, so two later rounds that start             in the rule
-       during the pass push the sector's last load
+V4     The rule assumes that a decoder is free when    Low       Dropped with V2. The pass takes only bank time      ``unit/sched_bank`` (both
+       the pass ends, so two later rounds that start             that no other job waits for, and both rounds        decoders busy)
+       during the pass push the sector's last load               decode
        past its deadline
 =====  ==============================================  ========  ==================================================  ==============================
 

@@ -91,10 +91,10 @@ the older job (earlier receive start) comes first.
   job. At most one decoder grant is made in a cycle, so with both decoders
   idle and two jobs waiting, decoder 0 takes the first job and decoder 1 the
   second one a cycle later.
-* The global bank is granted to the first job in WAIT_DET as soon as no pass
-  is running. A job in its last period (the next pulse is its deadline) does
-  not ask for the bank once its pass could no longer end in time, as described
-  below.
+* The global bank is granted to the first job in WAIT_DET as soon as a pass
+  context is free (see Interfaces). Every job in WAIT_DET asks for it,
+  including a job in its last period whose pass can no longer lead to a
+  decoded sector, as described below.
 * No grant is made in a cycle in which ``sector_pulse`` is high, so a grant
   and a deadline abort never act on one job in the same cycle.
 
@@ -109,23 +109,46 @@ their third iteration (DEADLINE where the model decodes), and without it all
 eight decode.
 
 A pass that runs into its job's deadline pulse is aborted there, but the
-interleave buffer still feeds the bank the rest of the sector, so the bank is
-lost for the whole pass. The scheduler therefore predicts when the pass would
-end. It counts the cycles since the last sector pulse, keeps the length of
-the last period between two pulses and the length of the last pass that ran
-to its end (from grant to ``ilv_sched_gdet_done``). A job in its last period
-asks for the bank only while the cycles since the pulse plus that pass length
-plus 256 cycles for the load of its last round do not exceed the last period.
-Otherwise it stays in WAIT_DET, and its deadline pulse ends it with DEADLINE as
-before. Until two pulses and one whole pass have been seen, every job may ask.
-The prediction is only as good as the pulse spacing is regular. A period
-shorter than the last one can still let a pass run into its deadline, and a
-longer one can keep back a pass that would have fit.
+interleave buffer still feeds the bank the rest of the sector, so the bank
+input is lost until the end of that feed. The next pass can start on the
+other pass context as soon as the feed ends, so the cost to any other job is
+at most one feed (1,594 cycles at the top level on the default build), not
+the whole pass.
 
-In ``make uc4 UC4_SNR=17.76`` this cut the reads that end DEADLINE where the
-model decodes them from four to one. Before, four passes started in their
-jobs' last periods, 793 to 2,257 cycles before the deadline pulse. Each was
-aborted, and each made the next job in line late in turn.
+We do not predict whether a pass can still end in time. A prediction that is
+right must know when the deadline pulse comes, which the sector pulses alone
+do not tell, how many rounds the job still has to run and when a decoder is
+free after the pass. An earlier version kept a job in its last period out of
+the bank when the cycles since the last pulse, plus the length of the last
+whole pass, plus 256 cycles for a last load, exceeded the last period between
+two pulses. That rule kept out a job that would have made its deadline when a
+short period came before a full one, and it let a job take the bank when the
+pass could not help it (two rounds still to run, or both decoders busy at the
+end of the pass). It was dropped because the use case 4 stream does not need
+it:
+
+========================================================  ==========  ==========
+Run (default build, ``make uc4 UC4_SNR=17.76``)            With rule   Without
+========================================================  ==========  ==========
+Reads OK / DECODE_FAIL (the model fails the same read)    63 / 1      63 / 1
+Reads DEADLINE, OVERFLOW, ignored gates                   0           0
+Global bank load                                          79.8%       79.8%
+Decoder 0 / decoder 1 load                                59.0% /     59.0% /
+                                                          35.3%       35.3%
+========================================================  ==========  ==========
+
+The column with the rule gives the figures that the same target measured
+before the rule was dropped. The engine loads of ``make engine-load`` come
+from an event simulation that never had the rule, so they are unchanged.
+
+The rule still helps when a pass takes about a sector period. In the unit
+test with passes of 4,600 cycles (``unit/sched``, overload case), A's last
+pass starts in its last period and is aborted, and B's pass that waits behind
+its feed is aborted at B's deadline too, so both end DEADLINE where the rule
+let B decode in its third round. A build with fewer global cores at full rate
+would be in that region, because its passes are longer. Such builds are run
+with spaced sector pulses (``top/sys_small_spaced``), where this does not
+arise.
 
 For example, take sectors A and B one sector period apart that both need
 three global iterations, at full rate on the default build (measured in
@@ -439,7 +462,7 @@ figure to compare with one decoder's capacity.
 Run (default build, 17.76 dB, full rate)    Decoder 0   Decoder 1   Global bank
 ==========================================  ==========  ==========  ===========
 ``top/sys_full_rate``, 8 reads              50.0%       24.9%       66.8%
-``make uc4 UC4_SNR=17.76``, 64 reads        58.9%       35.3%       79.8%
+``make uc4 UC4_SNR=17.76``, 64 reads        59.0%       35.3%       79.8%
 ==========================================  ==========  ==========  ===========
 
 The architecture allows each engine at most 85% on the 64-read stream, and
@@ -489,9 +512,9 @@ pulses left and slot, the slot table and the result buffers.
 Unit test
 ---------
 
-The unit tests ``sched``, ``sched_s2`` and ``sched_spacing`` (testbench
-``tb_kr_sched``) drive the scheduler with stand-ins for the sequencer, the
-receive path, the two decoders and the global bank. Each decoder stand-in
+The unit tests ``sched``, ``sched_s2``, ``sched_cpc1``, ``sched_spacing`` and
+``sched_bank`` (testbench ``tb_kr_sched``) drive the scheduler with stand-ins
+for the sequencer, the receive path, the two decoders and the global bank. Each decoder stand-in
 converges in a programmed round and sends the scrambled payload as hard
 decisions, and the bank runs passes of programmed length to their end. The
 bank stand-in is fed for the first 80% of a pass and is ready for the next
@@ -513,7 +536,8 @@ covers:
 * admission with completions held, expecting the seventh read to be refused
   when six result buffers are bound;
 * a job whose pass ends after its third pulse, expecting a later job that
-  waits for the bank to get it at once (bank order A, B);
+  waits for the bank to get it as soon as that pass's feed ends, and the
+  first job's second pass to be aborted at its deadline (bank order A, B, A);
 * two long rounds on the two decoders at once, while a later job with a
   nearer deadline overtakes an earlier one in the wait for a decoder and
   starts only when a round has ended;
@@ -524,10 +548,27 @@ covers:
   the one with the nearer deadline to start as soon as the first pass's feed
   ends and before that pass ends (bank order A, C, B).
 
-The run must see two passes in flight for at least one cycle.
+The run must see two passes in flight for at least one cycle. The same run
+at ``DEC_CPC = 1`` is ``sched_cpc1``, where each decoder stand-in sends one
+circulant a beat.
 
-It runs at ``DEC_CPC = 2`` only. The ``DEC_CPC = 1`` writer runs in the top
-level tests of the ``small`` parameters and in ``top/sys_small_spaced``.
+``sched_bank`` takes the global bank in a job's last period, with passes of
+2,490 cycles and rounds of 1,765 as at the top level:
+
+* uneven spacing: after a whole pass of H, the pulse periods run 6,000 and
+  then 2,000 cycles. A's pass starts in its short last period and is aborted
+  in mid-feed. B's last period is a full one, and its pass, started as soon
+  as A's feed ends, must lead to a decoded sector (the dropped rule kept B
+  out and B ended DEADLINE);
+* a job C two rounds from its end in its last period takes the bank, and D,
+  one pulse behind, must still get its pass at the end of C's feed and
+  decode;
+* E's pass ends in its last period while both decoders run long rounds, one
+  of which started during the pass. E ends DEADLINE waiting for a decoder,
+  and the two rounds decode.
+
+Each case checks the deadline-order picks, the aborts at every deadline pulse
+and every completion, as above.
 
 Synthesis
 ---------
