@@ -1,75 +1,72 @@
-// Picks of the job records. A read is admitted to the lowest free slot while
-// a record and a result buffer are left for it. The job waiting for a decoder and the job waiting
-// for the global bank are each picked in deadline order, and the fields that
-// the engine needs are taken from the picked record. The lowest idle decoder
-// takes the decoder pick, so at most one decoder grant is made a cycle and the
-// second decoder picks from the rest a cycle later. The completion register
-// takes the lowest record whose completion is known and not yet offered.
+// Picks of the job records: admission to the lowest free slot, the
+// deadline-order picks of a job for a decoder and a job for the global bank
+// with the fields that the engine needs, and the completion register. The
+// lowest idle decoder takes the decoder pick, so at most one decoder grant is
+// made a cycle and the second decoder picks from the rest a cycle later.
 module kr_sched_picks
   import kr_pkg::*;
 #(
     parameter  int unsigned JOBS     = 8,
     parameter  int unsigned REMAIN_W = 3,
-    localparam int unsigned JOB_W    = $clog2(JOBS)
+    localparam int unsigned JOB_W    = $clog2(JOBS),
+    localparam int unsigned COUNT_W  = $clog2(RESULT_BUFFERS + 1)
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic sector_pulse,
+    input  logic                                                     clk,
+    input  logic                                                     rst_n,
+    input  logic                                                     sector_pulse,
     // admission
-    input logic seq_rx_start,
-    input logic [SLOTS-1:0] slot_held,
-    input logic [JOBS-1:0] is_idle,
-    input logic [JOBS-1:0] in_flight,
-    input logic [JOBS-1:0] job_in_rx,
-    input logic [$clog2(RESULT_BUFFERS+1)-1:0] free_count,
-    output logic sched_seq_admit,
-    output logic [SLOT_W-1:0] sched_seq_slot,
-    output logic rx_seq_busy,
+    input  logic                                                     seq_rx_start,
+    input  logic    [      SLOTS-1:0]                                slot_held,
+    input  logic    [       JOBS-1:0]                                is_idle,
+    input  logic    [       JOBS-1:0]                                in_flight,
+    input  logic    [       JOBS-1:0]                                job_in_rx,
+    input  logic    [    COUNT_W-1:0]                                free_count,
+    output logic                                                     sched_seq_admit,
+    output logic    [     SLOT_W-1:0]                                sched_seq_slot,
+    output logic                                                     rx_seq_busy,
     // job records
-    input logic [JOBS-1:0] dec_request,
-    input logic [JOBS-1:0] det_request,
-    input logic [JOBS-1:0][REMAIN_W-1:0] remain,
-    input logic [JOBS-1:0][JOBS-1:0] older,
-    input logic [JOBS-1:0] job_next_round_last,
-    input logic [JOBS-1:0][SLOT_W-1:0] job_slot,
-    input logic [JOBS-1:0][2:0] job_local_max,
-    input logic [JOBS-1:0][LFSR_W-1:0] job_seed,
-    input logic [JOBS-1:0][TAG_W-1:0] job_lba,
-    input logic [JOBS-1:0][TARGET_TAPS-1:0][TARGET_W-1:0] job_target,
-    input logic [JOBS-1:0][7:0] job_llr_scale,
+    input  logic    [       JOBS-1:0]                                dec_request,
+    input  logic    [       JOBS-1:0]                                det_request,
+    input  logic    [       JOBS-1:0][   REMAIN_W-1:0]               remain,
+    input  logic    [       JOBS-1:0][       JOBS-1:0]               older,
+    input  logic    [       JOBS-1:0]                                job_next_round_last,
+    input  logic    [       JOBS-1:0][     SLOT_W-1:0]               job_slot,
+    input  logic    [       JOBS-1:0][            2:0]               job_local_max,
+    input  logic    [       JOBS-1:0][     LFSR_W-1:0]               job_seed,
+    input  logic    [       JOBS-1:0][      TAG_W-1:0]               job_lba,
+    input  logic    [       JOBS-1:0][TARGET_TAPS-1:0][TARGET_W-1:0] job_target,
+    input  logic    [       JOBS-1:0][            7:0]               job_llr_scale,
     // decoder pick
-    input logic [DECODERS-1:0] dec_idle,
-    output logic [DECODERS-1:0] dec_grant,
-    output logic dec_granted,
-    output logic [DECODER_W-1:0] grant_decoder,
-    output logic [JOBS-1:0] dec_pick_hot,
-    output logic [JOB_W-1:0] dec_pick,
-    output logic dec_pick_last,
-    output logic [SLOT_W-1:0] dec_pick_slot,
-    output logic [2:0] dec_pick_local,
-    output logic [LFSR_W-1:0] dec_pick_seed,
-    output logic [TAG_W-1:0] dec_pick_tag,
+    input  logic    [   DECODERS-1:0]                                dec_idle,
+    output logic    [   DECODERS-1:0]                                dec_grant,
+    output logic                                                     dec_granted,
+    output logic    [  DECODER_W-1:0]                                grant_decoder,
+    output logic    [       JOBS-1:0]                                dec_pick_hot,
+    output logic    [      JOB_W-1:0]                                dec_pick,
+    output logic                                                     dec_pick_last,
+    output logic    [     SLOT_W-1:0]                                dec_pick_slot,
+    output logic    [            2:0]                                dec_pick_local,
+    output logic    [     LFSR_W-1:0]                                dec_pick_seed,
+    output logic    [      TAG_W-1:0]                                dec_pick_tag,
     // bank pick
-    output logic det_pick_valid,
-    output logic [JOBS-1:0] det_pick_hot,
-    output logic [SLOT_W-1:0] det_pick_slot,
-    output logic [TARGET_TAPS-1:0][TARGET_W-1:0] det_pick_target,
-    output logic [7:0] det_pick_scale,
+    output logic                                                     det_pick_valid,
+    output logic    [       JOBS-1:0]                                det_pick_hot,
+    output logic    [     SLOT_W-1:0]                                det_pick_slot,
+    output logic    [TARGET_TAPS-1:0][   TARGET_W-1:0]               det_pick_target,
+    output logic    [            7:0]                                det_pick_scale,
     // completion
-    input logic [JOBS-1:0] job_in_cpl,
-    input rd_cpl_t [JOBS-1:0] job_cpl,
-    input logic [JOBS-1:0] job_has_rbuf,
-    input logic seq_sched_cpl_ready,
-    output logic sched_seq_cpl_valid,
-    output rd_cpl_t sched_seq_cpl,
-    output logic [JOB_W-1:0] cpl_job,
-    output logic cpl_take,
-    output logic cpl_has_rbuf,
-    output logic cpl_ok,
-    output logic [RBUF_W-1:0] cpl_rbuf
+    input  logic    [       JOBS-1:0]                                job_in_cpl,
+    input  rd_cpl_t [       JOBS-1:0]                                job_cpl,
+    input  logic    [       JOBS-1:0]                                job_has_rbuf,
+    input  logic                                                     seq_sched_cpl_ready,
+    output logic                                                     sched_seq_cpl_valid,
+    output rd_cpl_t                                                  sched_seq_cpl,
+    output logic    [      JOB_W-1:0]                                cpl_job,
+    output logic                                                     cpl_take,
+    output logic                                                     cpl_has_rbuf,
+    output logic                                                     cpl_ok,
+    output logic    [     RBUF_W-1:0]                                cpl_rbuf
 );
-
-  localparam int unsigned COUNT_W = $clog2(RESULT_BUFFERS + 1);
 
   // Admission and the lowest free slot
   logic [SLOT_W-1:0] free_slot;
