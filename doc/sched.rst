@@ -581,9 +581,10 @@ port). Synthesized alone at the slow corner with
 
    make synth TOP=kr_sched RTL_LIST=syn/kr_sched.f SYN_SDC=syn/kr_sched.sdc BUILD=build/syn_sched
 
-it meets ``clk_ch`` with a worst setup slack of 192.4 ps and no timing
-exception, with the bank engine's two pass contexts. The worst path runs
+it meets ``clk_ch`` with a worst setup slack of 341.3 ps and no timing
+exception (33,159 cells, 6,964 registers, 17,285 um²). The worst path runs
 from a job's pulses-left count through the deadline-order pick and the
-record's next state into the slot table. The same unit with the slot table
+record's next state into the slot table. Before the last-period rule of the
+bank was dropped, the same run gave 192.4 ps. The same unit with the slot table
 written through a slot index inside the record loop, as before, missed by
 66.8 ps in this setup.
