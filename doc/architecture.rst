@@ -124,11 +124,12 @@ full-rate stream at the 1% point, where nearly every sector needs its second
 and third global iteration. The scheduler grants each decoder and the bank to
 the waiting sector with the nearest deadline as soon as the engine is free,
 one sector to an engine, and never preempts a running round or pass. A
-sector in its last period does not take the bank once its pass could no
-longer end before its deadline pulse. An earlier rule held the bank for an earlier sector while its round ran. With a
-pass of half a sector period it only left the bank idle, and at full rate it
-cost sectors their third iteration (see the scheduler specification, section
-Grants).
+sector in its last period asks for the bank like any other, because a rule
+that kept it out by a predicted pass end changed nothing at full rate and
+misjudged uneven pulse spacing. An earlier rule held the bank for an earlier
+sector while its round ran. With a pass of half a sector period it only left
+the bank idle, and at full rate it cost sectors their third iteration (see
+the scheduler specification, section Grants).
 
 A completion packet with data that is cut by a channel reset is closed by the
 host interface with a beat that has ``tuser`` set, so the host never joins

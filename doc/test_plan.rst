@@ -943,10 +943,12 @@ rename in the harness:
   ``slot_owner_q``, ``is_idle``, ``holds_slot``, ``job_slot``,
   ``job_q[].tag`` and ``older_q`` (the age order must stay antisymmetric
   between live jobs, or two jobs can both be first and the grant is their
-  OR), and the completion register's ``cpl_valid_q`` and ``cpl_job_q``;
-* in each decoder's round control ``g_decoder[d].u_dec``, the state codes,
-  ``state_q``, ``live_q``, ``job_q``, ``job_index`` and ``load_req_q``;
-* in the global bank engine ``u_bank``, ``busy_q``, ``live_q``, ``job_q``
+  OR);
+* in the picks ``u_picks``, the completion register's ``cpl_valid_q`` and
+  ``cpl_job_q``;
+* in each decoder's round control ``u_engines.g_decoder[d].u_dec``, the state
+  codes, ``state_q``, ``live_q``, ``job_q``, ``job_index`` and ``load_req_q``;
+* in the global bank engine ``u_engines.u_bank``, ``busy_q``, ``live_q``, ``job_q``
   and ``next_q``, one entry per pass context. The start register's slot is
   that of the last pass started.
 
