@@ -648,6 +648,7 @@ module kr_tb;
   `include "kr_system_tests.svh"
   `include "kr_adapt_tests.svh"
   `include "kr_mixed_tests.svh"
+  `include "kr_error_tests.svh"
 
   task automatic pass();
     $display("kr_tb: %0d clk_ch cycles, %0.1f us", ch_cycle, $realtime / 1.0e6);
@@ -743,6 +744,7 @@ module kr_tb;
     else if (system_test_exists(test_name)) run_system_test(test_name);
     else if (adapt_test_exists(test_name)) run_adapt_test(test_name);
     else if (mixed_test_exists(test_name)) run_mixed_test(test_name);
+    else if (error_test_exists(test_name)) run_error_test(test_name);
     // Reads compared with the read model by the check step after the run
     else if (test_name == "read_model_compare" || test_name == "read_model_sweep")
       run_read_test(test_name);

@@ -4,5 +4,6 @@
 +incdir+dv/tests/system
 +incdir+dv/tests/adapt
 +incdir+dv/tests/mixed
++incdir+dv/tests/errors
 -f dv/plant/plant.f
 dv/tb/kr_tb.sv
