@@ -33,7 +33,8 @@ R4     Result buffers run out at full rate with no     High      Six result buff
                                                                                                                      ``top/sys_late_converge``,
                                                                                                                      ``make uc4``
 R5     An OVERFLOW completion had nowhere to live      High      The descriptor queue is also the completion queue   ``top/host_queue_full``,
-                                                                                                                     ``top/host_queue_depth``
+                                                                                                                     ``top/host_queue_depth``,
+                                                                                                                     ``top/err_overflow``
 R6     After a host reset, queued commands from        High      Drop unstarted commands, reset the parser, advance  ``top/host_reset_host``
        before it still ran                                       an epoch and discard old completions
 R7     The input port took beats while the channel     High      Close the ports from registers before the channel   ``top/host_reset_channel``

@@ -133,17 +133,6 @@ Test                    What it checks                                          
                         halt. This is the long test of the set.
 ======================  ==========================================================  ==============================
 
-Planned
-~~~~~~~
-
-=============================  ===================================================  ==================
-Test                           What it will check                                   Covers
-=============================  ===================================================  ==================
-``host_overflow`` (planned)    Read gates with no free slot or result buffer        Design review R5
-                               under a full queue: OVERFLOW, the halt, the head
-                               READ and later commands FLUSHED in order.
-=============================  ===================================================  ==================
-
 Readings of the specification
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -406,8 +395,13 @@ during a receive, the OVERFLOW error, three of the four zone-frequency
 meetings, a channel or host reset during a decoder round, a host reset in
 mid-completion, and the TAG_MISMATCH status. The other two, a deadline in a
 global pass and one after the last round, were hit before the global bank
-took two passes in flight and were not hit in this run. They are in the
-known-issues list as well, and their cause has not been looked into.
+took two passes in flight and were not hit in this run. With two passes in
+flight the hard sectors of ``sys_deadline`` no longer wait for each other's
+passes. Its first two reads end their third round before their fourth
+pulses, and the third meets its two-pulse deadline after its first round
+while it waits for the bank, not in its pass. The cover points themselves
+are unchanged. The tests under Errors, deadlines and resets were written for
+all twelve.
 
 System tests
 ------------
@@ -848,6 +842,72 @@ minutes each. On main's RTL the seed-12 run passes. The seed-11 run fails
 one read with capture and its REDECODE with DECODE_FAIL at 30 dB, where
 every other read passes, which points at a loss of timing lock on that read
 (the REDECODE replays the same bad samples).
+
+Errors, deadlines and resets
+----------------------------
+
+These tests reach the cover points that the other top-level tests miss
+(``dv/tests/errors``). Their generate step (``error_case.py``) reuses the
+mixed tests' operations, writes every sector with the codec model straight
+into a capture that the plant plays at 30 dB, and gives the expected status
+beat of every completion and the data of every OK read. A few probes inside
+the block count the events that each test is meant to reach, and a test
+fails when its event did not happen as often as planned. The same probes
+time the software writes of the zone-frequency test, as described below.
+
+======================  ==========================================================  ==============================
+Test                    What it checks                                              Covers
+======================  ==========================================================  ==============================
+``err_deadline``        Seven reads with a deadline of one pulse in three zones,    Scheduler: Deadline; corner
+                        each deadline pulse being the next sector's pulse. It       case of a decode that overruns
+                        finds the first job receiving (DEADLINE with the mark and   its deadline while the next
+                        no iterations), the second in its first round (DEADLINE,    sector streams
+                        no iterations), the fourth in its global pass (DEADLINE
+                        after one round of four) and the sixth, in a zone of one
+                        global iteration, in its last round (DECODE_FAIL after
+                        one round of four). Each is the status beat alone, the
+                        slot is freed once for each of the first three, and the
+                        easy sectors after them decode.
+``err_overflow``        Seven READs at full rate with the completion stream held:   Interface: Gates and the
+                        six bind every result buffer, so the seventh gate finds     sector pulse, Halt; design
+                        one free buffer for one read in flight. OVERFLOW and        review R5
+                        HALTED, the CH_ERROR interrupt, one gate ignored, the six
+                        reads complete with their data and the seventh FLUSHED
+                        behind them. After QUEUE_RESTART a new READ runs on the
+                        next gate.
+``err_freq_write``      A sector built by the codec model with a good CRC under     Interface: Status codes,
+                        the command's seed and a tag that is not its LBA: status    Requests that meet
+                        TAG_MISMATCH alone. During that read zone 1's word is
+                        written (both it and the read's write-back are stored).
+                        Then zone 0's word is written in the start cycle of a read
+                        of zone 0, and again in the cycle of a read's write-back.
+                        Each time the software value stands.
+``err_reset_decode``    A host reset while a failing last round runs: the read      Interface: Host reset alone,
+                        runs on, CNT_EPOCH_DROP counts it and a READ offered from   Channel reset alone
+                        the first cycle after the release completes. A host reset
+                        with that READ's completion part-way through the port:
+                        the next READ's completion is the first packet after it,
+                        whole. A channel reset while a round runs: nothing
+                        completes and the channel registers read their reset
+                        values.
+======================  ==========================================================  ==============================
+
+A software write reaches the channel some edges after the APB access
+starts, and a read gate's rise or fall reaches the sequencer's start or the
+timing unit's write-back some edges later. The zone-frequency test measures
+both offsets (the write on a scratch write of zone 7 just before, the gate
+offsets on every gate) and places the write and the gate edge so that both
+land in one cycle.
+
+The tests take these readings where the specification leaves a choice:
+
+* A read gate refused with OVERFLOW is an ignored gate like the others, so
+  it halts the queue and the READ at the head completes FLUSHED.
+* A deadline pulse that finds a job past its last round leaves it alone, so
+  the job completes with the status of that round.
+* A host reset during a completion packet drops the rest of that packet.
+  Whether CNT_EPOCH_DROP counts such a packet is not stated, and it is not
+  checked.
 
 Formal proofs
 -------------

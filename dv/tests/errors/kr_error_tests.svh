@@ -49,7 +49,8 @@ end
 
 // A completion packet open at the port, from its handshakes
 always @(posedge clk_host) begin
-  if (cpl_axis_tvalid === 1'b1 && cpl_axis_tready === 1'b1) error_cpl_open_q <= cpl_axis_tlast !== 1'b1;
+  if (cpl_axis_tvalid === 1'b1 && cpl_axis_tready === 1'b1)
+    error_cpl_open_q <= cpl_axis_tlast !== 1'b1;
 end
 
 function automatic bit error_test_exists(input string name);
@@ -79,12 +80,11 @@ always @(posedge clk_ch) begin
   if (error_test_exists(test_name) && rst_ch_n === 1'b1) begin
     if (dut.u_seq.u_regs.seq_rx_start === 1'b1 && dut.u_seq.u_regs.seq_rx_replay !== 1'b1)
       error_start_offset <= int'(ch_cycle - error_rise_cycle);
-    if (dut.tr_seq_freq_valid === 1'b1)
-      error_writeback_offset <= int'(ch_cycle - error_fall_cycle);
+    if (dut.tr_seq_freq_valid === 1'b1) error_writeback_offset <= int'(ch_cycle - error_fall_cycle);
     if (dut.u_seq.u_regs.zone_freq_write === 1'b1) begin
       error_freq_write_cycle <= ch_cycle;
       if (error_apb_pending) begin
-        error_apb_offset <= int'(ch_cycle - error_apb_cycle);
+        error_apb_offset  <= int'(ch_cycle - error_apb_cycle);
         error_apb_pending <= 1'b0;
       end
       if (dut.u_seq.u_regs.seq_rx_start === 1'b1 && dut.u_seq.u_regs.seq_rx_replay !== 1'b1 &&
@@ -134,8 +134,13 @@ always @(posedge clk_ch) begin
     for (int j = 0; j < $size(dut.u_sched.u_jobs.u_cover.state); j++) begin
       if (dut.u_sched.u_jobs.u_cover.state[j] !== dut.u_sched.u_jobs.u_cover.state_q[j] ||
           dut.u_sched.u_jobs.u_cover.expire[j] === 1'b1)
-        $display("kr_tb: cycle %0d job %0d state %0d expire %b", ch_cycle, j,
-                 dut.u_sched.u_jobs.u_cover.state[j], dut.u_sched.u_jobs.u_cover.expire[j]);
+        $display(
+            "kr_tb: cycle %0d job %0d state %0d expire %b",
+            ch_cycle,
+            j,
+            dut.u_sched.u_jobs.u_cover.state[j],
+            dut.u_sched.u_jobs.u_cover.expire[j]
+        );
     end
   end
 end
@@ -144,13 +149,12 @@ end
 // APB write started just after a clk_host edge, with no idle cycles
 task automatic error_apb_write(input int index, input logic [11:0] addr, input logic [31:0] data);
   logic slverr;
-  int saved_gap;
-  saved_gap = apb_gap_max;
+  int   saved_gap;
+  saved_gap   = apb_gap_max;
   apb_gap_max = 0;
   apb_write(addr, data, 4'hF, slverr);
   apb_gap_max = saved_gap;
-  if (slverr !== 1'b0)
-    write_fail(index, $sformatf("APB write 0x%03h = %08h refused", addr, data));
+  if (slverr !== 1'b0) write_fail(index, $sformatf("APB write 0x%03h = %08h refused", addr, data));
 endtask
 
 // Edges from the APB start to the channel's write, measured on a write of addr
@@ -162,7 +166,8 @@ task automatic error_calibrate(input int index, input logic [11:0] addr, input l
   error_apb_offset  = -1;
   error_apb_write(index, addr, data);
   wait_ch(4);
-  if (error_apb_offset < 0) $fatal(1, "error op %0d: no channel write seen for 0x%03h", index, addr);
+  if (error_apb_offset < 0)
+    $fatal(1, "error op %0d: no channel write seen for 0x%03h", index, addr);
   $display("kr_tb: APB write lands %0d edges after its start", error_apb_offset);
 endtask
 
@@ -185,8 +190,13 @@ task automatic error_aim(input int index, input logic [11:0] addr, input logic [
   longint unsigned target;
   int host_waits;
   if (error_apb_offset < 0 || edge_offset < 0)
-    $fatal(1, "error op %0d: offsets not measured (APB %0d, gate %0d)", index, error_apb_offset,
-           edge_offset);
+    $fatal(
+        1,
+        "error op %0d: offsets not measured (APB %0d, gate %0d)",
+        index,
+        error_apb_offset,
+        edge_offset
+    );
   @(posedge clk_host);
   #(DRIVE_SKEW);
   now = ch_cycle;
@@ -234,8 +244,8 @@ task automatic error_gate_open();
   error_gate_open_cycle = ch_cycle;
 endtask
 
-task automatic error_aim_writeback(input int index, input logic [11:0] addr, input logic [31:0] data,
-                                   input int cycles);
+task automatic error_aim_writeback(input int index, input logic [11:0] addr,
+                                   input logic [31:0] data, input int cycles);
   if (!error_gate_high) $fatal(1, "error op %0d: no open read gate", index);
   while (ch_cycle < error_gate_open_cycle + longint'(cycles)) @(posedge clk_ch);
   error_aim(index, addr, data, 1'b0, error_writeback_offset);
@@ -246,8 +256,7 @@ task automatic error_expect_seen(input int index, input int kind, input int low,
   $display("kr_tb: event %0d seen %0d times", kind, error_seen[kind]);
   if (error_seen[kind] < low || error_seen[kind] > high)
     write_fail(index, $sformatf(
-               "event %0d seen %0d times, expected %0d to %0d", kind, error_seen[kind], low, high
-               ));
+               "event %0d seen %0d times, expected %0d to %0d", kind, error_seen[kind], low, high));
 endtask
 
 task automatic error_run_op(input int index, input write_op_t op, output bit done);
