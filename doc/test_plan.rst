@@ -400,8 +400,8 @@ flight the hard sectors of ``sys_deadline`` no longer wait for each other's
 passes. Its first two reads end their third round before their fourth
 pulses, and the third meets its two-pulse deadline after its first round
 while it waits for the bank, not in its pass. The cover points themselves
-are unchanged. The tests under Errors, deadlines and resets were written for
-all twelve.
+are unchanged. The tests under Errors, deadlines and resets reach all
+twelve, in the simulator and in the coverage build, and are not in that run.
 
 System tests
 ------------

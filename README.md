@@ -294,14 +294,12 @@ target. Failing tests are listed with their reasons in
 - The interleave buffer's unit testbench runs `DEC_CPC` 2 and `LLR_W` 6
   only, and the scheduler's `DEC_CPC` 2 only; the other values run at the
   top level.
-- Twelve cover points of the test plan are reached by no test yet (each is
-  listed in `dv/tests/known_issues.txt` with its reason), among them the
-  OVERFLOW error row, TAG_MISMATCH, a deadline during a decoder round or a
-  reception, a software write of a zone frequency meeting its write-back,
-  and resets of either domain during decoding. Two of them, a deadline
-  during a global pass and one after a job's last round, were hit before
-  two global passes could be in flight, and why they no longer are has not
-  been looked into.
+- Twelve cover points of the test plan (the OVERFLOW error row,
+  TAG_MISMATCH, deadlines in each job state, software writes of a zone
+  frequency that meet a read, and resets during decoding or a completion)
+  are reached only by the tests of `dv/tests/errors`, in the simulator and
+  in the coverage build. `make coverage` counts them once those tests are in
+  its top-level list (`COVERAGE_TOP`).
 - Two unit tests fail only in the coverage build, where Verilator starts
   every flop from a random value: `unit/det_large_stress` (one LLR of the
   wrong sign at seed 3) and `unit/tr_reset_mid` (the sector after a reset in
