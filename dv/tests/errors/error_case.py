@@ -148,7 +148,7 @@ def tag_mismatch_status(sector, lba):
     return read_case.ST_OK
 
 
-def play(case, sector, zone=0, spacing=None):
+def play(case, sector, spacing=None):
     """Pulse and full read gate of a READ already queued, then the wait to the next pulse."""
     case.load(sector)
     case.read_sector()
@@ -176,9 +176,9 @@ def case_err_deadline(case):
         spacing = DEADLINE_SPACING.get(kind, model.FULL_RATE_CYCLES) if index + 1 < len(reads) else None
         play(case, sector, spacing=spacing)
 
-    # A job still receiving ends DEADLINE with what it has; an aborted round
-    # or pass adds nothing to the counts; a job in its last round ends as
-    # the round does
+    # A job still receiving ends DEADLINE with the mark it has. An aborted
+    # round or pass adds nothing to the counts, and a job in its last round
+    # ends as the round does.
     outcomes = {"receiving": (ST_DEADLINE, (0, 0)), "round": (ST_DEADLINE, (0, 0)),
                 "pass": (ST_DEADLINE, (1, 4)), "last": (ST_DECODE_FAIL, (1, 4)), "next": (read_case.ST_OK, None)}
     for kind, sector, command in reads:
@@ -214,6 +214,7 @@ def case_err_overflow(case):
     case.apb_expect(mixed_case.CH_STATUS, mixed_case.CH_HALTED, mixed_case.CH_HALTED)
     case.apb_expect(mixed_case.IRQ_STATUS, IRQ_CH_ERROR, IRQ_CH_ERROR)
     case.apb_expect(CNT_GATE_IGNORED, 1)
+    case.op("cpl_ready", 0, 100)
     case.op("cpl_hold", 0)
     for sector, command in zip(sectors, reads):
         if command is reads[-1]:
