@@ -59,7 +59,7 @@ COVERAGE_ENV = SIM_RUN='$(COVERAGE_RUN)' SIM_PARAM='-G{name}={value}' SIM_INIT='
 COVERAGE_TOP ?= host_regs host_bad_cmd host_write_gate host_reset_channel host_reset_host host_cut_output \
   read_wrong_lba read_asperity_sm1 read_low_snr_covers read_cut_output \
   mixed_random_s2 mixed_gate_errors mixed_freq_write mixed_reset_channel mixed_reset_decode \
-  sys_deadline adapt_reset_replay adapt_target_lms
+  sys_deadline adapt_reset_replay adapt_target_lms err_deadline err_overflow err_freq_write err_reset_decode
 # Unit tests run for coverage: the ones that reach points that the top-level
 # tests miss, chosen the same way, or all of them with COVERAGE_UNIT=all
 COVERAGE_UNIT ?= tr_kick tr_asperity adapt_lms adapt_llr adapt_capture adapt_hist sched ldpc seq_s1 \
