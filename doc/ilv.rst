@@ -559,8 +559,12 @@ first pass ends. A pair runs with the random bank, and two pairs with an
 abort: of the first pass while it drains (its slot goes to a decoder that
 exports into it at once) and of the second while it is fed and the first
 still drains. Each slot is then loaded and checked, so the other pass's
-LLRs and the decoder's export are both seen. The
-bench runs with ``DEC_CPC = 2`` and ``LLR_W = 6`` only.
+LLRs and the decoder's export are both seen.
+
+The bench runs with ``DEC_CPC = 2`` and ``LLR_W = 6`` (``unit/ilv``), with
+``DEC_CPC = 1`` and ``LLR_W = 5`` (``unit/ilv_w5_c1``) and with ``DEC_CPC = 2``
+and ``LLR_W = 7`` (``unit/ilv_w7``). Its test LLRs span -30 to 30 and are
+folded into -15 to 15 at 5 bits.
 
 Synthesis
 ---------

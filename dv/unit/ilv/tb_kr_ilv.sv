@@ -1,10 +1,12 @@
 // Unit testbench for the interleave buffer
-module tb_kr_ilv;
+module tb_kr_ilv
   import kr_pkg::*;
   import kr_code_pkg::*;
+#(
+    parameter int unsigned LLR_W   = 6,
+    parameter int unsigned DEC_CPC = 2
+);
 
-  localparam int unsigned LLR_W = 6;
-  localparam int unsigned DEC_CPC = 2;
   localparam int LMAX = (1 << (LLR_W - 1)) - 1;
   localparam int unsigned WORDS = RECORD_WORDS;
   localparam int unsigned PAIRS = WORDS / 2;
@@ -109,22 +111,28 @@ module tb_kr_ilv;
     return (d < 1152) ? DATA_START + d : DATA_START + 24 + d;
   endfunction
 
+  // Test LLRs span -30 to 30 and are folded into the range of a narrower
+  // LLR_W, which leaves them unchanged at 6 and 7 bits
+  function automatic int fit(int value);
+    return value % (LMAX + 1);
+  endfunction
+
   function automatic int framed_of(int d);
-    return ((d * 13 + (d >> 5)) % 61) - 30;
+    return fit(((d * 13 + (d >> 5)) % 61) - 30);
   endfunction
 
   // The second sector of the back-to-back receptions
   function automatic int framed_next_of(int d);
-    return ((d * 7 + (d >> 4)) % 53) - 26;
+    return fit(((d * 7 + (d >> 4)) % 53) - 26);
   endfunction
 
   // Decoder extrinsic, different for each decoder and round
   function automatic int export_of(int tag, int c, int o);
-    return ((c * (5 + 2 * tag) + o * 3 + 7 * tag) % 59) - 29;
+    return fit(((c * (5 + 2 * tag) + o * 3 + 7 * tag) % 59) - 29);
   endfunction
 
   function automatic int global_of(int pass, int n);
-    return ((n * 3 + 11 + 5 * pass) % 57) - 28;
+    return fit(((n * 3 + 11 + 5 * pass) % 57) - 28);
   endfunction
 
   // Media index to (circulant, offset), from the sector format's interleave

@@ -1,0 +1,3 @@
+-GLLR_W=5
+-GDEC_CPC=1
+-f dv/unit/ilv/files.f

@@ -1,0 +1,2 @@
+-GLLR_W=7
+-f dv/unit/ilv/files.f
