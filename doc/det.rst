@@ -408,6 +408,14 @@ that record's last segments waiting in the cores, and only a reset clears
 them. Reset clears every segment in flight and the beat count, so the first
 beat after reset is the first beat of a record.
 
+Only control state is reset. The sample, metric and LLR registers and the
+core memories keep whatever they held, from before the reset or from power-up,
+and no such value reaches a path metric or a valid output beat before it has
+been written again. A masked position (outside the record, or before a first
+segment) reads its buffer entry but replaces the sample, and the output queue and the cores' output buffers are
+read only where a block has been written since reset. While ``out_valid`` is
+low, ``out_llr`` and ``out_hard`` may show any value.
+
 The path-metric bound of the section Path-metric arithmetic is checked by an
 assertion on every recursion in simulation, as are the stream handshakes,
 ``start`` on the first beat of each record, no output beat ahead of its input
@@ -417,10 +425,18 @@ padding lanes of a record's last beat.
 Measured results
 ----------------
 
-The unit tests ``det`` (noiseless data, every hard decision and LLR sign
-checked) and ``det_exact`` (every LLR and hard decision compared with a
-bit-exact model of this document, on noisy records with erasures and a-priori
-input) measured the figures below. Both run in ``make test``. ``det_exact``
+The unit tests ``det`` and ``det_exact`` measured the figures below. Both run
+in ``make test`` and compare every LLR and hard decision with a bit-exact model
+of this document. ``det`` sends noiseless records of random data, and its
+stress runs add erasures, a-priori inputs, a second target and scale, and a
+reset in mid-traffic, with the beats before the reset compared as well. Where
+every a-priori input agrees with the data, each hard decision and LLR sign is
+also checked against the data. A run with a-priori inputs against the data is
+checked against the model only. An error event that flips such an input can
+run along a stretch of the default target's spectral null of any length, so
+the LLR of a bit well outside the target span around it can be 0 or have the
+wrong sign, and the model gives the same value. ``det_exact`` uses noisy
+records with erasures and a-priori input. It
 runs at 16 lanes on 6, 10 and 12 cores, and ``det_exact_global`` and
 ``det_exact_global6`` at 24 lanes on 24 and 6 cores. ``det_exact_gaps`` and
 ``det_exact_global_gaps`` repeat the comparison with input gaps of 120 cycles,

@@ -1,6 +1,6 @@
-// Bring-up testbench for kr_det: noiseless samples of random NRZ data
-// through the default target, hard decisions and LLR signs checked against
-// the data, and throughput and lag measured
+// Bring-up testbench for kr_det: noiseless samples of random NRZ data, hard
+// decisions and LLR signs checked against the data, every beat written out
+// for the comparison with the detector model, and throughput and lag measured
 module tb_kr_det;
 
   import kr_pkg::*;
@@ -77,6 +77,8 @@ module tb_kr_det;
   int unsigned reset_beat = 0;
   int unsigned contrary_percent = 0;
   bit          other_settings = 1'b0;
+  string       out_dir = "";
+  int          beat_file = 0;
 
   // Data: every sector gets random bits and random history before bit 0
   bit          data_bits             [$];
@@ -111,13 +113,11 @@ module tb_kr_det;
       logic [7:0] sector_scale;
       int since_erasure;
       int since_contrary;
-      int unchecked_after;
       sector_target = (other_settings && (s % 2 == 1)) ? OTHER_TARGET :
           {DEFAULT_TARGET4, DEFAULT_TARGET};
       sector_scale = (other_settings && (s % 2 == 1)) ? OTHER_SCALE : DEFAULT_SCALE;
       since_erasure = 0;
       since_contrary = 0;
-      unchecked_after = 0;
       for (int h = 0; h < int'(HISTORY); h++) history.push_back(1'($urandom));
       for (int b = 0; b < int'(RECORD_BEATS); b++) begin
         logic [BEAT-1:0][EQ_W-1:0] samples;
@@ -148,24 +148,18 @@ module tb_kr_det;
           // A-priori LLRs that agree with the data, so decisions stay exact
           magnitude = ($urandom_range(99, 0) < apriori_percent) ?
               int'($urandom_range((1 << (LLR_W - 1)) - 1, 1)) : 0;
-          check_hard.push_back(unchecked_after == 0);
-          check_llr.push_back(unchecked_after == 0);
-          if (unchecked_after > 0) unchecked_after--;
+          check_hard.push_back(contrary_percent == 0);
+          check_llr.push_back(contrary_percent == 0);
 
-          // A rare strong a-priori LLR against the data. Its own extrinsic LLR
-          // must still follow the data, while the decisions of its neighbours
-          // within the target span may follow the false a-priori input.
+          // A rare strong a-priori LLR against the data. An error event that
+          // flips it can win over a long stretch of the target's spectral null,
+          // so no decision of the sector follows the data for sure, and the
+          // model comparison checks them instead.
           since_contrary++;
           if (since_contrary > 64 && $urandom_range(99, 0) < contrary_percent) begin
             since_contrary = 0;
             contrary_priors++;
             magnitude = -int'($urandom_range((1 << (LLR_W - 1)) - 1, (1 << (LLR_W - 2))));
-            for (int back = 1; back <= 8 && back < data_bits.size(); back++) begin
-              check_hard[data_bits.size()-1-back] = 1'b0;
-              check_llr[data_bits.size()-1-back]  = 1'b0;
-            end
-            check_hard[data_bits.size()-1] = 1'b0;
-            unchecked_after = 8;
           end
           priors[i] = LLR_W'(value ? -magnitude : magnitude);
 
@@ -202,6 +196,10 @@ module tb_kr_det;
         in_erasure <= erasures;
         in_apriori <= priors;
         do @(posedge clk); while (!in_ready);
+        if (beat_file != 0) begin
+          $fdisplay(beat_file, "I %0d %h %h %h %h %h", start, target, llr_scale, in_sample,
+                    in_erasure, in_apriori);
+        end
         if (in_beats == 0) first_in_cycle = cycle;
         in_beats++;
         last_in_cycle = cycle;
@@ -217,11 +215,18 @@ module tb_kr_det;
   int unsigned last_out_cycle = 0;
   int unsigned llr_min_magnitude = 1 << LLR_W;
 
+  // The monitor marks a reset in the beat file at the first edge that sees
+  // it, after every output beat taken before it
+  bit          out_running = 1'b0;
+
   always @(posedge clk) begin
     if (rst_n) begin
       out_ready <= (out_stall_percent == 0) || ($urandom_range(99, 0) >= out_stall_percent);
     end
+    if (!rst_n && out_running && beat_file != 0) $fdisplay(beat_file, "R");
+    out_running = rst_n;
     if (rst_n && out_valid && out_ready) begin
+      if (beat_file != 0) $fdisplay(beat_file, "O %h %h", out_llr, out_hard);
       for (int i = 0; i < int'(BEAT); i++) begin
         int unsigned position;
         int unsigned index;
@@ -378,6 +383,15 @@ module tb_kr_det;
     if (!$value$plusargs("reset_beat=%d", reset_beat)) reset_beat = 0;
     if (!$value$plusargs("contrary=%d", contrary_percent)) contrary_percent = 0;
     other_settings = $test$plusargs("other_settings");
+    if ($value$plusargs("out=%s", out_dir)) begin
+      beat_file = $fopen({out_dir, "/det_beats.txt"}, "w");
+      if (beat_file == 0) $error("cannot write %s/det_beats.txt", out_dir);
+      else $fdisplay(beat_file, "W %0d %0d", LLR_W, IO_LANES);
+    end
+    if (contrary_percent != 0 && beat_file == 0) begin
+      $error("a-priori inputs against the data need +out for the model comparison");
+      errors++;
+    end
     $display(
         "LLR_W %0d, DET_CORES %0d, IO_LANES %0d, %0d sectors, a beat at most every %0d cycles,",
         LLR_W, DET_CORES, IO_LANES, sectors, in_spacing);
@@ -439,6 +453,7 @@ module tb_kr_det;
       $error("no branch metrics checked");
       errors++;
     end
+    if (beat_file != 0) $fclose(beat_file);
     if (errors == 0) $display("PASS tb_kr_det");
     else $error("FAIL tb_kr_det: %0d errors", errors);
     $finish;
