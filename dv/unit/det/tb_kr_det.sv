@@ -153,8 +153,8 @@ module tb_kr_det;
 
           // A rare strong a-priori LLR against the data. An error event that
           // flips it can win over a long stretch of the target's spectral null,
-          // so no decision of the sector follows the data for sure, and the
-          // model comparison checks them instead.
+          // so in such a run no decision is sure to follow the data, and only
+          // the model comparison checks them.
           since_contrary++;
           if (since_contrary > 64 && $urandom_range(99, 0) < contrary_percent) begin
             since_contrary = 0;
@@ -385,8 +385,12 @@ module tb_kr_det;
     other_settings = $test$plusargs("other_settings");
     if ($value$plusargs("out=%s", out_dir)) begin
       beat_file = $fopen({out_dir, "/det_beats.txt"}, "w");
-      if (beat_file == 0) $error("cannot write %s/det_beats.txt", out_dir);
-      else $fdisplay(beat_file, "W %0d %0d", LLR_W, IO_LANES);
+      if (beat_file == 0) begin
+        $error("cannot write %s/det_beats.txt", out_dir);
+        errors++;
+      end else begin
+        $fdisplay(beat_file, "W %0d %0d", LLR_W, IO_LANES);
+      end
     end
     if (contrary_percent != 0 && beat_file == 0) begin
       $error("a-priori inputs against the data need +out for the model comparison");
