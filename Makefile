@@ -269,11 +269,14 @@ mixed-long:
 	  --build $(BUILD)/mixed-long --jobs $(JOBS)
 
 # Use case 1 outside CI: UC1_SECTORS reads at each of the three SNR points in
-# UC1_SNR (by default those of make operating-points), one simulation per
-# point, each read compared with the floating-point read model on the ADC
-# words that the block took
+# UC1_SNR (by default those of make operating-points), in runs of UC1_RUN_READS
+# reads that each start from reset with the plant at +0.2% or -0.2%, each read
+# compared with the floating-point read model on the ADC words that the block
+# took. UC1_SIM_JOBS runs are simulated at a time.
 UC1_SNR ?= $(shell awk '!/^\#/ { print $$2 }' $(BUILD)/operating_points.txt 2>/dev/null)
 UC1_SECTORS ?= 200
+UC1_RUN_READS ?= 20
+UC1_SIM_JOBS ?= 1
 UC1_SEED ?= 1
 # Model reads run in parallel in the check steps of the long runs
 MODEL_JOBS ?= 2
@@ -282,18 +285,23 @@ MODEL_JOBS ?= 2
 uc1:
 	@test -n "$(UC1_SNR)" || { echo 'uc1: run make operating-points or give three SNR points, as in make uc1 UC1_SNR="16.5 17 17.5"'; exit 1; }
 	$(PYTHON) dv/tests/read/model_compare.py sweep --snr $(UC1_SNR) --sectors $(UC1_SECTORS) \
-	  --seed $(UC1_SEED) --build $(BUILD)/uc1 --jobs $(MODEL_JOBS)
+	  --run-reads $(UC1_RUN_READS) --sim-jobs $(UC1_SIM_JOBS) --seed $(UC1_SEED) --build $(BUILD)/uc1 \
+	  --jobs $(MODEL_JOBS)
 
 # Use case 4 outside CI: UC4_SECTORS reads with a sector pulse every 4,736
-# cycles at the 1% point UC4_SNR, random completion backpressure, each read
-# compared with the read model. CI runs eight of them (top/sys_full_rate).
+# cycles at the 1% point UC4_SNR (the last point of UC1_SNR), from reset with
+# the plant at +0.2% for an even UC4_SEED and -0.2% for an odd one, random
+# completion backpressure, each read compared with the read model, then one
+# read at a wrong LBA. CI runs eight of them (top/sys_full_rate).
 UC4_SECTORS ?= 64
-UC4_SNR ?= 18.7
+UC4_SNR ?= $(lastword $(UC1_SNR))
+UC4_SEED ?= 0
 
 .PHONY: uc4
 uc4:
+	@test -n "$(UC4_SNR)" || { echo 'uc4: run make operating-points or give the 1% point, as in make uc4 UC4_SNR=17.76'; exit 1; }
 	$(PYTHON) dv/tests/system/system_case.py run sys_full_rate_long --snr $(UC4_SNR) \
-	  --sectors $(UC4_SECTORS) --build $(BUILD)/uc4 --jobs $(MODEL_JOBS)
+	  --sectors $(UC4_SECTORS) --seed $(UC4_SEED) --build $(BUILD)/uc4 --jobs $(MODEL_JOBS)
 
 # Use case 6 outside CI: the LMS from the default taps over a live read and
 # UC6_PASSES replays of its capture at each point of UC6_SNR (the 1% point of

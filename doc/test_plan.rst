@@ -433,14 +433,21 @@ Every read must keep these rules:
   the CH_ERROR interrupt bit is clear.
 * The timing loop holds lock, except on a read that is expected to fail.
 
-Lock is judged on the plant's record over record bits 192 to 37,711. A read
-has lost lock when a 1,024-bit window has an RMS sampling error above 10% of
-T, or when the sampling slips by a bit (position minus sample number changes
-by a whole bit over the span). The span of an asperity and the 128 bits after
-it are left out, because the loop coasts there on purpose. In the run's
+Lock is judged on the plant's record over record bits 192 to 37,711. In
+``make uc1``, ``make uc4`` and ``make uc6`` the testbench writes the position
+of every sample (``+phase_dump``), and the check applies the lock rule of the
+timing-recovery specification (section Lock) with the model's own code: an
+RMS error above 10% of T over any 1,024 consecutive samples, or a mean above
+0.5 T over any 64, against the bit grid that the loop held at the end of the
+preamble. The shorter tests keep the record's coarser form, where a read has
+lost lock when one of the aligned 1,024-bit windows has an RMS sampling error
+above 10% of T, or when position minus sample number changes by a whole bit
+over the span. The span of an asperity and the 128 bits after it are left
+out there, because the loop coasts through it on purpose. In the run's
 summary each failing read is put in one class, for block and model alike:
 lock lost first, then DECODE_FAIL, DEADLINE, or other (SYNC_LOST, CRC_FAIL,
-TAG_MISMATCH). The model reads the same samples, so a lost lock fails both.
+TAG_MISMATCH). A read that loses lock is a block failure even when the block
+delivers it or the model fails the same samples.
 
 The SNR points are those of ``make operating-points``: 17.62, 17.67 and
 17.76 dB for the 30%, 10% and 1% points, so the use case 5 asperity runs at
@@ -516,12 +523,34 @@ Test                              What it checks                                
                                   the payload taken with a zero seed would differ.
 ================================  ==========================================================  ==============================
 
-Two long runs stay outside ``make test``. ``make uc1`` reads ``UC1_SECTORS``
-sectors (200 by default) at each of the three points in ``UC1_SNR``, plus one
-read per point at a wrong LBA that block and model must both reject, and
-prints the failure counts and classes for block and model. ``make uc4`` reads
-``UC4_SECTORS`` sectors (64 by default) at full rate at ``UC4_SNR``, with eight
-READs queued ahead of the gates, under the rules above. Both run the model reads ``MODEL_JOBS`` at a time.
+Two long runs stay outside ``make test``. Both read as a drive does after
+power-up. Every run is one simulation that starts from reset, so the zone
+frequency register holds its reset value and only the block's own write-back
+sets it, and the plant runs at a frequency offset at the limit of the
+requirements (+0.2% or -0.2%). Every read starts from its own random phase,
+with white noise only, as at the operating points.
+
+``make uc1`` reads ``UC1_SECTORS`` sectors (200 by default) at each of the
+three points in ``UC1_SNR``, in runs of ``UC1_RUN_READS`` reads (20 by
+default, so ten runs share a point). The runs of a point alternate between
++2,000 and -2,000 ppm, starting with +2,000, and the last run of each point
+adds one read at a wrong LBA that block and model must both reject.
+``UC1_SIM_JOBS`` runs are simulated at a time. Each run's check writes one
+line per read to ``check.log`` in its folder, and the sweep prints one line
+per point: reads, model failures (all, and on the reads that kept lock),
+block failures with lock losses included, the excess over the model on the
+reads that kept lock, lock losses, DEADLINE, OVERFLOW, wrong data, the
+wrong-LBA read and the simulation time per read. A point fails on an excess
+above two, any lock loss, any wrong data, an OVERFLOW or ignored gate, or a
+wrong-LBA read that either side accepts.
+
+``make uc4`` reads ``UC4_SECTORS`` sectors (64 by default) at full rate at
+``UC4_SNR`` (the 1% point, the last of ``UC1_SNR``) in one run, at +2,000 ppm
+for an even ``UC4_SEED`` and -2,000 ppm for an odd one, with eight READs
+queued ahead of the gates, then one read at a wrong LBA, under the rules
+above. It also prints the counts of block and model failures, lock losses,
+DEADLINE and OVERFLOW, and the outcome of the wrong-LBA read, which both
+sides must reject. Both targets run the model reads ``MODEL_JOBS`` at a time.
 The full-rate tests and ``make uc4`` print a table with one line per read
 (gate and completion cycle, their distance, status, iterations, mark, erased
 samples, the model's status and iterations on the same ADC words, and the
@@ -530,20 +559,30 @@ with ``held`` or ``NOT HELD``. The table and the rules are printed from what
 the simulation logged even when it ends with an error, and a rule whose data
 is missing is not held.
 
-At 17.76 dB the model itself needs three global iterations on 52 of the 64
-reads of the use case 4 run and two on the rest, so the block, with one
-global bank, ends 63 of them DEADLINE. At 18.7 dB, the 1% point of the
-earlier sync marks, every read decoded.
+The figures below come from short runs of the new flow, made while the
+machine was shared, so a 200-read point has not been run. They measured 97
+to 120 s of simulation per read in ``make uc1`` (three runs at a time) and
+about 85 s per read in ``make uc4``, so 200 reads at each of the three points
+would take about 20 hours of simulation, or about 7 hours with three runs at
+a time, and 64 full-rate reads about 1.5 hours. Most cold reads at the offset
+limit lose lock in the first 1,024 samples after the preamble (the known
+issue of cold reads in the timing-recovery specification), and at the 10%
+point some reads that followed a read in lock lost it there as well, so
+neither use case passes yet.
 
-=====================================  ================================  ===========================================  =============================================================
-Figure                                 Target                            Result                                       Measured by
-=====================================  ================================  ===========================================  =============================================================
-Use case 1, fails of 20 reads at       block at most 2 above the model   block 2, 0, 0; model 4, 2, 0; the wrong-LBA  ``make uc1 UC1_SNR="17.62 17.67 17.76" UC1_SECTORS=20``
-17.62, 17.67 and 17.76 dB                                                reads rejected by both, no lock loss
-Use case 4, 64 reads at full rate at   no OVERFLOW, DEADLINE only where  no OVERFLOW, no ignored gate, completions    ``make uc4 UC4_SNR=17.76``
-17.76 dB                               the model fails                   in order, but 63 reads DEADLINE that the
-                                                                         model decodes
-=====================================  ================================  ===========================================  =============================================================
+=====================================  ================================  ===============================================  ================================================
+Figure                                 Target                            Result                                           Measured by
+=====================================  ================================  ===============================================  ================================================
+Use case 1, 10 reads from reset at     block failures at most 2 above    block 4, 6, 2 (lock lost on 1, 5, 1); model 5,   ``make uc1 UC1_SNR="17.62 17.67 17.76"
+each of 17.62, 17.67 and 17.76 dB,     the model's on reads in lock,     6, 2 (on reads in lock 4, 2, 1); excess 0, 4,    UC1_SECTORS=10 UC1_RUN_READS=5
+two runs of five at +0.2% and          no lock loss                      1; no DEADLINE, OVERFLOW or wrong data; the      UC1_SIM_JOBS=3``
+-0.2%                                                                    wrong-LBA read rejected by both at every point
+Use case 4, 8 reads at full rate at    no OVERFLOW, DEADLINE only where  block 1 failure (read 0, cold, lost lock and     ``make uc4 UC4_SNR=17.76 UC4_SECTORS=8``
+17.76 dB from reset at +0.2%           the model fails, no lock loss     decoded), model 0; no DEADLINE, OVERFLOW or
+                                                                         ignored gate; the wrong-LBA read rejected by
+                                                                         both; loads: bank 69.2%, decoders 53.4% and
+                                                                         28.0%
+=====================================  ================================  ===============================================  ================================================
 
 Saturated LLRs at the shortened positions are not visible at the block's
 ports, because a completion carries neither the syndrome nor the decisions of

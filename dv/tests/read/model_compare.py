@@ -9,6 +9,7 @@ import shlex
 import subprocess
 import sys
 import time
+import types
 import zlib
 from pathlib import Path
 
@@ -27,8 +28,10 @@ import kr_signal_model as signal  # noqa: E402
 import read_case  # noqa: E402
 import write_case  # noqa: E402
 
-# The phase record is an operation of the system tests' interpreter
-write_case.OPS.update({"read_log": 0x23, "phase_log": 0x43})
+# Plant knobs, the phase record and register logs are operations of the
+# system tests' interpreter
+write_case.OPS.update({"read_log": 0x23, "plant_set": 0x40, "phase_log": 0x43, "reg_log": 0x44})
+PLANT_KNOBS = {"jitter": 1, "freq": 2, "phase": 3, "asperity_start": 4, "asperity_length": 5, "asperity_amp": 6}
 
 # Status beat fields
 STATUS_LSB = 20
@@ -44,8 +47,10 @@ EXTRA_FAILS_MAX = 2
 READ_CPL_TIMEOUT = 40000
 SECTOR_CYCLES_MAX = 30000
 
-# A read has lost lock when a 1,024-bit window of its tracking span has an RMS
-# sampling error above this share of T, or when the sampling slips by a bit
+# Without the plant's sample positions, a read has lost lock when a 1,024-bit
+# window of its tracking span has an RMS sampling error above this share of T,
+# or when the sampling slips by a bit. With them (+phase_dump) the lock rule
+# of the timing-recovery specification is applied as the model applies it.
 LOCK_WINDOW_RMS_MAX = 0.10
 
 # Failure classes of the run's summary
@@ -57,8 +62,18 @@ DEADLINE = 5
 ALIGN_BITS = 4096
 ALIGN_SEARCH = 160
 
-# Use case 1 run: the read that sets the zone frequency, not counted
-WARM_UP_SNR = 30.0
+# Use case 1 runs. Every run starts from reset, as a drive does after
+# power-up, so its first read finds the zone frequency unknown and only the
+# block's own write-back sets it. The runs of a point alternate between the two
+# limits of the frequency offset, and every read starts from its own random
+# phase, with white noise only, as at the operating points.
+RUN_READS = 20
+FREQ_LIMIT_PPM = 2000
+
+# Registers read at the end of a run
+ERR_STATUS = 0x108
+CNT_GATE_IGNORED = 0x114
+ERR_OVERFLOW = 1 << 3
 
 # CI comparison: sectors at an SNR where both decode (given to the generate
 # step), then one where the model fails
@@ -75,6 +90,7 @@ class CompareCase(read_case.ReadCase):
         self.captures = []
         self.tables = model.load_tables()
         self.writer = model.WriteModel(self.tables)
+        self.phase_dump = False
 
     def setup(self):
         self.apb_poll(write_case.HOST_STATUS, 0, 1)
@@ -82,12 +98,13 @@ class CompareCase(read_case.ReadCase):
         self.taps = read_case.wiener_taps(self.fir_taps)
         self.set_profile(0, self.taps)
 
-    def read_one(self, snr_db, wrong_lba=False, phase_log=False, rule=None):
+    def read_one(self, snr_db, wrong_lba=False, phase_log=False, rule=None, plant_knobs=None):
         """One sector written by the codec model, played at snr_db and read with its completion logged.
 
         With wrong_lba the read asks for another LBA than the one written. With
         phase_log the testbench records the true sampling phase of the read,
-        which only the system tests' interpreter can do. A rule other than
+        which only the system tests' interpreter can do, as it alone sets
+        plant_knobs (a value per name of PLANT_KNOBS). A rule other than
         wrong_lba is kept with the read for the check step.
         """
         lba = int(self.rng.integers(0, 1 << 48))
@@ -95,6 +112,8 @@ class CompareCase(read_case.ReadCase):
         bits, codes = self.writer.write_sector(user, lba, self.key, [0] * 16)
         capture = len(self.captures)
         self.captures.append((bits, codes))
+        for name, value in (plant_knobs or {}).items():
+            self.op("plant_set", PLANT_KNOBS[name], int(value) & 0xFFFFFFFF)
         self.plant_load(capture, snr_db, int(self.rng.integers(1, 1 << 31)))
         read_lba = (lba + 1 + int(self.rng.integers(0, 1 << 20))) % (1 << 48) if wrong_lba else lba
         command = self.push_read(0, read_lba)
@@ -107,6 +126,8 @@ class CompareCase(read_case.ReadCase):
         sector = {"id": command["id"], "lba": read_lba, "snr_db": snr_db, "user": user.hex()}
         if phase_log:
             sector["phase_log"] = True
+        if plant_knobs:
+            sector["plant"] = {"freq_ppm": plant_knobs["freq"], "phase": plant_knobs["phase"] / 10000}
         if wrong_lba:
             sector.update(written_lba=lba, rule="wrong_lba")
         elif rule:
@@ -127,7 +148,25 @@ class CompareCase(read_case.ReadCase):
             plant.write_capture(os.path.join(case_dir, f"wcap_{index}.hex"), padded_bits, padded_codes)
         with open(os.path.join(case_dir, "compare.json"), "w") as out:
             json.dump({"key": self.key, "fir_tap": list(self.taps), "fir_taps": self.fir_taps,
-                       "sectors": self.sectors}, out, indent=1)
+                       "phase_dump": self.phase_dump, "sectors": self.sectors}, out, indent=1)
+
+
+def generate_run(case_dir, fir_taps, snr_db, sectors, freq_ppm, seed, wrong_lba):
+    """One use case 1 run from reset: sectors reads in sequence, then the read at a wrong LBA if asked."""
+    case = CompareCase("sys_uc1", zlib.crc32(b"sys_uc1") ^ int(round(snr_db * 100)) ^ seed << 16, fir_taps)
+    case.phase_dump = True
+    case.setup()
+    reads = sectors + (1 if wrong_lba else 0)
+    for number in range(reads):
+        knobs = {"jitter": 0, "freq": freq_ppm, "phase": int(case.rng.integers(-5000, 5000)),
+                 "asperity_start": 0, "asperity_length": 0, "asperity_amp": 0}
+        case.read_one(snr_db, wrong_lba=number == sectors, phase_log=True, plant_knobs=knobs)
+    for addr in (ERR_STATUS, CNT_GATE_IGNORED):
+        case.op("reg_log", addr)
+    case.cpl_none()
+    case.end()
+    case.write(case_dir)
+    print(f"sys_uc1 run at {snr_db:g} dB and {freq_ppm:+d} ppm: {len(case.sectors)} reads in {case_dir}")
 
 
 def generate(name, case_dir, fir_taps, snr_db, sectors):
@@ -137,13 +176,6 @@ def generate(name, case_dir, fir_taps, snr_db, sectors):
         for _ in range(COMPARE_GOOD_SECTORS):
             case.read_one(snr_db)
         case.read_one(COMPARE_SNR_BAD)
-    elif name == "sys_uc1":
-        # A drive knows the zone frequency from earlier reads of the track, so
-        # one read at a high SNR sets it before the reads that are counted
-        case.read_one(WARM_UP_SNR, phase_log=True, rule="warm_up")
-        for _ in range(sectors):
-            case.read_one(snr_db, phase_log=True)
-        case.read_one(snr_db, wrong_lba=True, phase_log=True)
     else:
         for _ in range(sectors):
             case.read_one(snr_db)
@@ -202,8 +234,41 @@ def is_fail(status):
     return status != read_model.OK
 
 
+def lock_rule(path):
+    """The lock rule of the timing-recovery specification on one playback's sample positions.
+
+    The file holds each sample's position in T less its sample number. The
+    verdict comes from the model's own rule. The worst 1,024-sample window is
+    located here as well, for the report.
+    """
+    offset = np.loadtxt(path, ndmin=1)
+    record = types.SimpleNamespace(position=(offset + np.arange(offset.size))[None, :],
+                                   gate_offset=read_case.GATE_OFFSET)
+    record.grid_error = lambda reference_bit: signal.LoopResult.grid_error(record, reference_bit)
+    lost, worst, slip = signal.LoopResult.lock_lost(record)
+    error = record.grid_error(signal.PREAMBLE_BITS)[0]
+    chosen = record.position[0] >= signal.PREAMBLE_BITS
+    bits = np.floor(record.position[0][chosen]).astype(int)
+    square = np.concatenate([[0.0], np.cumsum(error[chosen] ** 2)])
+    total = np.concatenate([[0.0], np.cumsum(error[chosen])])
+    window = min(signal.LOCK_WINDOW, bits.size)
+    rms = np.sqrt((square[window:] - square[:-window]) / window)
+    short = min(signal.SLIP_WINDOW, bits.size)
+    mean = np.abs(total[short:] - total[:-short]) / short
+    over = np.flatnonzero(rms > signal.LOCK_RMS)
+    slipped = np.flatnonzero(mean > signal.SLIP_LIMIT)
+    starts = [int(bits[over[0]])] if over.size else []
+    starts += [int(bits[slipped[0]])] if slipped.size else []
+    return {"lost": bool(lost[0]), "worst_rms": float(worst[0]), "slip_mean": float(slip[0]),
+            "worst_bit": int(bits[int(np.argmax(rms))]), "first_lost_bit": min(starts) if starts else None}
+
+
 def read_phase_log(path):
-    """Sampling-phase record of each playback, from the system tests' phase_log.txt."""
+    """Sampling-phase record of each playback, from the system tests' phase_log.txt.
+
+    Where the testbench also wrote the playback's sample positions
+    (phase_N.txt), the lock rule replaces the window figures of the record.
+    """
     phases = {}
     if not path.exists():
         return phases
@@ -218,11 +283,19 @@ def read_phase_log(path):
                                 "slip_bits": int(words[7])}
         except (ValueError, IndexError):
             raise ValueError(f"{path}: cannot parse {line.strip()!r}") from None
+        positions = path.parent / f"phase_{playback}.txt"
+        if positions.exists():
+            rule = lock_rule(positions)
+            phases[playback].update(rule=rule, worst_window_rms=rule["worst_rms"], worst_window_bit=rule["worst_bit"])
     return phases
 
 
 def lock_lost(phase):
-    return phase is not None and (phase["worst_window_rms"] > LOCK_WINDOW_RMS_MAX or phase["slip_bits"] != 0)
+    if phase is None:
+        return False
+    if "rule" in phase:
+        return phase["rule"]["lost"]
+    return phase["worst_window_rms"] > LOCK_WINDOW_RMS_MAX or phase["slip_bits"] != 0
 
 
 def failure_class(status, phase):
@@ -249,7 +322,7 @@ def model_read(work):
 
 
 def new_point():
-    return {"reads": 0, "model": 0, "block": 0, "both": 0,
+    return {"reads": 0, "model": 0, "model_in_lock": 0, "block": 0, "both": 0,
             "block_classes": dict.fromkeys(CLASSES, 0), "model_classes": dict.fromkeys(CLASSES, 0),
             "block_other": {}, "model_other": {}, "block_delivered": 0, "model_delivered": 0,
             "wrong_data": 0, "wrong_lba": [], "lock_lost": []}
@@ -331,8 +404,6 @@ def compare(case_dir, sector_limit=EXTRA_FAILS_MAX, jobs=1):
                 notes.append(f"model miscorrection, {distance} bits off the written word")
         if rule == "wrong_lba":
             notes.append("wrong LBA" + (", model word as written" if distance == 0 else ""))
-        if rule == "warm_up":
-            notes.append("sets the zone frequency, not counted")
         if status != result.status:
             if is_fail(status) and not is_fail(result.status):
                 notes.append("block fails, model decodes")
@@ -342,9 +413,9 @@ def compare(case_dir, sector_limit=EXTRA_FAILS_MAX, jobs=1):
                 notes.append("different failure")
         if status == DEADLINE and not is_fail(result.status):
             problems.append(f"read {index}: DEADLINE on a sector that the model decodes")
-        block_class = failure_class(status, phase) if is_fail(status) else ""
+        block_class = failure_class(status, phase) if is_fail(status) or lock_lost(phase) else ""
         model_class = failure_class(result.status, phase) if is_fail(result.status) else ""
-        if block_class and rule not in ("wrong_lba", "warm_up"):
+        if block_class and rule != "wrong_lba":
             notes.append(f"({block_class})")
         rows.append({"index": index, "snr_db": sector["snr_db"], "rule": rule, "status": status,
                      "mark": (beat >> MARK_LSB) & 3, "erased": (beat >> 32) & 0xFFFF, "global_iters": block_global,
@@ -359,23 +430,26 @@ def compare(case_dir, sector_limit=EXTRA_FAILS_MAX, jobs=1):
               f"{track:>8} {result.name:<12} {model_rounds:<9} {status_name(status):<12} "
               f"{block_global}/{block_local:<5} {', '.join(notes)}")
 
-        # Reads at a wrong LBA and the warm-up read are checked by their rules and stay out of the counts
-        if rule == "warm_up":
-            continue
+        # Reads at a wrong LBA are checked by their rule and stay out of the counts
         point = counts.setdefault(str(float(sector["snr_db"])), new_point())
         point["wrong_data"] += wrong_data
         if lock_lost(phase):
             point["lock_lost"].append({"read": index, "block": status_name(status),
                                        "model": result.name, "window_rms": phase["worst_window_rms"],
-                                       "window_bit": phase["worst_window_bit"], "slip_bits": phase["slip_bits"]})
+                                       "window_bit": phase["worst_window_bit"], "slip_bits": phase["slip_bits"],
+                                       "first_bit": phase.get("rule", {}).get("first_lost_bit")})
         if rule == "wrong_lba":
             point["wrong_lba"].append({"read": index, "block": status_name(status), "model": result.name,
                                        "model_distance": distance})
             continue
+        # A read that lost lock is a block failure, and the model's result on
+        # its samples does not offset it
+        block_fails = is_fail(status) or lock_lost(phase)
         point["reads"] += 1
         point["model"] += is_fail(result.status)
-        point["block"] += is_fail(status)
-        point["both"] += is_fail(result.status) and is_fail(status)
+        point["model_in_lock"] += is_fail(result.status) and not lock_lost(phase)
+        point["block"] += block_fails
+        point["both"] += is_fail(result.status) and block_fails
         point["block_delivered"] += status == read_model.OK and not wrong_data
         point["model_delivered"] += result.status == read_model.OK and not wrong_data
         for side, name, value in (("block", block_class, status), ("model", model_class, result.status)):
@@ -392,9 +466,9 @@ def compare(case_dir, sector_limit=EXTRA_FAILS_MAX, jobs=1):
         model_split = " ".join(str(point["model_classes"][name]) for name in CLASSES)
         print(f"{float(snr_db):>6.1f} {point['reads']:>5} {point['model']:>11} {point['block']:>11} "
               f"{point['both']:>5}  block {block_split}; model {model_split}")
-        if point["block"] > point["model"] + sector_limit:
+        if sector_limit is not None and point["block"] > point["model_in_lock"] + sector_limit:
             problems.append(f"{snr_db} dB: the block fails {point['block']} reads, the model "
-                            f"{point['model']}, more than {sector_limit} apart")
+                            f"{point['model_in_lock']} of those that kept lock, more than {sector_limit} apart")
     (case_dir / "compare.txt").write_text(json.dumps(counts, indent=1) + "\n")
     (case_dir / "compare_rows.json").write_text(json.dumps(rows, indent=1) + "\n")
     return rows, problems
@@ -409,12 +483,6 @@ def check_rules(rows, spec):
     for row in rows:
         index, status = row["index"], row["status"]
         sector = sectors[index]
-        if sector.get("rule") == "warm_up" and (status != read_model.OK or row["model_status"] != read_model.OK
-                                                or lock_lost(row["phase"])):
-            problems.append(f"read {index} sets the zone frequency at {sector['snr_db']} dB and must decode "
-                            f"in lock: block {status_name(status)}, model {status_name(row['model_status'])}, "
-                            f"lock {'lost' if lock_lost(row['phase']) else 'held'}")
-            continue
         if sector.get("rule") == "wrong_lba":
             if status == read_model.OK or row["model_status"] == read_model.OK:
                 problems.append(f"read {index} at a wrong LBA: block status {status_name(status)}, model status "
@@ -422,15 +490,19 @@ def check_rules(rows, spec):
             continue
         if sector.get("phase_log") and row["phase"] is None:
             problems.append(f"read {index}: no phase record")
-        # A loss of lock must never be why a sector fails at the operating points
-        if lock_lost(row["phase"]) and (is_fail(status) or is_fail(row["model_status"])):
-            problems.append(f"read {index}: fails with the timing lock lost (worst 1,024-bit window "
-                            f"{100 * row['phase']['worst_window_rms']:.1f}% T from bit "
-                            f"{row['phase']['worst_window_bit']}, {row['phase']['slip_bits']} bits slipped)")
+        elif spec.get("phase_dump") and sector.get("phase_log") and "rule" not in row["phase"]:
+            problems.append(f"read {index}: no sample positions, so the lock rule could not be applied")
+        # A loss of lock is a block failure at the operating points, whatever the model does
+        if lock_lost(row["phase"]):
+            where = (f"first from bit {row['phase']['rule']['first_lost_bit']}" if "rule" in row["phase"] else
+                     f"worst 1,024 bits {100 * row['phase']['worst_window_rms']:.1f}% T from bit "
+                     f"{row['phase']['worst_window_bit']}")
+            problems.append(f"read {index}: timing lock lost ({where}, {row['phase']['slip_bits']} bits "
+                            f"slipped), block {status_name(status)}, model {status_name(row['model_status'])}")
     return problems
 
 
-def check(case_dir, jobs=1):
+def check(case_dir, jobs=1, sector_limit=EXTRA_FAILS_MAX):
     """Per-sector table, failure counts and the verdict; returns the violations.
 
     A check step that cannot read its inputs or crashes reports that as a
@@ -441,7 +513,7 @@ def check(case_dir, jobs=1):
             (Path(case_dir) / name).unlink()
     try:
         spec = json.loads((Path(case_dir) / "compare.json").read_text())
-        rows, problems = compare(case_dir, jobs=jobs)
+        rows, problems = compare(case_dir, sector_limit=sector_limit, jobs=jobs)
         problems += check_rules(rows, spec)
     except Exception as error:  # noqa: BLE001 - any failure of the check step fails the read
         problems = [f"check step failed: {type(error).__name__}: {error}"]
@@ -477,7 +549,7 @@ def check_compare(case_dir):
     return problems
 
 
-def simulate(case_dir, build_dir, seed, sectors, params, test="sys_uc1", extra=()):
+def simulate(case_dir, build_dir, seed, sectors, params, test="sys_uc1", extra=(), cache=None):
     """One simulation of a generated case through the simulator templates of the make include."""
     import run_tests
 
@@ -487,7 +559,7 @@ def simulate(case_dir, build_dir, seed, sectors, params, test="sys_uc1", extra=(
     for param in params:
         name, value = param.split("=")
         param_words += run_tests.expand(os.environ["SIM_PARAM"], {"name": name, "value": value}, {})
-    fields = {"files": str(files), "top": run_tests.TOP_MODULE, "cache": str(build_dir / "cache"),
+    fields = {"files": str(files), "top": run_tests.TOP_MODULE, "cache": str(cache or build_dir / "cache"),
               "seed": str(seed), "dir": str(case_dir)}
     args = [f"+test={test}", f"+case_dir={case_dir}",
             f"+max_cycles={100000 + SECTOR_CYCLES_MAX * (sectors + 1)}"] + list(extra)
@@ -505,18 +577,85 @@ def simulate(case_dir, build_dir, seed, sectors, params, test="sys_uc1", extra=(
     return True
 
 
-def point_summary(snr_db, counts, problems, sectors):
-    """Verdict lines of one SNR point of the sweep."""
-    point = counts.get(str(float(snr_db)))
-    if point is None:
-        return {"snr_db": snr_db, "verdict": "FAIL", "line": f"{snr_db:>6g}  no read compared"}
-    excess = point["block"] - point["model"]
-    rejected = [entry for entry in point["wrong_lba"]
-                if entry["block"] != "OK" and entry["model"] != "OK"]
-    wrong_lba = f"{len(rejected)} of {len(point['wrong_lba'])} rejected" if point["wrong_lba"] else "not run"
-    failed = bool(problems) or point["reads"] != sectors or not point["wrong_lba"]
-    return {"snr_db": snr_db, "point": point, "excess": excess, "wrong_lba": wrong_lba,
-            "verdict": "FAIL" if failed else "pass"}
+def end_registers(case_dir):
+    """ERR_STATUS and CNT_GATE_IGNORED as the run's timeline logged them, or None where missing."""
+    values = {ERR_STATUS: None, CNT_GATE_IGNORED: None}
+    path = Path(case_dir) / "timeline.txt"
+    if path.exists():
+        for line in path.read_text().splitlines():
+            words = line.split()
+            if len(words) == 4 and words[0] == "reg" and int(words[1], 16) in values and words[3] == "0":
+                values[int(words[1], 16)] = int(words[2], 16)
+    return values
+
+
+def merge_point(total, point):
+    for key, value in point.items():
+        if isinstance(value, dict):
+            for name, count in value.items():
+                total[key][name] = total[key].get(name, 0) + count
+        else:
+            total[key] += value
+
+
+def plan_runs(args):
+    """(point, run, reads, offset in ppm, wrong-LBA read) of every run of the sweep."""
+    runs = []
+    for point, snr_db in enumerate(args.snr):
+        count = -(-args.sectors // args.run_reads)
+        for run in range(count):
+            reads = min(args.run_reads, args.sectors - run * args.run_reads)
+            freq_ppm = FREQ_LIMIT_PPM if run % 2 == 0 else -FREQ_LIMIT_PPM
+            runs.append({"point": point, "snr_db": snr_db, "run": run, "reads": reads, "freq_ppm": freq_ppm,
+                         "wrong_lba": run == count - 1, "seed": args.seed + 1000 * point + run})
+    return runs
+
+
+def do_run(entry, args, build_dir, caches):
+    """Generate, simulate and check one run; the check's printout goes to the run's check.log."""
+    case_dir = build_dir / f"snr_{entry['snr_db']:g}" / f"run_{entry['run']}"
+    record = case_dir / "run.json"
+    if args.check_only:
+        if not record.exists():
+            raise SystemExit(f"{case_dir} holds no simulated run to check")
+        simulated, entry["sim_s"] = json.loads(record.read_text())
+    else:
+        case_dir.mkdir(parents=True, exist_ok=True)
+        for stale in case_dir.iterdir():
+            if stale.is_file():
+                stale.unlink()
+        generate_run(case_dir, args.taps, entry["snr_db"], entry["reads"], entry["freq_ppm"], entry["seed"],
+                     entry["wrong_lba"])
+        cache = caches.get()
+        try:
+            start = time.monotonic()
+            simulated = simulate(case_dir, build_dir, entry["seed"], entry["reads"] + 1, args.params,
+                                 extra=["+phase_dump"], cache=build_dir / f"cache_{cache}")
+            entry["sim_s"] = time.monotonic() - start
+        finally:
+            caches.put(cache)
+        record.write_text(json.dumps([simulated, entry["sim_s"]]) + "\n")
+    # The check runs in a process of its own, so that its table goes to the run's log
+    start = time.monotonic()
+    log = case_dir / "check.log"
+    with open(log, "w") as out:
+        code = subprocess.run([sys.executable, str(Path(__file__).resolve()), "check-run", str(case_dir),
+                               "--jobs", str(args.jobs)], stdout=out, stderr=subprocess.STDOUT,
+                              stdin=subprocess.DEVNULL).returncode
+    problems = [line[len("FAIL: "):] for line in log.read_text().splitlines() if line.startswith("FAIL: ")]
+    if not (case_dir / "compare.txt").exists() or (code != 0 and not problems):
+        problems.append(f"the check ended with exit {code} and no counts or reasons, see {log}")
+    entry["model_s"] = time.monotonic() - start
+    if not simulated:
+        problems.insert(0, f"the simulation failed, see {case_dir / 'sim.log'}")
+    counts_path = case_dir / "compare.txt"
+    counts = json.loads(counts_path.read_text()) if counts_path.exists() else {}
+    entry.update(case_dir=case_dir, problems=problems, point_counts=counts.get(str(float(entry["snr_db"]))),
+                 registers=end_registers(case_dir))
+    print(f"{entry['snr_db']:g} dB run {entry['run']} ({entry['freq_ppm']:+d} ppm, {entry['reads']} reads): "
+          f"simulation {entry['sim_s']:.0f} s, check {entry['model_s']:.0f} s, {len(problems)} problems, "
+          f"table in {log}", flush=True)
+    return entry
 
 
 def classes_text(point, side):
@@ -526,82 +665,96 @@ def classes_text(point, side):
 
 
 def sweep(args):
-    """N reads at each SNR point, one simulation per point, then the comparison."""
+    """Runs from reset at each SNR point, compared read by read with the model, then one line per point."""
     build_dir = Path(args.build).resolve()
     build_dir.mkdir(parents=True, exist_ok=True)
-    points = []
-    for number, snr_db in enumerate(args.snr):
-        case_dir = build_dir / f"snr_{snr_db:g}"
-        case_dir.mkdir(parents=True, exist_ok=True)
-        for stale in ("read_log.txt", "phase_log.txt", "compare.txt", "compare_rows.json"):
-            if (case_dir / stale).exists():
-                (case_dir / stale).unlink()
-        generate("sys_uc1", case_dir, args.taps, snr_db, args.sectors)
-        start = time.monotonic()
-        if not simulate(case_dir, build_dir, args.seed + number, args.sectors, args.params):
-            points.append({"snr_db": snr_db, "verdict": "FAIL", "problems": ["simulation failed"]})
-            continue
-        simulated = time.monotonic() - start
-        problems = check(case_dir, jobs=args.jobs)
-        modelled = time.monotonic() - start - simulated
-        counts_path = case_dir / "compare.txt"
-        counts = json.loads(counts_path.read_text()) if counts_path.exists() else {}
-        summary = point_summary(snr_db, counts, problems, args.sectors)
-        summary.update(problems=problems, simulated=simulated / max(1, args.sectors),
-                       modelled=modelled / max(1, args.sectors))
-        points.append(summary)
+    runs = plan_runs(args)
+    print(f"use case 1: {args.sectors} reads per point in runs of at most {args.run_reads}, each from reset "
+          f"with the zone frequency unknown, offsets alternating +{FREQ_LIMIT_PPM} and -{FREQ_LIMIT_PPM} ppm, "
+          f"a random starting phase per read, {args.sim_jobs} simulations at a time", flush=True)
+    caches = __import__("queue").Queue()
+    for slot in range(max(1, args.sim_jobs)):
+        caches.put(slot)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.sim_jobs)) as pool:
+        done = list(pool.map(lambda entry: do_run(entry, args, build_dir, caches), runs))
 
-    print(f"\nUse case 1: block against the floating-point read model on the same ADC words, "
-          f"{args.sectors} reads per point, block at most {EXTRA_FAILS_MAX} failures above the model")
-    print(f"{'SNR dB':>6} {'reads':>5} {'model fails':>11} {'block fails':>11} {'excess':>6} "
-          f"{'wrong LBA':<16} {'data delivered, block/model':<28} {'wrong data':>10} {'sim s/read':>10} "
-          f"{'model s/read':>12}  verdict")
-    for entry in points:
-        if "point" not in entry:
-            print(f"{entry['snr_db']:>6g}  {'; '.join(entry['problems']) or 'no read compared'}  FAIL")
-            continue
-        point = entry["point"]
-        delivered = f"{point['block_delivered']}/{point['model_delivered']}" + (
-            ", all as written" if point["wrong_data"] == 0 else ", WRONG DATA")
-        print(f"{entry['snr_db']:>6g} {point['reads']:>5} {point['model']:>11} {point['block']:>11} "
-              f"{entry['excess']:>6} {entry['wrong_lba']:<16} {delivered:<28} {point['wrong_data']:>10} "
-              f"{entry['simulated']:>10.1f} {entry['modelled']:>12.1f}  {entry['verdict']}")
-    print(f"\nFailures by class ({', '.join(CLASSES)}), model and block")
-    for entry in points:
-        if "point" in entry:
-            print(f"{entry['snr_db']:>6g}  model {classes_text(entry['point'], 'model')};  "
-                  f"block {classes_text(entry['point'], 'block')}")
-    print("\nTiming lock lost (a 1,024-bit window above "
-          f"{100 * LOCK_WINDOW_RMS_MAX:.0f}% T or a slip), with the outcome of each read")
-    for entry in points:
-        if "point" in entry:
-            lost = entry["point"]["lock_lost"]
-            text = "; ".join(f"read {item['read']} window {100 * item['window_rms']:.1f}% T from bit "
-                             f"{item['window_bit']}, block {item['block']}, model {item['model']}"
-                             for item in lost)
-            print(f"{entry['snr_db']:>6g}  {len(lost)} reads{': ' + text if lost else ''}")
-    failed = [entry for entry in points if entry["verdict"] != "pass"]
-    for entry in failed:
-        for problem in entry.get("problems", []):
-            print(f"FAIL {entry['snr_db']:g} dB: {problem}")
-    print(f"\nuse case 1: {len(points) - len(failed)} of {len(points)} points pass")
-    return 1 if failed else 0
+    print(f"\nUse case 1: block against the floating-point read model on the same ADC words, block failures "
+          f"(lock losses included) at most {EXTRA_FAILS_MAX} above the model's failures on the reads that "
+          f"kept lock")
+    header = (f"{'SNR dB':>6} {'runs':>4} {'reads':>5} {'model':>5} {'in lock':>7} {'block':>5} {'excess':>6} "
+              f"{'lock lost':>9} {'DEADLINE':>8} {'OVERFLOW':>8} {'wrong data':>10} {'wrong LBA':<14} "
+              f"{'s/read':>6}  verdict")
+    print(header)
+    failed_points = 0
+    for point_index, snr_db in enumerate(args.snr):
+        entries = [entry for entry in done if entry["point"] == point_index]
+        total = new_point()
+        problems, overflow, ignored, reads, sim_s = [], 0, 0, 0, 0.0
+        for entry in entries:
+            if entry["point_counts"]:
+                for item in entry["point_counts"]["lock_lost"] + entry["point_counts"]["wrong_lba"]:
+                    item["run"] = entry["run"]
+                merge_point(total, entry["point_counts"])
+            problems += [f"run {entry['run']}: {problem}" for problem in entry["problems"]]
+            err, gates = entry["registers"][ERR_STATUS], entry["registers"][CNT_GATE_IGNORED]
+            if err is None or gates is None:
+                problems.append(f"run {entry['run']}: ERR_STATUS or CNT_GATE_IGNORED not logged")
+            else:
+                overflow += bool(err & ERR_OVERFLOW)
+                ignored += gates
+            reads += entry["reads"] + entry["wrong_lba"]
+            sim_s += entry["sim_s"]
+        rejected = [item for item in total["wrong_lba"] if item["block"] != "OK" and item["model"] != "OK"]
+        wrong_lba = f"{len(rejected)} of {len(total['wrong_lba'])} rejected" if total["wrong_lba"] else "not run"
+        excess = total["block"] - total["model_in_lock"]
+        deadline = total["block_classes"]["DEADLINE"]
+        failed = (bool(problems) or total["reads"] != args.sectors or len(rejected) != 1 or excess > EXTRA_FAILS_MAX
+                  or total["lock_lost"] or total["wrong_data"] or overflow or ignored)
+        failed_points += failed
+        print(f"{snr_db:>6g} {len(entries):>4} {total['reads']:>5} {total['model']:>5} {total['model_in_lock']:>7} "
+              f"{total['block']:>5} {excess:>6} {len(total['lock_lost']):>9} {deadline:>8} "
+              f"{overflow:>8} {total['wrong_data']:>10} {wrong_lba:<14} {sim_s / max(reads, 1):>6.0f}  "
+              f"{'FAIL' if failed else 'pass'}")
+        total["problems"] = problems
+        total["overflow_runs"], total["gates_ignored"] = overflow, ignored
+        entries_text = [f"run {entry['run']} {entry['freq_ppm']:+d} ppm" for entry in entries]
+        total["runs"] = entries_text
+        (build_dir / f"snr_{snr_db:g}" / "point.json").write_text(json.dumps(total, indent=1) + "\n")
+        print(f"{'':>6}  failures by class ({', '.join(CLASSES)}): model {classes_text(total, 'model')}; "
+              f"block {classes_text(total, 'block')}; OVERFLOW in {overflow} runs, {ignored} gates ignored")
+        for item in total["wrong_lba"]:
+            print(f"{'':>6}  wrong LBA: run {item['run']} read {item['read']}, block {item['block']}, "
+                  f"model {item['model']}")
+        for item in total["lock_lost"]:
+            print(f"{'':>6}  lock lost: run {item['run']} read {item['read']}, first from bit {item['first_bit']}, "
+                  f"{item['slip_bits']} bits slipped by the end, block {item['block']}, model {item['model']}")
+        for problem in problems:
+            print(f"{'':>6}  FAIL: {problem}")
+    print(f"\nuse case 1: {len(args.snr) - failed_points} of {len(args.snr)} points pass; per-read tables in "
+          f"{build_dir}/snr_*/run_*/check.log")
+    return 1 if failed_points else 0
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     sub = parser.add_subparsers(dest="step", required=True)
     make = sub.add_parser("generate")
-    make.add_argument("name", choices=("read_model_compare", "read_model_sweep", "sys_uc1"))
+    make.add_argument("name", choices=("read_model_compare", "read_model_sweep"))
     make.add_argument("case_dir")
     make.add_argument("--taps", type=int, default=signal.FIR_TAPS, help="FIR_TAPS of the build")
     make.add_argument("--snr", type=float, default=COMPARE_SNR_GOOD)
     make.add_argument("--sectors", type=int, default=1)
     test = sub.add_parser("check")
     test.add_argument("case_dir")
+    one_run = sub.add_parser("check-run", help="the check of one use case 1 run")
+    one_run.add_argument("case_dir")
+    one_run.add_argument("--jobs", type=int, default=1)
     run = sub.add_parser("sweep")
     run.add_argument("--snr", type=float, nargs="+", required=True, help="SNR points in dB, three for the use case")
-    run.add_argument("--sectors", type=int, default=200)
+    run.add_argument("--sectors", type=int, default=200, help="reads per point")
+    run.add_argument("--run-reads", type=int, default=RUN_READS, help="reads of one run from reset")
+    run.add_argument("--sim-jobs", type=int, default=1, help="simulations at a time")
+    run.add_argument("--check-only", action="store_true", help="check the runs of an earlier sweep again")
     run.add_argument("--build", required=True)
     run.add_argument("--seed", type=int, default=1)
     run.add_argument("--taps", type=int, default=signal.FIR_TAPS)
@@ -614,6 +767,9 @@ def main():
         return 0
     if args.step == "check":
         return 1 if check_compare(args.case_dir) else 0
+    if args.step == "check-run":
+        # The limit on failures above the model holds per point, over all its runs
+        return 1 if check(args.case_dir, jobs=args.jobs, sector_limit=None) else 0
     return sweep(args)
 
 

@@ -136,6 +136,19 @@ task automatic system_reg_log(input logic [11:0] addr);
   system_timeline($sformatf("reg %03h %08h %0d", addr, data, slverr));
 endtask
 
+// Sampling position of every sample of the last playback, less the sample
+// number, so that the check step can apply the lock rule to the whole record
+task automatic system_phase_dump(input int samples);
+  int fd;
+  string path;
+  path = $sformatf("%s/phase_%0d.txt", case_dir, plant.playbacks() - 1);
+  fd = $fopen(path, "w");
+  if (fd == 0) $fatal(1, "cannot open %s", path);
+  for (int sample = 0; sample < samples; sample++)
+    $fwrite(fd, "%0.6f\n", plant.sample_position(sample) - real'(sample));
+  $fclose(fd);
+endtask
+
 // True sampling phase of the last playback, from the plant's record. A line
 // holds the playback, the RMS error over the preamble window and over the
 // tracking span, the worst RMS of a 1,024-bit window of the span with its
@@ -217,6 +230,7 @@ task automatic system_phase_log();
           track_count == 0 ? -1.0 : $sqrt(track_sum / real'(track_count)), worst, worst_bit,
           int'($floor(last_offset - first_offset + 0.5)));
   $fflush(system_phase_fd);
+  if ($test$plusargs("phase_dump")) system_phase_dump(samples);
   $display(
       "kr_tb: playback %0d, RMS phase error %0.2f%% T over the preamble window, %0.2f%% T tracking",
       plant.playbacks() - 1, acq_count == 0 ? -1.0 : 100.0 * $sqrt(acq_sum / real'(acq_count)),

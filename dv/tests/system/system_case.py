@@ -260,8 +260,63 @@ def case_full_rate(case, args, reads=8):
     case.finish()
 
 
+# Use case 4 from reset, as after power-up: the zone frequency is unknown until
+# the block writes it back, the plant runs at the offset limit (+0.2% for an
+# even --seed, -0.2% for an odd one) and every read starts from its own random
+# phase. The stream ends with a read at a wrong LBA.
+UC4_FREQ_PPM = 2000
+
+
+def queue_wrong_lba_read(case, snr_db, **plant):
+    """A queued read of a sector written at one LBA, with its descriptor asking for another."""
+    sector = case.queue_read(snr_db, rule="wrong_lba", hold=True, **plant)
+    written = sector["lba"]
+    read_lba = (written + 1 + int(case.rng.integers(0, 1 << 20))) % (1 << 48)
+    beat, count = case.beats[-1]
+    case.beats[-1] = ((beat & 0xFFFFFFFF) | read_lba << 32, count)
+    sector.update(lba=read_lba, written_lba=written)
+
+
 def case_full_rate_long(case, args):
-    case_full_rate(case, args, reads=args.sectors)
+    freq_ppm = UC4_FREQ_PPM if args.seed % 2 == 0 else -UC4_FREQ_PPM
+    case.phase_dump = True
+    case.start(args.sectors + 1)
+    for _ in range(args.sectors):
+        case.queue_read(args.snr, hold=True, freq_ppm=freq_ppm, phase=float(case.rng.uniform(-0.5, 0.5)))
+    queue_wrong_lba_read(case, args.snr, freq_ppm=freq_ppm, phase=float(case.rng.uniform(-0.5, 0.5)))
+    print(f"use case 4 from reset at {freq_ppm:+d} ppm, {args.sectors} reads and one at a wrong LBA")
+    case.full_rate(ahead=FULL_RATE_AHEAD)
+    case.finish()
+
+
+def uc4_counts(rows, timeline):
+    """The counts that use case 4 reports, and the rule that the read at a wrong LBA is rejected."""
+    names = read_model.STATUS_NAMES
+    counted = [row for row in rows if row["rule"] != "wrong_lba"]
+    lost = [row["index"] for row in rows if model_compare.lock_lost(row["phase"])]
+    deadline = [row["index"] for row in counted if row["status"] == model_compare.DEADLINE]
+    block = [row["index"] for row in counted
+             if row["status"] != read_model.OK or model_compare.lock_lost(row["phase"])]
+    model = [row["index"] for row in counted if row["model_status"] != read_model.OK]
+    regs = timeline["regs"] if timeline else {}
+    overflow = "not logged" if write_case.ERR_STATUS not in regs else \
+        ("yes" if regs[write_case.ERR_STATUS][0] & ERR_OVERFLOW else "no")
+    wrong = [row for row in rows if row["rule"] == "wrong_lba"]
+    print(f"\nuse case 4: {len(counted)} reads, block failures {len(block)} (lock lost {len(lost)}, "
+          f"DEADLINE {len(deadline)}), model failures {len(model)}, OVERFLOW {overflow}")
+    for row in wrong:
+        print(f"use case 4: read {row['index']} at a wrong LBA, block {names.get(row['status'], row['status'])}, "
+              f"model {names.get(row['model_status'], row['model_status'])}")
+    unjudged = [row["index"] for row in rows if row["phase"] is None or "rule" not in row["phase"]]
+    verdicts = {"lock rule applied to every read": f"no sample positions for reads {unjudged}" if unjudged else ""}
+    if len(wrong) != 1:
+        verdicts["read at a wrong LBA rejected"] = f"{len(wrong)} reads at a wrong LBA compared, 1 expected"
+        return verdicts
+    row = wrong[0]
+    rejected = row["status"] != read_model.OK and row["model_status"] != read_model.OK
+    verdicts["read at a wrong LBA rejected"] = "" if rejected else \
+        f"block {names.get(row['status'], row['status'])}, model {names.get(row['model_status'])}"
+    return verdicts
 
 
 def case_queue_full(case, args):
@@ -720,6 +775,8 @@ def check(case_dir, jobs):
         print_loads(timeline)
         verdicts = full_rate_verdicts(rows, spec, timeline, compare_problems,
                                       SPACED_CASES.get(spec["name"], model.FULL_RATE_CYCLES))
+        if spec["name"] == "sys_full_rate_long":
+            verdicts.update(uc4_counts(rows, timeline))
     else:
         verdicts = check_registers(timeline)
     if spec["name"] == "sys_zero_seed_read":
@@ -756,7 +813,7 @@ def run(args):
     args.case_dir = str(case_dir)
     generate(args)
     spec = json.loads((case_dir / "compare.json").read_text())
-    extra = [f"+cpl_ready_pct={args.cpl_ready_pct}"]
+    extra = [f"+cpl_ready_pct={args.cpl_ready_pct}"] + (["+phase_dump"] if spec.get("phase_dump") else [])
     simulated = model_compare.simulate(case_dir, build_dir, args.sim_seed, len(spec["sectors"]), args.params,
                                        test=args.name, extra=extra)
     # The summary is printed even after a failed simulation, from what it logged
