@@ -716,39 +716,53 @@ model's front end (as a replay feeds them, with the loops started at word 0),
 takes the written bits as the decisions and the profile's target as the
 goal, and solves the Wiener equalizer with SciPy over the data after the
 first 1,024 bits. The figure is the equalizer error of the read-back taps at
-their best delay, in dB above the Wiener error. It must be 0.5 dB or less after
-the last replay. A Wiener error above -15 dB of the target power means that
-the captured samples no longer follow the written bits (a timing slip), and
-fails the run instead of passing it trivially. The written bits stand in for
-the block's decisions, which are not visible at the ports; where the slicer is
-right the two are equal.
+their best delay, in dB above the Wiener error, and it must be 0.5 dB or less
+after the last replay. The same bits played through the model plant at the
+bit centres give the Wiener error of a read without timing error, and a
+capture more than 3 dB above it has slipped and fails the run. The written
+bits stand in for the block's decisions, which are not visible at the ports.
 
-``make uc6`` runs the requirement's points on the nominal plant (PW50/T 2.5),
-18.5 dB for the 1% point of use case 1 (a preliminary figure of the
-floating-point read model) and 30 dB, with six replays each, and one run at
-PW50/T 2.8 and 30 dB. It is outside CI. Every run uses ``DECIMATION`` 3 and
-``TAP_MU`` 3. The last measurement gave the figures below (dB above the Wiener
-solution of each capture).
+``make uc6`` runs the nominal plant (PW50/T 2.5) and a PW50/T 2.8 plant, each
+at 17.76 dB (the 1% point of use case 1) and 30 dB, with six replays per
+point, ``DECIMATION`` 3 and ``TAP_MU`` 3. It is outside CI, and
+``adapt_lms_short`` runs the 2.8 plant at 30 and 17.76 dB with two replays in
+CI. The figures of the last full run are in the adaptation specification
+(section Decisions at the operating point). Each run starts from reset, so
+its first live read finds the zone frequency unknown. The testbench writes
+the sample positions of every live read, and a live read that breaks the
+lock rule fails the run. ``make uc6`` ends each point with one more replay
+under the last taps, frozen (``TAP_FREEZE`` with ``CARRY``). For every point
+the check prints the outcome of the live read and of each replay beside the
+model's read of the same captured words with the default taps, the taps
+after the live read and the taps after the last replay. The model's signal
+path is floating point, so a single sector near an operating point may go
+either way, and the two are not required to agree.
 
-=============  ======  ===========  =============  =========  ===========
-Plant          SNR     Wiener       Default taps   Live read  Last replay
-=============  ======  ===========  =============  =========  ===========
-PW50/T 2.5     18.5    -4.70 dB     2.37           4.63       4.68
-PW50/T 2.5     30      -12.85 dB    1.14           12.75      12.81
-PW50/T 2.8     30      -9.80 dB     5.58           9.71       9.78
-=============  ======  ===========  =============  =========  ===========
-
-Use case 6 is missed at every point. The taps go to nearly zero during the
-live read, and the Wiener errors above -15 dB show that the timing loop then
-slipped, so the captures are not usable either. Timing recovery drives its
-decisions two cycles and its errors one cycle ahead of ``tr_adapt_valid``,
-against its own specification, so the LMS pairs each equalized word with the
-decisions of a later word and only shrinks the taps. An earlier run, with
-``TAP_MU`` 0, the LMS only in the replays and a single unit tap as the reset
-value of the taps, ended the same way. The model
-runs above show the update converging with aligned decisions, and the unit
-tests show the RTL equal to the model, so the fix belongs to timing recovery.
-``adapt_lms_short`` stays in the known-issues list until then.
+The reads at 17.76 dB end DECODE_FAIL on the live read and on every replay
+while their taps meet use case 6, and the cause lies in the taps, not in the
+block. The LMS converges to the minimum-error taps at that noise level (a main
+tap near 131, against 148 for the default taps and 153 for the taps with which
+use case 1 defines its points), and these taps cost the detector more than the
+margin of the 1% point, where 0.14 dB separates the 30% and 1% points. On the
+captured words of a live read at 17.76 dB, taken after a 30 dB read had
+written the zone frequency back, the model decodes with the default taps and
+with the taps of use case 1, and fails with the adapted taps as the block does
+(``make uc6 UC6_SNR="30 17.76" UC6_PASSES=1``). Scaling the adapted taps up by
+5% or 10% did not recover that sector, so the loss is not their gain alone (a
+scratch run of the read model). Through the model's timing loop, with the zone
+frequency known, at 0 ppm and 17.76 dB, the same 20 sectors failed 0 times
+with the taps of use case 1, 3 times with the default taps and 20 times (one
+of them with lock lost) with the adapted taps of that read (also a scratch
+run, not a make target). In ``adapt_lms_short`` the replays at 17.76 dB frame
+on SM2 for the same reason. The model, reading the captured words with the
+adapted taps, misses SM1 and frames on SM2 as the block does, and with the
+default taps it frames on SM1. On the 2.8 plant 17.76 dB is not an operating
+point, because the same noise per sample meets a wider pulse, and the model
+fails those captures with the default taps too. The cold live read and the
+zone frequency were ruled out, because a live read that held lock by the rule
+failed in the same way, and the target (the profile's reset target) and the
+capture (the words that the model reads are the block's own ADC words) were
+checked as well.
 
 Mixed traffic, resets and random starts
 ---------------------------------------

@@ -28,7 +28,7 @@ import model_compare  # noqa: E402
 import read_case  # noqa: E402
 import write_case  # noqa: E402
 
-write_case.OPS.update({"read_log": 0x23, "apb_log": 0x40, "apb_sum": 0x42, "apb_copy": 0x43})
+write_case.OPS.update({"read_log": 0x23, "apb_log": 0x40, "apb_sum": 0x42, "apb_copy": 0x43, "phase_log": 0x44})
 
 OP_READ = 1
 OP_REDECODE = 3
@@ -55,6 +55,7 @@ LMS_TAP0 = 0xA00
 LMS_TARGET = 0xA40
 LMS_TARGET4 = 0xA44
 LMS_TAP_EN = 1 << 0
+LMS_TAP_FREEZE = 1 << 1
 LMS_TARGET_EN = 1 << 2
 LMS_TARGET_FREEZE = 1 << 3
 STATUS_TARGET_APPLIED = 1 << 0
@@ -141,13 +142,18 @@ class AdaptCase(model_compare.CompareCase):
                               "user": user, "fails": fails, "model_target": model_target})
         self.op("read_log", 0, CPL_TIMEOUT)
 
-    def read(self, sector, what, snr_db=SNR_DB, capture=False, **expected):
-        """A live read of a sector; its ADC words land in rcap_N.hex for the check."""
+    def read(self, sector, what, snr_db=SNR_DB, capture=False, phase_log=False, **expected):
+        """A live read of a sector; its ADC words land in rcap_N.hex for the check.
+
+        With phase_log the testbench also records the read's sampling phase.
+        """
         self.plant_load(sector["capture"], snr_db, int(self.rng.integers(1, 1 << 31)))
         cmd_id = self.push(OP_READ, sector["lba"], capture)
         self.cmd_idle()
         self.wait_ch(100)
         self.read_sector()
+        if phase_log:
+            self.op("phase_log")
         self.reads.append({"what": what, "lba": sector["lba"], "user": sector["user"], "snr_db": snr_db,
                            "target": list(self.target)})
         expected.setdefault("user", sector["user"])
@@ -355,22 +361,31 @@ LMS_TAP_MU = 3
 
 
 def case_adapt_lms(case, snr_points=UC6_SHORT_SNR, passes=UC6_SHORT_PASSES, pw50=UC6_SHORT_PW50,
-                   start_db=UC6_SHORT_START_DB):
-    """LMS from the default taps over a live read and its replays; taps logged before and after each pass."""
+                   start_db=UC6_SHORT_START_DB, frozen_replay=False):
+    """LMS from the default taps over a live read and its replays; taps logged before and after each pass.
+
+    With frozen_replay each point ends with one more replay under the last
+    taps, frozen, which the check compares with the model's read of the
+    captured words under the same taps.
+    """
     control = LMS_TAP_EN | LMS_DECIMATION << DECIMATION_LSB | LMS_TAP_MU << TAP_MU_LSB
     starts = [start_db if start_db is not None and snr_db >= UC6_HIGH_SNR else None for snr_db in snr_points]
-    case.lms = {"control": control, "passes": passes, "snr": list(snr_points), "pw50": pw50, "start_db": starts}
+    case.lms = {"control": control, "passes": passes, "snr": list(snr_points), "pw50": pw50, "start_db": starts,
+                "frozen_replay": frozen_replay}
     case.log_taps()
     for point, snr_db in enumerate(snr_points):
         sector = case.new_sector()
         # Without CARRY the live read starts again from the profile's taps
         case.apb_write(LMS_CTRL, control)
-        case.read(sector, f"live read at {snr_db:g} dB", snr_db=snr_db, capture=True)
+        case.read(sector, f"live read at {snr_db:g} dB", snr_db=snr_db, capture=True, phase_log=True)
         case.log_taps()
         case.apb_write(LMS_CTRL, control | LMS_CARRY)
         for number in range(passes):
             case.redecode(sector["lba"], f"replay {number + 1} at {snr_db:g} dB", user=sector["user"])
             case.log_taps()
+        if frozen_replay:
+            case.apb_write(LMS_CTRL, control | LMS_TAP_FREEZE | LMS_CARRY)
+            case.redecode(sector["lba"], f"replay with the taps frozen at {snr_db:g} dB", user=sector["user"])
     case.apb_write(LMS_CTRL, 0)
 
 
@@ -390,7 +405,7 @@ def generate(name, case_dir, fir_taps, snr_points=None, passes=None, pw50=None):
     case.setup(default_taps=name.startswith("adapt_lms"))
     if name == "adapt_lms":
         case_adapt_lms(case, snr_points or UC6_SNR, passes or UC6_PASSES, pw50 or plant.PlantConfig().pw50,
-                       start_db=None)
+                       start_db=None, frozen_replay=True)
     else:
         CASES[name](case)
     case.cpl_none()
@@ -546,12 +561,66 @@ def uc6_figures(case_dir, spec):
     return problems, figures
 
 
+def uc6_reads(case_dir, spec):
+    """Each live read's lock and outcome, and the model's read of its capture with the taps of each pass.
+
+    The model reads the captured words with the taps that the block held at
+    the start of the live read, after it and after the last replay. A live
+    read that loses lock fails the run. A replay with the taps frozen is
+    printed beside the model's read under the same taps. The two are not
+    required to agree, because the model's signal path is floating point and
+    a single sector at an operating point can fall either way.
+    """
+    problems = []
+    lms = spec["lms"]
+    path = case_dir / "adapt_log.txt"
+    sets = logged_taps(path, spec["fir_taps"]) if path.exists() else []
+    completions = model_compare.read_log(case_dir / "read_log.txt") if (case_dir / "read_log.txt").exists() else []
+    phases = model_compare.read_phase_log(case_dir / "phase_log.txt")
+    per_point = 1 + lms["passes"]
+    reads_per_point = per_point + bool(lms.get("frozen_replay"))
+    if len(sets) != 1 + per_point * len(lms["snr"]) or len(completions) != reads_per_point * len(lms["snr"]):
+        return [f"{len(sets)} tap sets and {len(completions)} completions logged, too few to compare the reads"]
+    names = read_model.STATUS_NAMES
+    for point, snr_db in enumerate(lms["snr"]):
+        read = spec["reads"][point]
+        phase = phases.get(point)
+        if phase is None or "rule" not in phase:
+            problems.append(f"{snr_db:g} dB: no sample positions of the live read, so its lock is unknown")
+            lock = "unknown"
+        else:
+            lock = (f"{'LOST' if phase['rule']['lost'] else 'held'} (worst 1,024 samples "
+                    f"{100 * phase['rule']['worst_rms']:.1f}% T from bit {phase['rule']['worst_bit']}, "
+                    f"64-sample mean up to {phase['rule']['slip_mean']:.2f} T)")
+            if phase["rule"]["lost"]:
+                problems.append(f"{snr_db:g} dB: the live read lost timing lock")
+        block = []
+        for completion in completions[point * reads_per_point:(point + 1) * reads_per_point]:
+            beat = completion["status_beat"]
+            status = (beat >> STATUS_LSB) & 0xF
+            block.append(f"{names.get(status, status)}/SM{(beat >> MARK_LSB) & 3}")
+        words = plant.read_samples(case_dir / f"rcap_{point}.hex")
+        model_reads = []
+        for label, taps in (("default taps", sets[0]), ("taps after the live read", sets[1 + point * per_point]),
+                            ("taps after the last replay", sets[(point + 1) * per_point])):
+            profile = read_model.ReadProfile(signal=signal.Profile(fir_tap=tuple(taps), target=tuple(read["target"])),
+                                             fir_taps=spec["fir_taps"])
+            result = read_model.read_sector(words, profile, read["lba"], spec["key"])
+            model_reads.append(f"{label} {result.name}/SM{result.mark}")
+        print(f"{snr_db:g} dB live read: lock {lock}")
+        print(f"   block, live read, each replay{' and the frozen replay' if lms.get('frozen_replay') else ''}: "
+              f"{', '.join(block)}")
+        print(f"   model on the captured words: {', '.join(model_reads)}")
+    return problems
+
+
 def check(case_dir):
     case_dir = Path(case_dir)
     spec = json.loads((case_dir / "adapt.json").read_text())
     problems = check_completions(case_dir, spec) + check_models(case_dir, spec)
     if spec.get("lms"):
         problems += uc6_figures(case_dir, spec)[0]
+        problems += uc6_reads(case_dir, spec)
     for problem in problems:
         print(f"FAIL: {problem}")
     print(f"{spec['name']}: {len(spec['expected'])} completions checked, {len(problems)} problems")
@@ -591,7 +660,8 @@ def uc6(args):
         case_dir.mkdir(parents=True, exist_ok=True)
         generate("adapt_lms", case_dir, args.taps, snr_points, args.passes, pw50)
         cycles = 100000 + 15000 * (1 + args.passes) * len(snr_points)
-        sim_args = ["+test=adapt_lms", f"+case_dir={case_dir}", f"+max_cycles={cycles}", f"+plant_pw50={pw50}"]
+        sim_args = ["+test=adapt_lms", f"+case_dir={case_dir}", f"+max_cycles={cycles}", f"+plant_pw50={pw50}",
+                    "+phase_dump"]
         simulated = uc6_simulate(case_dir, build_dir, args.seed + number, sim_args)
         problems = check(case_dir)
         failed |= bool(problems) or not simulated

@@ -5,6 +5,7 @@
 localparam logic [7:0] AOP_APB_LOG = 8'h40;
 localparam logic [7:0] AOP_APB_SUM = 8'h42;
 localparam logic [7:0] AOP_APB_COPY = 8'h43;
+localparam logic [7:0] AOP_PHASE_LOG = 8'h44;
 
 int adapt_log_fd;
 
@@ -94,6 +95,8 @@ task automatic run_adapt_test(input string name);
       AOP_APB_LOG: adapt_apb_log(index, op.a[11:0]);
       AOP_APB_SUM: adapt_apb_sum(index, op.a[11:0], int'(op.b), longint'(op.c));
       AOP_APB_COPY: adapt_apb_copy(index, op.a[11:0], op.b[11:0]);
+      // Sampling phase of the last live read, as the system tests record it
+      AOP_PHASE_LOG: system_phase_log();
       default: read_run_op(index, op, done);
     endcase
   end
