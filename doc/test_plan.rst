@@ -559,12 +559,12 @@ with ``held`` or ``NOT HELD``. The table and the rules are printed from what
 the simulation logged even when it ends with an error, and a rule whose data
 is missing is not held.
 
-The figures below come from short runs of the new flow, made while the
-machine was shared, so a 200-read point has not been run. They measured 97
-to 120 s of simulation per read in ``make uc1`` (three runs at a time) and
-about 85 s per read in ``make uc4``, so 200 reads at each of the three points
-would take about 20 hours of simulation, or about 7 hours with three runs at
-a time, and 64 full-rate reads about 1.5 hours. Most cold reads at the offset
+The figures below come from short runs of the new flow, made on a shared
+machine, so a 200-read point has not been run. ``make uc1`` took 97 to 120 s
+of simulation per read with three runs at a time, so 200 reads at each of
+the three points would take about 6 to 7 hours with three runs at a time.
+``make uc4`` took about 40 s per read over 32 full-rate reads (85 s per read
+over 8 reads while the machine was busier). Most cold reads at the offset
 limit lose lock in the first 1,024 samples after the preamble (the known
 issue of cold reads in the timing-recovery specification), and at the 10%
 point some reads that followed a read in lock lost it there as well, so
@@ -577,11 +577,11 @@ Use case 1, 10 reads from reset at     block failures at most 2 above    block 4
 each of 17.62, 17.67 and 17.76 dB,     the model's on reads in lock,     6, 2 (on reads in lock 4, 2, 1); excess 0, 4,    UC1_SECTORS=10 UC1_RUN_READS=5
 two runs of five at +0.2% and          no lock loss                      1; no DEADLINE, OVERFLOW or wrong data; the      UC1_SIM_JOBS=3``
 -0.2%                                                                    wrong-LBA read rejected by both at every point
-Use case 4, 8 reads at full rate at    no OVERFLOW, DEADLINE only where  block 1 failure (read 0, cold, lost lock and     ``make uc4 UC4_SNR=17.76 UC4_SECTORS=8``
-17.76 dB from reset at +0.2%           the model fails, no lock loss     decoded), model 0; no DEADLINE, OVERFLOW or
-                                                                         ignored gate; the wrong-LBA read rejected by
-                                                                         both; loads: bank 69.2%, decoders 53.4% and
-                                                                         28.0%
+Use case 4, 32 reads at full rate at   no OVERFLOW, DEADLINE only where  block 1 failure (read 0, cold, lost lock from    ``make uc4 UC4_SNR=17.76 UC4_SECTORS=32``
+17.76 dB from reset at +0.2%           the model fails, no lock loss     bit 192 and decoded), model 0; no DEADLINE,
+                                                                         OVERFLOW or ignored gate; the wrong-LBA read
+                                                                         rejected by both; loads: bank 79.1%,
+                                                                         decoders 58.4% and 33.6%
 =====================================  ================================  ===============================================  ================================================
 
 Saturated LLRs at the shortened positions are not visible at the block's
