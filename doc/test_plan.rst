@@ -535,7 +535,9 @@ three points in ``UC1_SNR``, in runs of ``UC1_RUN_READS`` reads (20 by
 default, so ten runs share a point). The runs of a point alternate between
 +2,000 and -2,000 ppm, starting with +2,000, and the last run of each point
 adds one read at a wrong LBA that block and model must both reject.
-``UC1_SIM_JOBS`` runs are simulated at a time. Each run's check writes one
+``UC1_SIM_JOBS`` runs are simulated at a time. Zone 0's frequency word is
+read after every read, so the check marks each read as cold or as started
+with the zone frequency known. Each run's check writes one
 line per read to ``check.log`` in its folder, and the sweep prints one line
 per point: reads, model failures (all, and on the reads that kept lock),
 block failures with lock losses included, the excess over the model on the

@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures
 import json
 import os
+import queue
 import shlex
 import subprocess
 import sys
@@ -70,10 +71,12 @@ ALIGN_SEARCH = 160
 RUN_READS = 20
 FREQ_LIMIT_PPM = 2000
 
-# Registers read at the end of a run
+# Registers read at the end of a run, and zone 0's frequency word after each read
 ERR_STATUS = 0x108
 CNT_GATE_IGNORED = 0x114
 ERR_OVERFLOW = 1 << 3
+ZONE_FREQ = 0x140
+ZONE_FREQ_KNOWN = 1 << 31
 
 # CI comparison: sectors at an SNR where both decode (given to the generate
 # step), then one where the model fails
@@ -161,6 +164,7 @@ def generate_run(case_dir, fir_taps, snr_db, sectors, freq_ppm, seed, wrong_lba)
         knobs = {"jitter": 0, "freq": freq_ppm, "phase": int(case.rng.integers(-5000, 5000)),
                  "asperity_start": 0, "asperity_length": 0, "asperity_amp": 0}
         case.read_one(snr_db, wrong_lba=number == sectors, phase_log=True, plant_knobs=knobs)
+        case.op("reg_log", ZONE_FREQ)
     for addr in (ERR_STATUS, CNT_GATE_IGNORED):
         case.op("reg_log", addr)
     case.cpl_none()
@@ -355,6 +359,7 @@ def compare(case_dir, sector_limit=EXTRA_FAILS_MAX, jobs=1):
                            pool.map(model_read, work)))
 
     counts, rows = {}, []
+    known = zone_known(case_dir) if spec.get("phase_dump") else None
     tables = model.load_tables()
     writer = model.WriteModel(tables)
     print(f"{'read':>4} {'SNR':>5} {'raw BER':>8} {'marks':>5} {'track %T':>8} {'model':<12} {'rounds':<9} "
@@ -404,6 +409,8 @@ def compare(case_dir, sector_limit=EXTRA_FAILS_MAX, jobs=1):
                 notes.append(f"model miscorrection, {distance} bits off the written word")
         if rule == "wrong_lba":
             notes.append("wrong LBA" + (", model word as written" if distance == 0 else ""))
+        if known is not None and index < len(known):
+            notes.append("zone frequency known" if known[index] else "cold")
         if status != result.status:
             if is_fail(status) and not is_fail(result.status):
                 notes.append("block fails, model decodes")
@@ -437,7 +444,9 @@ def compare(case_dir, sector_limit=EXTRA_FAILS_MAX, jobs=1):
             point["lock_lost"].append({"read": index, "block": status_name(status),
                                        "model": result.name, "window_rms": phase["worst_window_rms"],
                                        "window_bit": phase["worst_window_bit"], "slip_bits": phase["slip_bits"],
-                                       "first_bit": phase.get("rule", {}).get("first_lost_bit")})
+                                       "first_bit": phase.get("rule", {}).get("first_lost_bit"),
+                                       "zone_known": known[index] if known is not None and index < len(known)
+                                       else None})
         if rule == "wrong_lba":
             point["wrong_lba"].append({"read": index, "block": status_name(status), "model": result.name,
                                        "model_distance": distance})
@@ -589,6 +598,16 @@ def end_registers(case_dir):
     return values
 
 
+def zone_known(case_dir):
+    """Whether zone 0's frequency was known at the start of each read, from the words logged after each read."""
+    path = Path(case_dir) / "timeline.txt"
+    if not path.exists():
+        return None
+    words = [line.split() for line in path.read_text().splitlines()]
+    after = [int(word[2], 16) for word in words if len(word) == 4 and word[0] == "reg" and int(word[1], 16) == ZONE_FREQ]
+    return [False] + [bool(value & ZONE_FREQ_KNOWN) for value in after]
+
+
 def merge_point(total, point):
     for key, value in point.items():
         if isinstance(value, dict):
@@ -672,7 +691,7 @@ def sweep(args):
     print(f"use case 1: {args.sectors} reads per point in runs of at most {args.run_reads}, each from reset "
           f"with the zone frequency unknown, offsets alternating +{FREQ_LIMIT_PPM} and -{FREQ_LIMIT_PPM} ppm, "
           f"a random starting phase per read, {args.sim_jobs} simulations at a time", flush=True)
-    caches = __import__("queue").Queue()
+    caches = queue.Queue()
     for slot in range(max(1, args.sim_jobs)):
         caches.put(slot)
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.sim_jobs)) as pool:
@@ -717,8 +736,7 @@ def sweep(args):
               f"{'FAIL' if failed else 'pass'}")
         total["problems"] = problems
         total["overflow_runs"], total["gates_ignored"] = overflow, ignored
-        entries_text = [f"run {entry['run']} {entry['freq_ppm']:+d} ppm" for entry in entries]
-        total["runs"] = entries_text
+        total["runs"] = [f"run {entry['run']} {entry['freq_ppm']:+d} ppm" for entry in entries]
         (build_dir / f"snr_{snr_db:g}" / "point.json").write_text(json.dumps(total, indent=1) + "\n")
         print(f"{'':>6}  failures by class ({', '.join(CLASSES)}): model {classes_text(total, 'model')}; "
               f"block {classes_text(total, 'block')}; OVERFLOW in {overflow} runs, {ignored} gates ignored")
@@ -726,8 +744,10 @@ def sweep(args):
             print(f"{'':>6}  wrong LBA: run {item['run']} read {item['read']}, block {item['block']}, "
                   f"model {item['model']}")
         for item in total["lock_lost"]:
-            print(f"{'':>6}  lock lost: run {item['run']} read {item['read']}, first from bit {item['first_bit']}, "
-                  f"{item['slip_bits']} bits slipped by the end, block {item['block']}, model {item['model']}")
+            zone = {True: "zone frequency known", False: "cold", None: "zone frequency not logged"}
+            print(f"{'':>6}  lock lost: run {item['run']} read {item['read']} ({zone[item.get('zone_known')]}), "
+                  f"first from bit {item['first_bit']}, {item['slip_bits']} bits slipped by the end, "
+                  f"block {item['block']}, model {item['model']}")
         for problem in problems:
             print(f"{'':>6}  FAIL: {problem}")
     print(f"\nuse case 1: {len(args.snr) - failed_points} of {len(args.snr)} points pass; per-read tables in "
