@@ -306,7 +306,9 @@ uc4:
 # Use case 6 outside CI: the LMS from the default taps over a live read and
 # UC6_PASSES replays of its capture at each point of UC6_SNR (the 1% point of
 # use case 1 from make operating-points, and a high SNR), on the nominal plant
-# and on a PW50/T 2.8 plant, each against the Wiener solution of the same samples
+# and on a PW50/T 2.8 plant, each against the Wiener solution of the same
+# samples, then one replay under the frozen taps, printed beside the model's
+# read of the capture
 UC6_SNR ?= 17.76 30
 UC6_PASSES ?= 6
 
