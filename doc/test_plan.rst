@@ -728,8 +728,7 @@ bits stand in for the block's decisions, which are not visible at the ports.
 at 17.76 dB (the 1% point of use case 1) and 30 dB, with six replays per
 point, ``DECIMATION`` 3 and ``TAP_MU`` 3. It is outside CI, and
 ``adapt_lms_short`` runs the 2.8 plant at 30 and 17.76 dB with two replays in
-CI. The figures of the last full run are in the adaptation specification
-(section Decisions at the operating point). Each run starts from reset, so
+CI. Each run starts from reset, so
 its first live read finds the zone frequency unknown. The testbench writes
 the sample positions of every live read, and a live read that breaks the
 lock rule fails the run. ``make uc6`` ends each point with one more replay
@@ -739,6 +738,26 @@ model's read of the same captured words with the default taps, the taps
 after the live read and the taps after the last replay. The model's signal
 path is floating point, so a single sector near an operating point may go
 either way, and the two are not required to agree.
+
+The last ``make uc6`` gave the figures below. The tap figures are in dB above
+the Wiener solution of each capture, and use case 6 holds at every point. The
+run fails on the lock of the live read at 17.76 dB on the 2.8 plant, which is
+in the known-issues list.
+
+==========  ======  =======  =========  ===========  =================================  ======================
+PW50/T      SNR dB  Default  Live read  Last replay  Live read, worst 1,024 samples     Frozen replay, model
+==========  ======  =======  =========  ===========  =================================  ======================
+2.5         17.76   0.25     0.02       0.04         9.0% T, held (cold)                DECODE_FAIL, DECODE_FAIL
+2.5         30      0.46     0.20       0.24         4.1% T, held                       OK, OK
+2.8         17.76   0.23     0.03       0.05         10.2% T from bit 32,928, lost      DECODE_FAIL, DECODE_FAIL
+                                                     (cold)
+2.8         30      2.13     0.21       0.11         4.6% T, held                       OK, OK
+==========  ======  =======  =========  ===========  =================================  ======================
+
+The same cold read on the 2.8 plant with ``TAP_EN`` clear, and so with the
+default taps throughout, peaks at 7.5% T (a scratch run with the same plant
+seed and simulator seed), so the rise comes with the LMS moving the taps
+during the live read.
 
 The reads at 17.76 dB end DECODE_FAIL on the live read and on every replay
 while their taps meet use case 6, and the cause lies in the taps, not in the
