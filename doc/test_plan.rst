@@ -561,16 +561,19 @@ with ``held`` or ``NOT HELD``. The table and the rules are printed from what
 the simulation logged even when it ends with an error, and a rule whose data
 is missing is not held.
 
-The figures below come from short runs of the new flow, made on a shared
-machine, so a 200-read point has not been run. ``make uc1`` took 97 to 120 s
-of simulation per read with three runs at a time, so 200 reads at each of
-the three points would take about 6 to 7 hours with three runs at a time.
-``make uc4`` took about 40 s per read over 32 full-rate reads (85 s per read
-over 8 reads while the machine was busier). Most cold reads at the offset
-limit lose lock in the first 1,024 samples after the preamble (the known
-issue of cold reads in the timing-recovery specification), and at the 10%
-point some reads that followed a read in lock lost it there as well, so
-neither use case passes yet.
+The figures below come from runs of the new flow on a shared machine, and a
+200-read point has not been run. ``make uc1`` took 97 to 120 s of simulation
+per read with three runs at a time on a busy machine and 28 s per read for
+one run alone, so 200 reads at each of the three points take between about 2
+and 7 hours with three runs at a time. The 64 full-rate reads of ``make uc4``
+took 18 minutes of simulation (17 s per read). Cold reads at the offset limit
+lose lock in the first 1,024 samples after the preamble (the known issue of
+cold reads in the timing-recovery specification), and a read in lock does not
+always write the zone frequency back, because the unit's lock monitor is
+stricter than the rule on cold reads, so the next read is cold as well. At
+the 10% point some reads lost lock after a read that held it, and whether
+those reads started cold was not logged in that run. Neither use case passes
+yet.
 
 =====================================  ================================  ===============================================  ================================================
 Figure                                 Target                            Result                                           Measured by
@@ -579,8 +582,20 @@ Use case 1, 10 reads from reset at     block failures at most 2 above    block 4
 each of 17.62, 17.67 and 17.76 dB,     the model's on reads in lock,     6, 2 (on reads in lock 4, 2, 1); excess 0, 4,    UC1_SECTORS=10 UC1_RUN_READS=5
 two runs of five at +0.2% and          no lock loss                      1; no DEADLINE, OVERFLOW or wrong data; the      UC1_SIM_JOBS=3``
 -0.2%                                                                    wrong-LBA read rejected by both at every point
-Use case 4, 32 reads at full rate at   no OVERFLOW, DEADLINE only where  block 1 failure (read 0, cold, lost lock from    ``make uc4 UC4_SNR=17.76 UC4_SECTORS=32``
-17.76 dB from reset at +0.2%           the model fails, no lock loss     bit 192 and decoded), model 0; no DEADLINE,
+Use case 1, 20 reads from reset at     as above                          block 1 (read 1, cold, lost lock from bit 192    ``make uc1 UC1_SNR=17.76 UC1_SECTORS=20
+17.76 dB in one run at +0.2%                                             and decoded), model 0; excess 1; no DEADLINE,    UC1_RUN_READS=20 UC1_SEED=7``
+                                                                         OVERFLOW or wrong data; the wrong-LBA read
+                                                                         rejected by both; the zone frequency known
+                                                                         from read 3 on
+Use case 4, 64 reads at full rate at   no OVERFLOW, DEADLINE only where  block 2 failures, both lock lost (read 0, cold,  ``make uc4 UC4_SNR=17.76 UC4_SEED=1``
+17.76 dB from reset at -0.2%           the model fails, no lock loss     DECODE_FAIL with a slip, and read 1 from bit
+                                                                         217, decoded); model 2 (read 0 and read 52,
+                                                                         which the block decodes); no DEADLINE,
+                                                                         OVERFLOW or ignored gate; the wrong-LBA read
+                                                                         rejected by both; loads: bank 83.5%,
+                                                                         decoders 61.8% and 35.7%
+Use case 4, 32 reads as above at       as above                          block 1 failure (read 0, cold, lost lock from    ``make uc4 UC4_SNR=17.76 UC4_SECTORS=32``
++0.2%                                                                    bit 192 and decoded), model 0; no DEADLINE,
                                                                          OVERFLOW or ignored gate; the wrong-LBA read
                                                                          rejected by both; loads: bank 79.1%,
                                                                          decoders 58.4% and 33.6%
