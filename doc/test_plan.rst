@@ -578,12 +578,12 @@ yet.
 =====================================  ================================  ===============================================  ================================================
 Figure                                 Target                            Result                                           Measured by
 =====================================  ================================  ===============================================  ================================================
-Use case 1, 10 reads from reset at     block failures at most 2 above    block 4, 6, 2 (lock lost on 1, 5, 1); model 5,   ``make uc1 UC1_SNR="17.62 17.67 17.76"
-each of 17.62, 17.67 and 17.76 dB,     the model's on reads in lock,     6, 2 (on reads in lock 4, 2, 1); excess 0, 4,    UC1_SECTORS=10 UC1_RUN_READS=5
-two runs of five at +0.2% and          no lock loss                      1; no DEADLINE, OVERFLOW or wrong data; the      UC1_SIM_JOBS=3``
+Use case 1, 10 reads from reset at     block failures at most 2 above    block 4, 6, 2 (lock lost on 1, 5, 1); model 5,   ``make uc1 UC1_SNR="17.62 17.67 17.76"``
+each of 17.62, 17.67 and 17.76 dB,     the model's on reads in lock,     6, 2 (on reads in lock 4, 2, 1); excess 0, 4,    ``UC1_SECTORS=10 UC1_RUN_READS=5``
+two runs of five at +0.2% and          no lock loss                      1; no DEADLINE, OVERFLOW or wrong data; the      ``UC1_SIM_JOBS=3``
 -0.2%                                                                    wrong-LBA read rejected by both at every point
-Use case 1, 20 reads from reset at     as above                          block 1 (read 1, cold, lost lock from bit 192    ``make uc1 UC1_SNR=17.76 UC1_SECTORS=20
-17.76 dB in one run at +0.2%                                             and decoded), model 0; excess 1; no DEADLINE,    UC1_RUN_READS=20 UC1_SEED=7``
+Use case 1, 20 reads from reset at     as above                          block 1 (read 1, cold, lost lock from bit 192    ``make uc1 UC1_SNR=17.76 UC1_SECTORS=20``
+17.76 dB in one run at +0.2%                                             and decoded), model 0; excess 1; no DEADLINE,    ``UC1_RUN_READS=20 UC1_SEED=7``
                                                                          OVERFLOW or wrong data; the wrong-LBA read
                                                                          rejected by both; the zone frequency known
                                                                          from read 3 on
