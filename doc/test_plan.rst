@@ -427,14 +427,21 @@ Every read must keep these rules:
   the CH_ERROR interrupt bit is clear.
 * The timing loop holds lock, except on a read that is expected to fail.
 
-Lock is judged on the plant's record over record bits 192 to 37,711. A read
-has lost lock when a 1,024-bit window has an RMS sampling error above 10% of
-T, or when the sampling slips by a bit (position minus sample number changes
-by a whole bit over the span). The span of an asperity and the 128 bits after
-it are left out, because the loop coasts there on purpose. In the run's
+Lock is judged on the plant's record over record bits 192 to 37,711. In
+``make uc1``, ``make uc4`` and ``make uc6`` the testbench writes the position
+of every sample (``+phase_dump``), and the check applies the lock rule of the
+timing-recovery specification (section Lock) with the model's own code: an
+RMS error above 10% of T over any 1,024 consecutive samples, or a mean above
+0.5 T over any 64, against the bit grid that the loop held at the end of the
+preamble. The shorter tests keep the record's coarser form, where a read has
+lost lock when one of the aligned 1,024-bit windows has an RMS sampling error
+above 10% of T, or when position minus sample number changes by a whole bit
+over the span. The span of an asperity and the 128 bits after it are left
+out there, because the loop coasts through it on purpose. In the run's
 summary each failing read is put in one class, for block and model alike:
 lock lost first, then DECODE_FAIL, DEADLINE, or other (SYNC_LOST, CRC_FAIL,
-TAG_MISMATCH). The model reads the same samples, so a lost lock fails both.
+TAG_MISMATCH). A read that loses lock is a block failure even when the block
+delivers it or the model fails the same samples.
 
 The SNR points are those of ``make operating-points``: 17.62, 17.67 and
 17.76 dB for the 30%, 10% and 1% points, so the use case 5 asperity runs at
@@ -510,12 +517,36 @@ Test                              What it checks                                
                                   the payload taken with a zero seed would differ.
 ================================  ==========================================================  ==============================
 
-Two long runs stay outside ``make test``. ``make uc1`` reads ``UC1_SECTORS``
-sectors (200 by default) at each of the three points in ``UC1_SNR``, plus one
-read per point at a wrong LBA that block and model must both reject, and
-prints the failure counts and classes for block and model. ``make uc4`` reads
-``UC4_SECTORS`` sectors (64 by default) at full rate at ``UC4_SNR``, with eight
-READs queued ahead of the gates, under the rules above. Both run the model reads ``MODEL_JOBS`` at a time.
+Two long runs stay outside ``make test``. Both read as a drive does after
+power-up. Every run is one simulation that starts from reset, so the zone
+frequency register holds its reset value and only the block's own write-back
+sets it, and the plant runs at a frequency offset at the limit of the
+requirements (+0.2% or -0.2%). Every read starts from its own random phase,
+with white noise only, as at the operating points.
+
+``make uc1`` reads ``UC1_SECTORS`` sectors (200 by default) at each of the
+three points in ``UC1_SNR``, in runs of ``UC1_RUN_READS`` reads (20 by
+default, so ten runs share a point). The runs of a point alternate between
++2,000 and -2,000 ppm, starting with +2,000, and the last run of each point
+adds one read at a wrong LBA that block and model must both reject.
+``UC1_SIM_JOBS`` runs are simulated at a time. Zone 0's frequency word is
+read after every read, so the check marks each read as cold or as started
+with the zone frequency known. Each run's check writes one
+line per read to ``check.log`` in its folder, and the sweep prints one line
+per point: reads, model failures (all, and on the reads that kept lock),
+block failures with lock losses included, the excess over the model on the
+reads that kept lock, lock losses, DEADLINE, OVERFLOW, wrong data, the
+wrong-LBA read and the simulation time per read. A point fails on an excess
+above two, any lock loss, any wrong data, an OVERFLOW or ignored gate, or a
+wrong-LBA read that either side accepts.
+
+``make uc4`` reads ``UC4_SECTORS`` sectors (64 by default) at full rate at
+``UC4_SNR`` (the 1% point, the last of ``UC1_SNR``) in one run, at +2,000 ppm
+for an even ``UC4_SEED`` and -2,000 ppm for an odd one, with eight READs
+queued ahead of the gates, then one read at a wrong LBA, under the rules
+above. It also prints the counts of block and model failures, lock losses,
+DEADLINE and OVERFLOW, and the outcome of the wrong-LBA read, which both
+sides must reject. Both targets run the model reads ``MODEL_JOBS`` at a time.
 The full-rate tests and ``make uc4`` print a table with one line per read
 (gate and completion cycle, their distance, status, iterations, mark, erased
 samples, the model's status and iterations on the same ADC words, and the
@@ -524,20 +555,45 @@ with ``held`` or ``NOT HELD``. The table and the rules are printed from what
 the simulation logged even when it ends with an error, and a rule whose data
 is missing is not held.
 
-At 17.76 dB the model itself needs three global iterations on 52 of the 64
-reads of the use case 4 run and two on the rest, so the block, with one
-global bank, ends 63 of them DEADLINE. At 18.7 dB, the 1% point of the
-earlier sync marks, every read decoded.
+The figures below come from runs of the new flow on a shared machine, and a
+200-read point has not been run. ``make uc1`` took 97 to 120 s of simulation
+per read with three runs at a time on a busy machine and 28 s per read for
+one run alone, so 200 reads at each of the three points take between about 2
+and 7 hours with three runs at a time. The 64 full-rate reads of ``make uc4``
+took 18 minutes of simulation (17 s per read). Cold reads at the offset limit
+lose lock in the first 1,024 samples after the preamble (the known issue of
+cold reads in the timing-recovery specification), and a read in lock does not
+always write the zone frequency back, because the unit's lock monitor is
+stricter than the rule on cold reads, so the next read is cold as well. At
+the 10% point some reads lost lock after a read that held it, and whether
+those reads started cold was not logged in that run. Neither use case passes
+yet.
 
-=====================================  ================================  ===========================================  =============================================================
-Figure                                 Target                            Result                                       Measured by
-=====================================  ================================  ===========================================  =============================================================
-Use case 1, fails of 20 reads at       block at most 2 above the model   block 2, 0, 0; model 4, 2, 0; the wrong-LBA  ``make uc1 UC1_SNR="17.62 17.67 17.76" UC1_SECTORS=20``
-17.62, 17.67 and 17.76 dB                                                reads rejected by both, no lock loss
-Use case 4, 64 reads at full rate at   no OVERFLOW, DEADLINE only where  no OVERFLOW, no ignored gate, completions    ``make uc4 UC4_SNR=17.76``
-17.76 dB                               the model fails                   in order, but 63 reads DEADLINE that the
-                                                                         model decodes
-=====================================  ================================  ===========================================  =============================================================
+=====================================  ================================  ===============================================  ================================================
+Figure                                 Target                            Result                                           Measured by
+=====================================  ================================  ===============================================  ================================================
+Use case 1, 10 reads from reset at     block failures at most 2 above    block 4, 6, 2 (lock lost on 1, 5, 1); model 5,   ``make uc1 UC1_SNR="17.62 17.67 17.76"``
+each of 17.62, 17.67 and 17.76 dB,     the model's on reads in lock,     6, 2 (on reads in lock 4, 2, 1); excess 0, 4,    ``UC1_SECTORS=10 UC1_RUN_READS=5``
+two runs of five at +0.2% and          no lock loss                      1; no DEADLINE, OVERFLOW or wrong data; the      ``UC1_SIM_JOBS=3``
+-0.2%                                                                    wrong-LBA read rejected by both at every point
+Use case 1, 20 reads from reset at     as above                          block 1 (read 1, cold, lost lock from bit 192    ``make uc1 UC1_SNR=17.76 UC1_SECTORS=20``
+17.76 dB in one run at +0.2%                                             and decoded), model 0; excess 1; no DEADLINE,    ``UC1_RUN_READS=20 UC1_SEED=7``
+                                                                         OVERFLOW or wrong data; the wrong-LBA read
+                                                                         rejected by both; the zone frequency known
+                                                                         from read 3 on
+Use case 4, 64 reads at full rate at   no OVERFLOW, DEADLINE only where  block 2 failures, both lock lost (read 0, cold,  ``make uc4 UC4_SNR=17.76 UC4_SEED=1``
+17.76 dB from reset at -0.2%           the model fails, no lock loss     DECODE_FAIL with a slip, and read 1 from bit
+                                                                         217, decoded); model 2 (read 0 and read 52,
+                                                                         which the block decodes); no DEADLINE,
+                                                                         OVERFLOW or ignored gate; the wrong-LBA read
+                                                                         rejected by both; loads: bank 83.5%,
+                                                                         decoders 61.8% and 35.7%
+Use case 4, 32 reads as above at       as above                          block 1 failure (read 0, cold, lost lock from    ``make uc4 UC4_SNR=17.76 UC4_SECTORS=32``
++0.2%                                                                    bit 192 and decoded), model 0; no DEADLINE,
+                                                                         OVERFLOW or ignored gate; the wrong-LBA read
+                                                                         rejected by both; loads: bank 79.1%,
+                                                                         decoders 58.4% and 33.6%
+=====================================  ================================  ===============================================  ================================================
 
 Saturated LLRs at the shortened positions are not visible at the block's
 ports, because a completion carries neither the syndrome nor the decisions of
@@ -671,39 +727,72 @@ model's front end (as a replay feeds them, with the loops started at word 0),
 takes the written bits as the decisions and the profile's target as the
 goal, and solves the Wiener equalizer with SciPy over the data after the
 first 1,024 bits. The figure is the equalizer error of the read-back taps at
-their best delay, in dB above the Wiener error. It must be 0.5 dB or less after
-the last replay. A Wiener error above -15 dB of the target power means that
-the captured samples no longer follow the written bits (a timing slip), and
-fails the run instead of passing it trivially. The written bits stand in for
-the block's decisions, which are not visible at the ports; where the slicer is
-right the two are equal.
+their best delay, in dB above the Wiener error, and it must be 0.5 dB or less
+after the last replay. The same bits played through the model plant at the
+bit centres give the Wiener error of a read without timing error, and a
+capture more than 3 dB above it has slipped and fails the run. The written
+bits stand in for the block's decisions, which are not visible at the ports.
 
-``make uc6`` runs the requirement's points on the nominal plant (PW50/T 2.5),
-18.5 dB for the 1% point of use case 1 (a preliminary figure of the
-floating-point read model) and 30 dB, with six replays each, and one run at
-PW50/T 2.8 and 30 dB. It is outside CI. Every run uses ``DECIMATION`` 3 and
-``TAP_MU`` 3. The last measurement gave the figures below (dB above the Wiener
-solution of each capture).
+``make uc6`` runs the nominal plant (PW50/T 2.5) and a PW50/T 2.8 plant, each
+at 17.76 dB (the 1% point of use case 1) and 30 dB, with six replays per
+point, ``DECIMATION`` 3 and ``TAP_MU`` 3. It is outside CI, and
+``adapt_lms_short`` runs the 2.8 plant at 30 and 17.76 dB with two replays in
+CI. Each run starts from reset, so
+its first live read finds the zone frequency unknown. The testbench writes
+the sample positions of every live read, and a live read that breaks the
+lock rule fails the run. ``make uc6`` ends each point with one more replay
+under the last taps, frozen (``TAP_FREEZE`` with ``CARRY``). For every point
+the check prints the outcome of the live read and of each replay beside the
+model's read of the same captured words with the default taps, the taps
+after the live read and the taps after the last replay. The model's signal
+path is floating point, so a single sector near an operating point may go
+either way, and the two are not required to agree.
 
-=============  ======  ===========  =============  =========  ===========
-Plant          SNR     Wiener       Default taps   Live read  Last replay
-=============  ======  ===========  =============  =========  ===========
-PW50/T 2.5     18.5    -4.70 dB     2.37           4.63       4.68
-PW50/T 2.5     30      -12.85 dB    1.14           12.75      12.81
-PW50/T 2.8     30      -9.80 dB     5.58           9.71       9.78
-=============  ======  ===========  =============  =========  ===========
+The last ``make uc6`` gave the figures below. The tap figures are in dB above
+the Wiener solution of each capture, and use case 6 holds at every point. The
+run fails on the lock of the live read at 17.76 dB on the 2.8 plant, which is
+in the known-issues list.
 
-Use case 6 is missed at every point. The taps go to nearly zero during the
-live read, and the Wiener errors above -15 dB show that the timing loop then
-slipped, so the captures are not usable either. Timing recovery drives its
-decisions two cycles and its errors one cycle ahead of ``tr_adapt_valid``,
-against its own specification, so the LMS pairs each equalized word with the
-decisions of a later word and only shrinks the taps. An earlier run, with
-``TAP_MU`` 0, the LMS only in the replays and a single unit tap as the reset
-value of the taps, ended the same way. The model
-runs above show the update converging with aligned decisions, and the unit
-tests show the RTL equal to the model, so the fix belongs to timing recovery.
-``adapt_lms_short`` stays in the known-issues list until then.
+==========  ======  =======  =========  ===========  =================================  ======================
+PW50/T      SNR dB  Default  Live read  Last replay  Live read, worst 1,024 samples     Frozen replay, model
+==========  ======  =======  =========  ===========  =================================  ======================
+2.5         17.76   0.25     0.02       0.04         9.0% T, held (cold)                DECODE_FAIL, DECODE_FAIL
+2.5         30      0.46     0.20       0.24         4.1% T, held                       OK, OK
+2.8         17.76   0.23     0.03       0.05         10.2% T from bit 32,928, lost      DECODE_FAIL, DECODE_FAIL
+                                                     (cold)
+2.8         30      2.13     0.21       0.11         4.6% T, held                       OK, OK
+==========  ======  =======  =========  ===========  =================================  ======================
+
+The same cold read on the 2.8 plant with ``TAP_EN`` clear, and so with the
+default taps throughout, peaks at 7.5% T (a scratch run with the same plant
+seed and simulator seed), so the rise comes with the LMS moving the taps
+during the live read.
+
+The reads at 17.76 dB end DECODE_FAIL on the live read and on every replay
+while their taps meet use case 6, and the cause lies in the taps, not in the
+block. The LMS converges to the minimum-error taps at that noise level (a main
+tap near 131, against 148 for the default taps and 153 for the taps with which
+use case 1 defines its points), and these taps cost the detector more than the
+margin of the 1% point, where 0.14 dB separates the 30% and 1% points. On the
+captured words of a live read at 17.76 dB, taken after a 30 dB read had
+written the zone frequency back, the model decodes with the default taps and
+with the taps of use case 1, and fails with the adapted taps as the block does
+(``make uc6 UC6_SNR="30 17.76" UC6_PASSES=1``). Scaling the adapted taps up by
+5% or 10% did not recover that sector, so the loss is not their gain alone (a
+scratch run of the read model). Through the model's timing loop, with the zone
+frequency known, at 0 ppm and 17.76 dB, the same 20 sectors failed 0 times
+with the taps of use case 1, 3 times with the default taps and 20 times (one
+of them with lock lost) with the adapted taps of that read (also a scratch
+run, not a make target). In ``adapt_lms_short`` the replays at 17.76 dB frame
+on SM2 for the same reason. The model, reading the captured words with the
+adapted taps, misses SM1 and frames on SM2 as the block does, and with the
+default taps it frames on SM1. On the 2.8 plant 17.76 dB is not an operating
+point, because the same noise per sample meets a wider pulse, and the model
+fails those captures with the default taps too. The cold live read and the
+zone frequency were ruled out, because a live read that held lock by the rule
+failed in the same way, and the target (the profile's reset target) and the
+capture (the words that the model reads are the block's own ADC words) were
+checked as well.
 
 Mixed traffic, resets and random starts
 ---------------------------------------
