@@ -374,6 +374,9 @@ def compare(case_dir, sector_limit=EXTRA_FAILS_MAX, jobs=1):
         status = (beat >> STATUS_LSB) & 0xF
         block_global, block_local = (beat >> GLOBAL_LSB) & 3, (beat >> LOCAL_LSB) & 0xF
         phase = phases.get(index)
+        # A run that records sampling phases must record every read, or its lock goes unjudged
+        if phases and phase is None:
+            problems.append(f"read {index}: no sampling-phase record, so its lock cannot be judged")
         rule = sector.get("rule", "")
         notes = []
         if (beat & 0xFFFF) != sector["id"] or ((beat >> 64) & ((1 << 48) - 1)) != sector["lba"]:
