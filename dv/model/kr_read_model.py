@@ -55,6 +55,10 @@ MARK_NONE = 0
 MARK_SM1 = 1
 MARK_SM2 = 2
 
+# Check-message scale of the decoder, the same at every LLR width. The decoder
+# also rounds down and saturates, which is fixed-point loss and stays out of the model.
+CHECK_SCALE = 7 / 8
+
 
 @dataclass
 class ReadProfile:
@@ -215,6 +219,12 @@ def global_apriori(extrinsic, data_start, tables, mark_llr):
     return apriori
 
 
+# Decoder
+def decode_round(channel, local_limit, schedule, check_scale=CHECK_SCALE):
+    """One layered normalized min-sum round in floating point, with no offset."""
+    return ldpc.decode_round_float(channel, local_limit, schedule, check_scale)
+
+
 # Output checks
 def check_payload(hard, lba, key):
     """Status and user bytes of a converged word's 171 payload circulants."""
@@ -231,9 +241,10 @@ def check_payload(hard, lba, key):
 
 
 class ReadModel:
-    def __init__(self, tables=None):
+    def __init__(self, tables=None, check_scale=CHECK_SCALE):
         self.tables = tables if tables is not None else codec.load_tables()
         self.schedule = ldpc.Schedule(self.tables.base_shift)
+        self.check_scale = check_scale
 
     def read(self, words, profile, lba, key):
         samples, erasures = front_end(words, profile)
@@ -260,7 +271,7 @@ class ReadModel:
                 apriori = global_apriori(decoded.extrinsic, data_start, tables, mark_llr)
                 llr, _ = detect(samples, erasures, apriori, profile.target, profile.llr_scale)
                 channel = codec.deinterleave(media_values(llr, data_start), tables.ilv_skew, fill=0.0)
-            decoded = ldpc.decode_round_float(channel, local_limit, self.schedule)
+            decoded = decode_round(channel, local_limit, self.schedule, self.check_scale)
             result.global_iters += 1
             result.local_iters += decoded.iterations
             result.rounds.append(decoded.iterations)

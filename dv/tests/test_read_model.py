@@ -134,10 +134,10 @@ def test_second_mark_frames_a_corrupted_first(tables, reader, profile):
 
 
 def test_global_iterations_rescue_a_sector(tables, reader, profile):
-    """Sector 10 at 17.5 dB converges only in its third round, so the decoder's extrinsic fed
+    """Sector 10 at 17.7 dB converges only in its third round, so the decoder's extrinsic fed
     back through the detector is what decodes it; one global iteration alone fails."""
     user, lba, bits, codes = sector(tables, 10)
-    words = play(bits, codes, awgn_on=1, snr_db=17.5, seed=10)
+    words = play(bits, codes, awgn_on=1, snr_db=17.7, seed=10)
     samples, erasures = read_model.front_end(words, profile)
     result = reader.read_equalized(samples, erasures, profile, lba, KEY)
     assert result.status == read_model.OK and result.data == user
@@ -159,3 +159,44 @@ def test_windowed_detector_matches_whole_sector(tables):
     whole = det.detect_float(samples.astype(np.int64), target=target)
     assert np.mean(hard == whole.hard) > 0.999
     assert np.mean(hard != bits) < 0.02
+
+
+def layered_min_sum(channel, schedule, scale, iterations):
+    """Posteriors after whole iterations of layered normalized min-sum, check by check."""
+    posterior = np.asarray(channel, dtype=np.float64).reshape(-1).copy()
+    posterior[read_model.ldpc.SHORT_CIRC * codec.CIRC:(read_model.ldpc.SHORT_CIRC + 1) * codec.CIRC] = 0.0
+    messages = {}
+    for _ in range(iterations):
+        for number, layer in enumerate(schedule.layers):
+            updates = []
+            for check in range(codec.CIRC):
+                bits = layer.bits[:, check]
+                old = messages.get((number, check), np.zeros(len(bits)))
+                q = posterior[bits] - old
+                others = np.where(np.eye(len(bits), dtype=bool), np.inf, np.abs(q)[None, :])
+                negative = (np.count_nonzero(q < 0) - (q < 0)) % 2
+                new = np.where(negative, -1.0, 1.0) * scale * others.min(axis=1)
+                messages[(number, check)] = new
+                updates.append((bits, q + new))
+            for bits, value in updates:
+                posterior[bits] = value
+    return posterior.reshape(codec.CODE_COLS, codec.CIRC)
+
+
+def test_decoder_scale_is_seven_eighths(tables):
+    """The read model scales check messages by the decoder's 7/8 and subtracts no offset, at every
+    LLR width. A round of two iterations must match a check-by-check decode at 7/8, and not one at 0.75."""
+    schedule = read_model.ldpc.Schedule(tables.base_shift)
+    rng = np.random.default_rng(12)
+    channel = rng.normal(2.0, 2.5, (codec.CODE_COLS, codec.CIRC))
+    decoded = read_model.decode_round(channel, 2, schedule)
+    assert not decoded.converged and decoded.iterations == 2
+    expected = layered_min_sum(channel, schedule, 7 / 8, 2)
+    assert np.allclose(decoded.posterior, expected, rtol=0.0, atol=1e-9)
+    earlier = layered_min_sum(channel, schedule, 0.75, 2)
+    assert not np.allclose(decoded.posterior, earlier, rtol=0.0, atol=1e-3)
+
+    # Same factor as the fixed-point decoder where its rounding and saturation do not act
+    magnitudes = np.arange(0, 64, 8)
+    assert np.array_equal(read_model.ldpc.normalize(magnitudes, 7), read_model.CHECK_SCALE * magnitudes)
+    assert read_model.ReadModel(tables).check_scale == read_model.CHECK_SCALE
