@@ -316,15 +316,19 @@ uc6-model:
 # Timing-recovery figures on the floating-point model, outside CI. The
 # operating points (SNRs where about 30%, 10% and 1% of 200 sectors fail on the
 # read model through its own timing loop) feed use case 1 and the lock and
-# pull-in studies. OP_SNR measures the SNRs given instead of searching.
+# pull-in studies. OP_SNR measures the SNRs given instead of searching, and
+# OP_CHECK_SCALE runs the model with another check-message scale for comparison.
+# The equalized samples are kept for codec-study and engine-load.
 # operating-points-centres samples at the bit centres instead.
 FIGURE_JOBS ?= 4
 TR_DEVICES ?= viterbi:8,8 slicer
 
 .PHONY: operating-points operating-points-centres tr-uc3 tr-lock tr-decode tr-pullin
 operating-points:
-	$(PYTHON) dv/model/operating_points.py --jobs $(FIGURE_JOBS) --out $(BUILD)/operating_points.txt \
-	  $(if $(OP_SNR),--snr $(OP_SNR))
+	$(PYTHON) dv/model/operating_points.py --jobs $(FIGURE_JOBS) --cache $(BUILD)/codec_study \
+	  $(if $(OP_SNR),--snr $(OP_SNR)) \
+	  $(if $(OP_CHECK_SCALE),--check-scale $(OP_CHECK_SCALE) --out $(BUILD)/operating_points_$(OP_CHECK_SCALE).txt,\
+	  --out $(BUILD)/operating_points.txt)
 
 operating-points-centres:
 	$(PYTHON) dv/model/operating_points.py --centres --jobs $(FIGURE_JOBS) \
@@ -335,23 +339,28 @@ tr-uc3:
 
 # Bit-exact detector and decoder chain against the floating-point read model at
 # the use case 1 points, for each LLR width and check normalization, on samples
-# taken through the model's timing loop as the operating points are
+# taken through the model's timing loop as the operating points are. The read
+# model also runs with each scale of CODEC_MODEL_SCALES on the same samples.
 CODEC_SNR ?= 17.62 17.67 17.76
 CODEC_SECTORS ?= 60
 CODEC_WIDTHS ?= 5 6 7
 CODEC_RULES ?= down model
+CODEC_MODEL_SCALES ?= 0.75
 
 .PHONY: codec-study engine-load
 codec-study:
 	$(PYTHON) dv/model/codec_study.py --snr $(CODEC_SNR) --sectors $(CODEC_SECTORS) --widths $(CODEC_WIDTHS) \
-	  --rules $(CODEC_RULES) --jobs $(FIGURE_JOBS) --cache $(BUILD)/codec_study
+	  --rules $(CODEC_RULES) --model-scales $(CODEC_MODEL_SCALES) --jobs $(FIGURE_JOBS) \
+	  --cache $(BUILD)/codec_study
 
 # Loads of the global bank and both decoders on a full-rate stream at the 1%
-# point, from the bit-exact chain's iteration counts
+# point, from the bit-exact chain's iteration counts at each LLR width
 ENGINE_SNR ?= 17.76
+ENGINE_WIDTHS ?= 5 6 7
 
 engine-load:
-	$(PYTHON) dv/model/engine_load.py --snr $(ENGINE_SNR) --jobs $(FIGURE_JOBS) --cache $(BUILD)/codec_study
+	$(PYTHON) dv/model/engine_load.py --snr $(ENGINE_SNR) --widths $(ENGINE_WIDTHS) --jobs $(FIGURE_JOBS) \
+	  --cache $(BUILD)/codec_study
 
 tr-lock:
 	@test -s $(BUILD)/operating_points.txt || { echo "tr-lock: run make operating-points first"; exit 1; }

@@ -21,7 +21,6 @@ import operating_points  # noqa: E402
 
 SAMPLE_MIN, SAMPLE_MAX = det.SAMPLE_MIN, det.SAMPLE_MAX
 POINTS = (17.62, 17.67, 17.76)
-CENTRE_CHUNK = 4
 
 
 @dataclass(frozen=True)
@@ -50,8 +49,8 @@ class Normalization:
 
 
 # Candidate normalizations by name; "model" is the decoder model's own, the names ending in "-w"
-# saturate the magnitude to LLR_W bits, and "float" runs the floating-point decoder (0.75) on the
-# bit-exact detector's LLRs, its extrinsic rounded to integers
+# saturate the magnitude to LLR_W bits, and "float" runs the read model's floating-point decoder on
+# the bit-exact detector's LLRs, its extrinsic rounded to integers
 RULES = {
     "model": None,
     "float": None,
@@ -81,7 +80,7 @@ RULES = {
 def decode(channel, width, local_iters, schedule, rule):
     if rule != "float":
         return ldpc.decode_round(channel, width, local_iters, schedule, RULES[rule])
-    result = ldpc.decode_round_float(channel, local_iters, schedule)
+    result = read_model.decode_round(channel, local_iters, schedule)
     lmax = det.llr_max(width)
     result.extrinsic = np.clip(np.round(result.extrinsic), -lmax, lmax).astype(np.int64)
     return result
@@ -125,47 +124,34 @@ def _setup():
         operating_points._setup()
     _worker.update(operating_points._worker)
     _worker["schedule"] = ldpc.Schedule(_worker["tables"].base_shift)
+    _worker["scaled"] = {}
 
 
-def captured(snr_db, seed, numbers, cache, centres):
-    """Equalized samples, erasures, user data and LBA of a chunk of sectors, cached on disk.
-
-    Through the timing loop a chunk is sampled as one batch, as the operating
-    points are, so a chunk must start where the operating points' chunks do.
-    """
-    sampling = "centres" if centres else "loop"
-    paths = [os.path.join(cache, f"{sampling}_{snr_db:.2f}_{seed}_{number}.npz") for number in numbers]
-    if all(os.path.exists(path) for path in paths):
-        sectors = []
-        for path in paths:
-            data = np.load(path)
-            sectors.append((data["samples"], data["erasures"], bytes(data["user"]), int(data["lba"])))
-        return sectors
-    if centres:
-        reads = [operating_points.sector_words(_worker["tables"], snr_db, seed, number) for number in numbers]
-    else:
-        reads, _ = operating_points.loop_words(_worker["tables"], snr_db, seed, numbers)
-    sectors = []
-    for path, (words, user, lba) in zip(paths, reads):
-        samples, erasures = read_model.front_end(words, _worker["profile"])
-        np.savez(path, samples=samples, erasures=erasures, user=np.frombuffer(user, np.uint8), lba=lba)
-        sectors.append((samples, erasures, user, lba))
-    return sectors
+def scaled_reader(scale):
+    if scale not in _worker["scaled"]:
+        _worker["scaled"][scale] = read_model.ReadModel(_worker["tables"], scale)
+    return _worker["scaled"][scale]
 
 
 def read_chunk(job):
-    """Per sector of a chunk: {"float" or (width, rule): (failed, global iterations, final-round iterations)}."""
-    snr_db, seed, numbers, widths, rules, cache, centres = job
+    """Per sector of a chunk: {"float", ("scale", scale) or (width, rule): (failed, global iterations,
+    final-round iterations)}."""
+    snr_db, seed, numbers, widths, rules, cache, centres, scales = job
     if not _worker:
         _setup()
     profile = _worker["profile"]
     outcomes = []
-    for number, (samples, erasures, user, lba) in zip(numbers, captured(snr_db, seed, numbers, cache, centres)):
+    sectors = operating_points.captured(snr_db, seed, numbers, cache, not centres)
+    for number, (samples, erasures, user, lba, _) in zip(numbers, sectors):
         reference = _worker["reader"].read_equalized(samples, erasures, profile, lba, operating_points.KEY)
         if reference.status == read_model.OK and reference.data != user:
             raise RuntimeError(f"sector {number} at {snr_db} dB: the model delivered wrong data")
         last = reference.rounds[-1] if reference.rounds else 0
         outcome = {"float": (reference.status != read_model.OK, reference.global_iters, last)}
+        for scale in scales:
+            other = scaled_reader(scale).read_equalized(samples, erasures, profile, lba, operating_points.KEY)
+            last = other.rounds[-1] if other.rounds else 0
+            outcome[("scale", scale)] = (other.status != read_model.OK, other.global_iters, last)
         for width in widths:
             status = read_fixed(samples, erasures, profile, lba, width, rules, _worker["tables"],
                                 _worker["schedule"])
@@ -176,11 +162,12 @@ def read_chunk(job):
     return outcomes
 
 
-def sector_outcomes(pool, snr_db, sectors, seed, widths, rules, cache, centres=False):
+def sector_outcomes(pool, snr_db, sectors, seed, widths, rules, cache, centres=False, scales=()):
     """Outcome of sectors 0 to sectors - 1 at snr_db, in sector order."""
     os.makedirs(cache, exist_ok=True)
-    size = CENTRE_CHUNK if centres else operating_points.LOOP_CHUNK
-    jobs = [(snr_db, seed, list(range(first, min(first + size, sectors))), widths, rules, cache, centres)
+    size = operating_points.CENTRE_CHUNK if centres else operating_points.LOOP_CHUNK
+    jobs = [(snr_db, seed, list(range(first, min(first + size, sectors))), widths, rules, cache, centres,
+             tuple(scales))
             for first in range(0, sectors, size)]
     return [outcome for chunk in pool.map(read_chunk, jobs) for _, outcome in chunk]
 
@@ -198,17 +185,20 @@ def main():
     parser.add_argument("--rules", nargs="+", default=["down", "model"], choices=list(RULES))
     parser.add_argument("--centres", action="store_true",
                         help="sample at the bit centres instead of through the model's timing loop")
+    parser.add_argument("--model-scales", type=float, nargs="*", default=[],
+                        help="also run the read model with these check-message scales, for comparison")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--cache", default="build/codec_study")
     args = parser.parse_args()
 
     start = time.monotonic()
-    columns = ["float"] + [(width, rule) for width in args.widths for rule in args.rules]
+    columns = (["float"] + [("scale", scale) for scale in args.model_scales]
+               + [(width, rule) for width in args.widths for rule in args.rules])
     sampling = "at the bit centres" if args.centres else "through the model's timing loop"
     with ProcessPoolExecutor(args.jobs) as pool:
         for snr_db in args.snr:
             outcomes = sector_outcomes(pool, snr_db, args.sectors, args.seed, args.widths, args.rules,
-                                       args.cache, args.centres)
+                                       args.cache, args.centres, args.model_scales)
             failed = {column: [number for number, outcome in enumerate(outcomes) if outcome[column][0]]
                       for column in columns}
             print(f"\n{snr_db:.2f} dB, {args.sectors} sectors sampled {sampling} "
@@ -216,7 +206,12 @@ def main():
             print(f"{'LLR_W':>5} {'rule':>13} {'fails':>5} {'more':>4} {'global':>6}  "
                   f"{'by global 1 2 3':>15}  {'final round 1 2 3 4':>19}  sectors failing only here")
             for column in columns:
-                width, rule = ("-", "read model") if column == "float" else column
+                if column == "float":
+                    width, rule = "-", "read model"
+                elif column[0] == "scale":
+                    width, rule = "-", f"model {column[1]:g}"
+                else:
+                    width, rule = column
                 used = [outcome[column][1] for outcome in outcomes]
                 final = [outcome[column][2] for outcome in outcomes]
                 only = sorted(set(failed[column]) - set(failed["float"]))

@@ -150,24 +150,27 @@ def report(name, counts):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--snr", type=float, default=codec_study.POINTS[-1], help="the 1% point, in dB")
+    parser.add_argument("--snr", type=float, default=codec_study.POINTS[-1], help="the 1%% point, in dB")
     parser.add_argument("--sectors", type=int, default=64)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--width", type=int, default=6, help="LLR_W of the bit-exact chain")
+    parser.add_argument("--widths", type=int, nargs="+", default=[5, 6, 7], help="LLR_W of the bit-exact chain")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--cache", default="build/codec_study")
     args = parser.parse_args()
 
-    column = (args.width, "model")
     with ProcessPoolExecutor(args.jobs) as pool:
-        outcomes = codec_study.sector_outcomes(pool, args.snr, args.sectors, args.seed, [args.width],
+        outcomes = codec_study.sector_outcomes(pool, args.snr, args.sectors, args.seed, args.widths,
                                                ["model"], args.cache)
     print(f"{args.sectors} sectors at {args.snr:.2f} dB, a sector pulse every {SECTOR_PERIOD} cycles")
-    loads, _ = report(f"bit-exact chain, LLR_W {args.width}",
-                      [(outcome[column][1], outcome[column][2], not outcome[column][0]) for outcome in outcomes])
+    over = []
+    for width in args.widths:
+        column = (width, "model")
+        loads, _ = report(f"bit-exact chain, LLR_W {width}",
+                          [(outcome[column][1], outcome[column][2], not outcome[column][0])
+                           for outcome in outcomes])
+        over += [f"{engine} at LLR_W {width}" for engine, load in loads.items() if load > LOAD_LIMIT]
     report("floating-point model",
            [(outcome["float"][1], outcome["float"][2], not outcome["float"][0]) for outcome in outcomes])
-    over = [engine for engine, load in loads.items() if load > LOAD_LIMIT]
     if over:
         print(f"FAIL load above {100 * LOAD_LIMIT:.0f}% on the bit-exact chain: {', '.join(over)}")
         return 1

@@ -27,15 +27,16 @@ IDLE_WORDS = 1
 SNR_STEP = 0.01
 # Sectors per timing-loop batch; the loop runs a batch side by side
 LOOP_CHUNK = 10
+CENTRE_CHUNK = 4
 
 _worker = {}
 
 
-def _setup():
+def _setup(check_scale=read_model.CHECK_SCALE):
     tables = codec.load_tables()
     equalized, _ = signal_model.profile_with_equalizer()
     _worker["tables"] = tables
-    _worker["reader"] = read_model.ReadModel(tables)
+    _worker["reader"] = read_model.ReadModel(tables, check_scale)
     _worker["profile"] = read_model.ReadProfile(signal=equalized)
 
 
@@ -82,29 +83,57 @@ def loop_words(tables, snr_db, seed, numbers):
             for index, entry in enumerate(sectors)], lost
 
 
-def read_chunk(job):
-    """Outcome of each sector of a chunk: failed, status and lock lost (False at the bit centres)."""
-    snr_db, seed, numbers, loop = job
-    if not _worker:
-        _setup()
+def captured(snr_db, seed, numbers, cache, loop):
+    """Equalized samples, erasures, user data, LBA and lock-loss flag of each sector of a chunk,
+    kept in the cache folder if one is given.
+
+    Through the timing loop a chunk is sampled as one batch, so a chunk that is
+    read back must start and end where it did when it was written.
+    """
+    sampling = "loop" if loop else "centres"
+    paths = [os.path.join(cache, f"{sampling}_{snr_db:.2f}_{seed}_{number}.npz") for number in numbers] \
+        if cache else []
+    if paths and all(os.path.exists(path) for path in paths):
+        sectors = []
+        for path in paths:
+            data = np.load(path)
+            sectors.append((data["samples"], data["erasures"], bytes(data["user"]), int(data["lba"]),
+                            bool(data["lost"])))
+        return sectors
     if loop:
         reads, lost = loop_words(_worker["tables"], snr_db, seed, numbers)
     else:
         reads = [sector_words(_worker["tables"], snr_db, seed, number) for number in numbers]
         lost = np.zeros(len(numbers), dtype=bool)
+    sectors = []
+    for index, ((words, user, lba), lock_lost) in enumerate(zip(reads, lost)):
+        samples, erasures = read_model.front_end(words, _worker["profile"])
+        if paths:
+            np.savez(paths[index], samples=samples, erasures=erasures, user=np.frombuffer(user, np.uint8),
+                     lba=lba, lost=bool(lock_lost))
+        sectors.append((samples, erasures, user, lba, bool(lock_lost)))
+    return sectors
+
+
+def read_chunk(job):
+    """Outcome of each sector of a chunk: failed, status and lock lost (False at the bit centres)."""
+    snr_db, seed, numbers, loop, cache = job
+    if not _worker:
+        _setup()
     outcomes = []
-    for number, (words, user, lba), lock_lost in zip(numbers, reads, lost):
-        result = _worker["reader"].read(words, _worker["profile"], lba, KEY)
+    for number, (samples, erasures, user, lba, lock_lost) in zip(numbers, captured(snr_db, seed, numbers,
+                                                                                     cache, loop)):
+        result = _worker["reader"].read_equalized(samples, erasures, _worker["profile"], lba, KEY)
         if result.status == read_model.OK and result.data != user:
             raise RuntimeError(f"sector {number} at {snr_db} dB: the model delivered wrong data")
         outcomes.append((result.status != read_model.OK, result.status, bool(lock_lost)))
     return outcomes
 
 
-def failures(pool, snr_db, sectors, seed, loop, tally=None):
+def failures(pool, snr_db, sectors, seed, loop, tally=None, cache=None):
     """Failed sectors of `sectors` at snr_db; per-status counts and lock losses go into tally."""
-    size = LOOP_CHUNK if loop else 4
-    jobs = [(snr_db, seed, list(range(first, min(first + size, sectors))), loop)
+    size = LOOP_CHUNK if loop else CENTRE_CHUNK
+    jobs = [(snr_db, seed, list(range(first, min(first + size, sectors))), loop, cache)
             for first in range(0, sectors, size)]
     failed = 0
     tally = {} if tally is None else tally
@@ -160,7 +189,7 @@ def measure(pool, args, loop, start):
     measured = {}
     for snr_db in args.snr:
         tally = {}
-        measured[snr_db] = (failures(pool, snr_db, args.sectors, args.seed, loop, tally), tally)
+        measured[snr_db] = (failures(pool, snr_db, args.sectors, args.seed, loop, tally, args.cache), tally)
         print(f"{snr_db:5.2f} dB: {measured[snr_db][0]} of {args.sectors} fail ({tally_text(tally) or 'none'}) "
               f"({time.monotonic() - start:.0f} s)", flush=True)
     rows = []
@@ -188,17 +217,23 @@ def main():
                         help="sample at the bit centres instead of through the model's timing loop")
     parser.add_argument("--snr", type=float, nargs="+",
                         help="measure these SNRs with --sectors each instead of searching the points")
+    parser.add_argument("--check-scale", type=float, default=read_model.CHECK_SCALE,
+                        help="check-message scale of the read model's decoder, for comparison only")
     parser.add_argument("--out", default="build/operating_points.txt")
+    parser.add_argument("--cache", help="folder that keeps the equalized samples of every sector read")
     args = parser.parse_args()
     loop = not args.centres
     if args.grid is None:
         args.grid = [17.5, 17.8, 18.2, 18.7, 19.2] if loop else [16.5, 17.0, 17.5, 18.0, 18.5, 19.0]
 
     os.makedirs(os.path.dirname(os.path.abspath(args.out)), exist_ok=True)
-    print(f"read model sampled {'through its timing loop' if loop else 'at the bit centres'}", flush=True)
+    if args.cache:
+        os.makedirs(args.cache, exist_ok=True)
+    print(f"read model sampled {'through its timing loop' if loop else 'at the bit centres'}, "
+          f"check messages scaled by {args.check_scale:g}", flush=True)
     start = time.monotonic()
     tallies = {}
-    with ProcessPoolExecutor(args.jobs) as pool:
+    with ProcessPoolExecutor(args.jobs, initializer=_setup, initargs=(args.check_scale,)) as pool:
         if args.snr:
             return measure(pool, args, loop, start)
 
@@ -221,7 +256,8 @@ def main():
             for _ in range(1 + args.refine):
                 if snr_db not in full:
                     tallies[snr_db] = {}
-                    full[snr_db] = failures(pool, snr_db, args.sectors, args.seed, loop, tallies[snr_db])
+                    full[snr_db] = failures(pool, snr_db, args.sectors, args.seed, loop, tallies[snr_db],
+                                            args.cache)
                     print(f"target {100 * rate:4.0f}%: {snr_db:.2f} dB, {full[snr_db]} of {args.sectors} fail "
                           f"({tally_text(tallies[snr_db]) or 'none'}) ({time.monotonic() - start:.0f} s)",
                           flush=True)
