@@ -321,12 +321,13 @@ uc6-model:
 # The equalized samples are kept for codec-study and engine-load.
 # operating-points-centres samples at the bit centres instead.
 FIGURE_JOBS ?= 4
+OP_SECTORS ?= 200
 TR_DEVICES ?= viterbi:8,8 slicer
 
 .PHONY: operating-points operating-points-centres tr-uc3 tr-lock tr-decode tr-pullin
 operating-points:
 	$(PYTHON) dv/model/operating_points.py --jobs $(FIGURE_JOBS) --cache $(BUILD)/codec_study \
-	  $(if $(OP_SNR),--snr $(OP_SNR)) \
+	  --sectors $(OP_SECTORS) $(if $(OP_SNR),--snr $(OP_SNR)) \
 	  $(if $(OP_CHECK_SCALE),--check-scale $(OP_CHECK_SCALE) --out $(BUILD)/operating_points_$(OP_CHECK_SCALE).txt,\
 	  --out $(BUILD)/operating_points.txt)
 
