@@ -342,7 +342,7 @@ tr-uc3:
 # the use case 1 points, for each LLR width and check normalization, on samples
 # taken through the model's timing loop as the operating points are. The read
 # model also runs with each scale of CODEC_MODEL_SCALES on the same samples.
-CODEC_SNR ?= 17.62 17.67 17.76
+CODEC_SNR ?= 17.75 17.81 17.92
 CODEC_SECTORS ?= 60
 CODEC_WIDTHS ?= 5 6 7
 CODEC_RULES ?= down model
@@ -356,7 +356,7 @@ codec-study:
 
 # Loads of the global bank and both decoders on a full-rate stream at the 1%
 # point, from the bit-exact chain's iteration counts at each LLR width
-ENGINE_SNR ?= 17.76
+ENGINE_SNR ?= 17.92
 ENGINE_WIDTHS ?= 5 6 7
 
 engine-load:

@@ -184,3 +184,22 @@ V4     The rule assumes that a decoder is free when    Low       None yet. Inclu
        past its deadline
 =====  ==============================================  ========  ==================================================  ==============================
 
+Timing-closure and reference-model revision
+-------------------------------------------
+
+The plan was revised again after timing recovery missed the channel clock in
+synthesis, acquisition with jitter missed use case 3, and the block failed
+fewer sectors than the floating-point model, whose check scale (0.75) was not
+the decoder's (7/8). A reviewer read the requirements and the revised plan.
+
+=====  ==============================================  ========  ==================================================  ==============================
+Id     Failing case                                    Severity  Fix                                                 Covered by
+=====  ==============================================  ========  ==================================================  ==============================
+W4     A model that rounds its check messages as the   Medium    One floating-point model for every build, with      ``pytest/...test_read_model``
+       decoder does carries the rounding offset,                 the decoder's layers, schedule and factor of 7/8,   (scale test),
+       which is four times larger at ``LLR_W`` 5 than            no offset and no rounding, the three points and     ``make operating-points``,
+       at 7, so the reference moves with the build               the engine loads taken again on it. Rounding to     ``make codec-study``,
+       and absorbs the loss that use case 1 bounds,              nearest in the decoder is not taken, because it     ``make engine-load``,
+       and a moved 1% point leaves the engine loads              passes magnitudes 1 and 2 at full weight and the    ``make uc1``
+       stale                                                     bit-exact chain then fails nearly every sector
+=====  ==============================================  ========  ==================================================  ==============================

@@ -172,15 +172,14 @@ not matter either, because then ``min2 = min1``. Normalizing each ``|Q_c|``
 before taking the minima is the same as normalizing the minima, since the
 map is monotonic.
 
-The floating-point model scales by 0.75, but the fixed-point decoder cannot
-simply copy that factor. On the read channel's LLRs the smallest magnitudes
-must lose a whole step. A check whose smallest input has magnitude 1 then sends nothing, and
-one at magnitude 2 sends 1. Any rule that passes 1 or 2 at full weight
-(rounding 0.75 up or to the nearest value, or 13/16 to the nearest) fails
-many more sectors than the floating-point model (section Results). Among the
-rules that keep this property, the larger the factor on large magnitudes,
-the fewer global iterations the read chain runs, and 7/8 gives as few as a
-plain offset of one. The price of the dead zone is slower convergence where
+The rounding matters more than the factor. On the read channel's LLRs the
+smallest magnitudes must lose a whole step, so a check whose smallest input
+has magnitude 1 sends nothing, and one at magnitude 2 sends 1. Any rule that
+passes 1 or 2 at full weight (rounding 0.75 up or to the nearest value, or
+13/16 to the nearest) fails nearly every sector near the operating points
+(section Results). Among the rules that keep this property, the larger the
+factor on large magnitudes, the fewer global iterations the read chain runs,
+and 7/8 gives as few as a plain offset of one. The price of the dead zone is slower convergence where
 most checks hold a channel LLR of magnitude 1. With ``W = 5``, magnitudes
 drawn evenly from 1 to 15 and 150 weak wrong-sign bits, a round needs more
 than four iterations, so that round of the exact tests (unit tests
@@ -238,6 +237,26 @@ Extrinsic output
 After the last iteration of a round that did not converge, every bit gets
 ``E = satL(P - L)``, with ``P`` its final posterior and ``L`` its loaded
 channel LLR after the ``-2^(W-1)`` correction.
+
+Floating-point model
+~~~~~~~~~~~~~~~~~~~~
+
+The floating-point read model, which sets the operating points of use case 1,
+decodes with the same algorithm and schedule as the decoder, in floating
+point and with one rule for every ``LLR_W``. It runs the layers in the same
+order with the same stopping rule, leaves circulant 171 out in the same way
+and exports ``E = P - L``. The check message is the layer update above with
+``m_c = 0.875 * |Q_c|``, that is the decoder's factor of 7/8 with no offset.
+The model neither rounds nor saturates anything, so ``Q``, the messages, the
+posteriors and the extrinsic are real numbers.
+
+The rounding down of ``m_c`` and the saturation to ``W`` bits belong to the
+fixed point. Whatever they cost or gain on a sector shows up as a difference
+between the block and the model, which is what use case 1 bounds. A change of
+the decoder's factor must be made in the model as well, and the read model's
+test ``test_decoder_scale_is_seven_eighths`` fails until it is. For example, a
+check whose other inputs have magnitudes 3.2, 5 and 9 sends 2.8 in the model,
+where the decoder at ``W = 6`` with inputs 3, 5 and 9 sends 2.
 
 Schedule and pipeline
 ---------------------
@@ -397,62 +416,87 @@ Abort to busy low, longest seen           25             41
 Fixed-point loss
 ~~~~~~~~~~~~~~~~
 
-The check normalization was chosen on the read chain with
-``make codec-study``. Each sector is written by the codec model, played
-through the plant, sampled through the floating-point model's timing loop as
-``make operating-points`` samples it, and equalized by the floating-point
-front end. The floating-point read model decodes the equalized samples, and
-so does the chain of the bit-exact detector and decoder models after the
-samples are rounded to 8 bits, with three global iterations of four local
-ones in both. On these samples the floating-point model fails 51, 23 and 3
-of 200 sectors, the counts of the operating points themselves.
+We measure the fixed-point loss on the read chain with ``make codec-study``.
+Each sector is written by the codec model, played through the plant, sampled
+through the floating-point model's timing loop as ``make operating-points``
+samples it, and equalized by the floating-point front end. The floating-point
+read model decodes the equalized samples, and so does the chain of the
+bit-exact detector and decoder models after the samples are rounded to 8
+bits, with three global iterations of four local ones in both. The same
+samples are also decoded by the read model with a check scale of 0.75, the
+model's earlier rule, for comparison.
 
-The first table gives failures and global iterations over 200 sectors per
-point for the normalization in use and for the earlier one, 0.75 rounded
-down (``make codec-study CODEC_SECTORS=200 CODEC_RULES="down model"``).
+The operating points of use case 1 are 17.75, 17.81 and 17.92 dB, where the
+floating-point model fails about 30%, 10% and 1% of the sectors. The search
+ran ``make operating-points OP_SNR=...`` on 30 sectors at 17.70, 17.75, 17.85
+and 17.90 dB (15, 9, 1 and 0 failures). The points and two SNRs near the 1%
+point were then measured on 100 sectors each, not on the 200 of use case 1,
+with ``make codec-study CODEC_SNR=... CODEC_SECTORS=100 CODEC_RULES=model``,
+which gives the table below.
 
-=========  ==================  ===================  ===================
-SNR        Floating-point      7/8, saturated,      0.75 rounded down,
-           model               ``W`` = 5, 6, 7      ``W`` = 5, 6, 7
-=========  ==================  ===================  ===================
-17.62 dB   51 fail, 595 it.    36, 36, 36 fail,     35, 35, 35 fail,
-                               600 it. each         599 it. each
-17.67 dB   23 fail, 583 it.    10, 9, 9 fail,       14, 14, 14 fail,
-                               591 it. each         595 it. each
-17.76 dB   3 fail, 523 it.     0, 0, 0 fail,        0, 0, 0 fail,
-                               548 it. each         560 it. each
-=========  ==================  ===================  ===================
+=========  ==================  ==================  ======================
+SNR        Floating-point      Floating-point      Bit-exact chain, 7/8,
+           model, 7/8          model, 0.75         ``W`` = 5, 6, 7
+=========  ==================  ==================  ======================
+17.75 dB   30 fail, 292 it.    4 fail, 269 it.     1, 1, 1 fail,
+                                                   275 it. each
+17.81 dB   12 fail, 273 it.    0 fail, 237 it.     0, 0, 0 fail,
+                                                   253 it. each
+17.89 dB   3 fail, 237 it.     0 fail, 214 it.     0, 0, 0 fail,
+                                                   219 it. each
+17.92 dB   1 fail, 231 it.     0 fail, 207 it.     0, 0, 0 fail,
+                                                   212 it. each
+17.94 dB   0 fail, 221 it.     0 fail, 203 it.     0, 0, 0 fail,
+                                                   208 it. each
+=========  ==================  ==================  ======================
 
-The chain fails a sector that the floating-point model decodes only twice:
-sector 93 at 17.62 dB at every width and with both rules, and sector 143 at
-17.67 dB (and sector 72 too at ``W = 5``) with 7/8. Use case 1 allows two
-such sectors per point.
+At every SNR and width the chain fails no more sectors than the model, and
+it fails no sector that the model decodes. It also runs fewer global
+iterations than the model.
 
-At the 1% point (17.76 dB) the counts per sector are these:
+The model with 7/8 fails far more sectors than the model with 0.75 and the
+chain. We think the reason is the dead zone that the rounding down gives the
+chain. The model has none, so a check at 7/8 passes its small and unreliable
+magnitudes at nearly full weight, which is how the rules without the dead
+zone fail on the chain in the table of candidate rules below. This was not
+measured on the model separately. The points therefore sit 0.13 to 0.16 dB
+higher than the points of the model at 0.75 (17.62, 17.67 and 17.76 dB).
 
-===============================  ==================  ===================  ===================
-Sectors of 200 that used         Floating-point      7/8, saturated,      0.75 rounded down,
-                                 model               ``W`` = 6            ``W`` = 6
-===============================  ==================  ===================  ===================
-2 global iterations              77                  52                   40
-3 global iterations              123                 148                  160
-1 iteration in the final round   0                   0                    0
-2 iterations                     11                  11                   11
-3 iterations                     114                 131                  140
-4 iterations                     75                  58                   49
-===============================  ==================  ===================  ===================
+At the 1% point (17.92 dB) the counts per sector are these, the same at every
+width:
 
-At ``W = 5`` the chain with 7/8 has one more sector at three final-round
-iterations and one fewer at four. The gap that is left comes from the
-detector's fixed-point LLRs rather than from the decoder. The floating-point
-decoder itself, given the bit-exact detector's LLRs and with its extrinsic
-rounded to integers, runs 560 global iterations over the 200 sectors at
-17.76 dB and fails 15 of them (``make codec-study CODEC_SNR=17.76
-CODEC_SECTORS=200 CODEC_WIDTHS=6 CODEC_RULES="float model"``).
+===============================  ==================  ======================
+Sectors of 100 that used         Floating-point      Bit-exact chain, 7/8,
+                                 model, 7/8          ``W`` = 5, 6, 7
+===============================  ==================  ======================
+2 global iterations              69                  88
+3 global iterations              31                  12
+1 iteration in the final round   0                   0
+2 iterations                     4                   1
+3 iterations                     56                  53
+4 iterations                     40                  46
+===============================  ==================  ======================
 
-The second table compares the candidates over the first 60 sectors of each
-point at ``W = 6`` (``make codec-study CODEC_WIDTHS=6`` with the rules named
-in ``dv/model/codec_study.py``). Rules that pass a magnitude of 1 or 2 at full
+The engine loads at the 1% point come from the chain's iteration counts on
+the first 64 of these sectors, played as a full-rate stream with the plan's
+job times (``make engine-load ENGINE_SNR=17.92``). Every engine stays under
+the limit of 85%, and no sector misses its deadline.
+
+=============================  ===========  ==========  ==========  ==============
+Iteration counts from          Global bank  Decoder 0   Decoder 1   Decoder rounds
+=============================  ===========  ==========  ==========  ==============
+Chain, ``W`` = 5, 6 and 7      48.2%        35.9%       36.2%       132
+Floating-point model, 7/8      56.0%        41.5%       36.1%       143
+=============================  ===========  ==========  ==========  ==============
+
+In the chain 60 of the 64 sectors take two global iterations and 4 take
+three, and the final rounds run 3 iterations on 32 sectors and 4 on 32.
+
+The normalization itself was chosen earlier, at the points of the model with
+0.75 (17.62, 17.67 and 17.76 dB). The table compares the candidates over the
+first 60 sectors of each of those points at ``W = 6`` (``make codec-study
+CODEC_SNR="17.62 17.67 17.76" CODEC_WIDTHS=6`` with the rules named in
+``dv/model/codec_study.py``). Rules that pass a magnitude of 1 or 2 at full
 weight fail nearly every sector, and a different rule in the first
 iteration of a round gains nothing.
 
@@ -460,7 +504,7 @@ iteration of a round gains nothing.
 Normalization                                   Fails at 17.62,        Global iterations
                                                 17.67 and 17.76 dB     at 17.76 dB
 ==============================================  =====================  ==================
-Floating-point model, 0.75                      14, 3, 1               154
+Floating-point model at 0.75                    14, 3, 1               154
 0.75 rounded down                               6, 2, 0                164
 0.75 to nearest                                 60, 55, 35             179
 0.75 rounded up                                 60, 60, 57             180

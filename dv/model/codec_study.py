@@ -20,7 +20,7 @@ import kr_read_model as read_model  # noqa: E402
 import operating_points  # noqa: E402
 
 SAMPLE_MIN, SAMPLE_MAX = det.SAMPLE_MIN, det.SAMPLE_MAX
-POINTS = (17.62, 17.67, 17.76)
+POINTS = (17.75, 17.81, 17.92)
 
 
 @dataclass(frozen=True)
