@@ -432,7 +432,11 @@ ran ``make operating-points OP_SNR=...`` on 30 sectors at 17.70, 17.75, 17.85
 and 17.90 dB (15, 9, 1 and 0 failures). The points and two SNRs near the 1%
 point were then measured on 100 sectors each, not on the 200 of use case 1,
 with ``make codec-study CODEC_SNR=... CODEC_SECTORS=100 CODEC_RULES=model``,
-which gives the table below.
+which gives the table below. On the same samples ``make operating-points
+OP_SNR="17.75 17.81 17.92" OP_SECTORS=100`` gives the same counts (30, 12
+and 1), and no lock loss. Only the 1% point was also run on 200 sectors
+(``make operating-points OP_SNR=17.92``), where the model fails 1 sector
+(0.5%) with 7/8 and none with 0.75 (``OP_CHECK_SCALE=0.75``).
 
 =========  ==================  ==================  ======================
 SNR        Floating-point      Floating-point      Bit-exact chain, 7/8,
