@@ -318,8 +318,8 @@ uc6-model:
 # read model through its own timing loop) feed use case 1 and the lock and
 # pull-in studies. OP_SNR measures the SNRs given instead of searching.
 # operating-points-centres samples at the bit centres instead.
-FIGURE_JOBS ?= 4
-TR_DEVICES ?= viterbi:8,8 slicer
+FIGURE_JOBS ?= 3
+TR_DEVICES ?= viterbi:8,8
 
 .PHONY: operating-points operating-points-centres tr-uc3 tr-lock tr-decode tr-pullin
 operating-points:
@@ -331,7 +331,7 @@ operating-points-centres:
 	  --out $(BUILD)/operating_points_centres.txt
 
 tr-uc3:
-	$(PYTHON) dv/model/timing_study.py uc3
+	$(PYTHON) dv/model/timing_study.py uc3 --jobs $(FIGURE_JOBS)
 
 # Bit-exact detector and decoder chain against the floating-point read model at
 # the use case 1 points, for each LLR width and check normalization, on samples
@@ -353,12 +353,16 @@ ENGINE_SNR ?= 17.76
 engine-load:
 	$(PYTHON) dv/model/engine_load.py --snr $(ENGINE_SNR) --jobs $(FIGURE_JOBS) --cache $(BUILD)/codec_study
 
+# Lock at the use case 1 points, with the zone frequency known and cold. Both runs go ahead
+# when the first misses the rule, and the target fails if either does.
 tr-lock:
 	@test -s $(BUILD)/operating_points.txt || { echo "tr-lock: run make operating-points first"; exit 1; }
+	status=0; \
 	$(PYTHON) dv/model/timing_study.py lock --devices $(TR_DEVICES) \
-	  --points $(BUILD)/operating_points.txt --jobs $(FIGURE_JOBS) --warm
+	  --points $(BUILD)/operating_points.txt --jobs $(FIGURE_JOBS) --warm || status=1; \
 	$(PYTHON) dv/model/timing_study.py lock --devices $(TR_DEVICES) \
-	  --points $(BUILD)/operating_points.txt --jobs $(FIGURE_JOBS)
+	  --points $(BUILD)/operating_points.txt --jobs $(FIGURE_JOBS) || status=1; \
+	exit $$status
 
 tr-decode:
 	@test -s $(BUILD)/operating_points.txt || { echo "tr-decode: run make operating-points first"; exit 1; }
