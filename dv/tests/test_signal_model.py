@@ -336,6 +336,42 @@ def test_fit_gains_with_a_known_frequency_average_the_phase(monkeypatch):
         assert beta == pytest.approx(0.0, abs=1e-12)
 
 
+# First four words of the fit
+@pytest.mark.parametrize("known", [False, True])
+def test_batch_weights_follow_the_fit_recursion(known):
+    """The weights of counts 0 to 3 give the state that the word-by-word fit reaches."""
+    alpha, beta, _ = signal.gain_codes(known)
+    predict, frequency, target = signal.batch_weights(alpha, beta)
+    rng = np.random.default_rng(3)
+    for _ in range(20):
+        phases = rng.uniform(-20.0, 20.0, signal.BATCH_WORDS)
+        zone = rng.uniform(-2.5, 2.5)
+        p, f = phases[0], zone
+        for count in range(1, signal.BATCH_WORDS):
+            residual = phases[count] - p - f
+            p, f = (p + f + alpha[count] / 1024 * residual, f + beta[count] / 1024 * residual)
+        inputs = np.append(phases, zone)
+        # Each weight is rounded to 1/4096, so the sums may miss by up to 5 halves of that times
+        # the largest input
+        tolerance = 5 * 0.5 / 4096 * np.abs(inputs).max()
+        assert predict @ inputs / 4096 == pytest.approx(p + f, abs=tolerance)
+        assert frequency @ inputs / 4096 == pytest.approx(f, abs=tolerance)
+        assert target @ inputs / 4096 == pytest.approx(-(p + signal.FIT_AHEAD * f), abs=tolerance)
+
+
+# Gain schedule of cold reads
+def test_pull_in_span_delays_the_schedule():
+    """The pull-in shifts hold for the span, then step up at the step length, doubling."""
+    words = np.arange(400)
+    fallback = np.zeros(len(words), dtype=bool)
+    for span in (0, 64):
+        kp, ki = signal.tracking_gear(words, fallback, (6, 10), (8, 14), 32, 128, span)
+        expected_kp = np.where(words < span + 32, 6, np.where(words < span + 96, 7, 8))
+        expected_ki = np.where(words < span + 32, 10, np.where(words < span + 96, 12, 14))
+        assert np.array_equal(kp, expected_kp)
+        assert np.array_equal(ki, expected_ki)
+
+
 # Decision device
 def test_levels_of_the_default_target():
     # 16 (x0 - x4) + 32 (x1 - x3) takes every multiple of 32 from -96 to 96
