@@ -717,12 +717,11 @@ BIAS_SHARE = 0.6
 FREQ_MODULO = 1 << 18
 # Words from a fitted word to the word that its code moves
 FIT_AHEAD = ACQ_LATENCY + CODE_TO_WORD
-# Counts 0 to 3 (the start word and the next three) enter the fit at once, as constant weights in
-# 1/4096 on their phases rotated by the start word's reference
-BATCH_WORDS = 4
+# Counts 0 to 4 enter the fit at once, as constant weights in 1/4096 on their phases: the start
+# word and the next three rotated by the start word's reference, the fifth by its own
+ROTATED_WORDS = 4
+BATCH_WORDS = 5
 WEIGHT_ONE = 4096
-# The table load and the batch place the target at the bit centre nearest to the code
-CHOOSE_COUNTS = (0, BATCH_WORDS - 1)
 
 
 def coarse_table():
@@ -870,15 +869,21 @@ def table_phase(in_phase, quadrature, code_in_force):
 
 
 def batch_weights(alpha, beta):
-    """Weights in 1/4096 of the four phases of counts 0 to 3 and of f0, in the prediction, drift
-    and target after count 3.
+    """Weights in 1/4096 of the phases of counts 0 to 4 and of f0 in the fit state.
 
     The recursion p = p + f + alpha r, f = f + beta r with r = a - p - f, from p = a0 and f = f0,
     is linear in the phases and f0. The phase weights of the prediction sum to one and those of
-    the target to minus one, so the phases can enter relative to a reference.
+    the target to minus one, so the phases can enter relative to a reference. Rows: the
+    prediction, drift and target after count 4; the reference p + 4 f after count 3; the
+    prediction, drift and target after count 3 and after count 2, for a fit that ends early.
     """
     phase = [Fraction(1)] + [Fraction(0)] * BATCH_WORDS
     freq = [Fraction(0)] * BATCH_WORDS + [Fraction(1)]
+
+    def state():
+        return ([p + f for p, f in zip(phase, freq)], list(freq),
+                [-(p + FIT_AHEAD * f) for p, f in zip(phase, freq)])
+
     for count in range(1, BATCH_WORDS):
         gain_phase = Fraction(int(alpha[count]), GAIN_ONE)
         gain_freq = Fraction(int(beta[count]), GAIN_ONE)
@@ -886,10 +891,13 @@ def batch_weights(alpha, beta):
         residual[count] += 1
         phase = [p + f + gain_phase * r for p, f, r in zip(phase, freq, residual)]
         freq = [f + gain_freq * r for f, r in zip(freq, residual)]
-    target = [-(p + FIT_AHEAD * f) for p, f in zip(phase, freq)]
-    predict = [p + f for p, f in zip(phase, freq)]
-    return [np.array([round(w * WEIGHT_ONE) for w in row], dtype=np.int64)
-            for row in (predict, freq, target)]
+        if count == ROTATED_WORDS - 2:
+            three = state()
+        if count == ROTATED_WORDS - 1:
+            reference = [p + 4 * f for p, f in zip(phase, freq)]
+            short = state()
+    rows = (*state(), reference, *short, *three)
+    return [np.array([round(w * WEIGHT_ONE) for w in row], dtype=np.int64) for row in rows]
 
 
 def wrap_int(value, modulo):
@@ -901,12 +909,12 @@ class Acquisition:
 
     The start word's angle comes from the coarse table and loads the first step at once, but it
     never enters the fit as a measured phase. The start word and the next three are rotated back
-    by the reference that the table angle gives, and the small angles left enter the fit together
-    after the fourth, as the state after count 3 written as constant weights. Each later word is
-    measured against the phase that the fit predicted for it four words earlier. The state is the
-    prediction of the next word's phase (phase plus drift), the drift and the target, which is the
-    extrapolation of both to the word that the resulting code moves, so that the unit needs no
-    multiply after the gains.
+    by the reference that the table angle gives, the fifth by its own reference, and the small
+    angles left enter the fit together, as the state after count 4 written as constant weights.
+    Each later word is measured against the phase that the fit predicted for it four words
+    earlier. The state is the prediction of the next word's phase (phase plus drift), the drift
+    and the target, which is the extrapolation of both to the word that the resulting code
+    moves, so that the unit needs no multiply after the gains.
     """
 
     def __init__(self, profile, runs, zone_frequency=None, latency=ACQ_LATENCY):
@@ -930,6 +938,9 @@ class Acquisition:
         self.alpha, self.beta, self.gamma = gain_codes(self.known)
         self.weights = batch_weights(self.alpha, self.beta)
         self.fallback = np.zeros(runs, dtype=bool)
+        self.deltas = [np.zeros(runs, dtype=np.int64) for _ in range(ROTATED_WORDS)]
+        self.early_reference = np.zeros(runs, dtype=np.int64)
+        self.pending = []
         self.pairs = {}
         self.predicted = {}
 
@@ -961,9 +972,12 @@ class Acquisition:
 
     def predict(self, word):
         """Reference code of `word` from the fit state as it stands one cycle before the word:
-        the prediction after word - 4, three words on."""
+        the prediction after word - 4, three words on. The word four on from the fourth fitted
+        word takes p + 4 f after count 3 from the weights instead, because the batch that
+        holds count 3 is only loaded with count 4."""
         started = self.count >= 1
         ahead = (self.predict_phase + 3 * self.frequency + PHASE_ONE // 2) >> 12
+        ahead = np.where(self.count == ROTATED_WORDS, self.early_reference, ahead)
         self.predicted[word] = (started, ahead % (4 * CODES_PER_BIT))
 
     def small_angle(self, word, reference, code_in_force):
@@ -978,15 +992,29 @@ class Acquisition:
         turned = turned - table_offset(force) - BIAS[(reference + force) % CODES_PER_BIT]
         return wrap_int(turned - (reference % (4 * CODES_PER_BIT)) * MEASURE_ONE, MEASURE_MODULO)
 
+    def weighted(self, rows, words):
+        """Prediction, drift and target from weight rows on the held small angles of `words`
+        rotated words and on f0, each sum rounded once."""
+        sums = []
+        for row in rows:
+            total = self.zone_code * row[BATCH_WORDS] + PHASE_ONE // 2
+            for index in range(words):
+                total = total + ((self.deltas[index] * row[index]) << 6)
+            sums.append(total)
+        return sums
+
     def fit(self, word, code_in_force, code):
         """Fit `word` where it is clean; returns the runs whose state was loaded, their target in
         codes and their integrator.
 
         Count 0 (the start word) loads the state from its table phase with the zone frequency,
-        which issues the first step. Counts 1 and 2 only count. Count 3 loads the state after
-        counts 0 to 3 from the small angles of the four words against the start word's reference.
-        The targets of the table load and of that batch are moved to the bit centre nearest to
-        `code`, the code in the cycle of the load, and the move is kept for the rest of the read.
+        which issues the first step. Counts 1 to 3 only count, and count 3 holds the small angles
+        of the first four words against the start word's reference. Count 4 loads the state after
+        counts 0 to 4 from those and the fifth word's phase. A fit that ends at count 4 loads the
+        state after count 3 a cycle later, and one that ends at count 3 the state after count 2
+        two cycles later. The targets of the table load and of the count 4 loads are moved to the
+        bit centre nearest to `code`, the code in the cycle of the load, and the move is kept for
+        the rest of the read.
         """
         clean = self.hot_from > word + HOT_GUARD_WORDS
         inside = (self.start >= 0) & (word >= self.start) & (word <= self.start + ACQ_FIT_WORDS)
@@ -1001,6 +1029,7 @@ class Acquisition:
         count = np.minimum(self.count, ACQ_FIT_WORDS)
         force = np.asarray(code_in_force).astype(np.int64)
         _, reference = self.predicted.pop(word, (np.zeros(self.runs, dtype=bool), 0))
+        base = self.reference * PHASE_ONE
 
         # Count 0: the table phase loads the step and gives the reference of the first four words
         first = update & (count == 0)
@@ -1009,38 +1038,61 @@ class Acquisition:
             table = table_phase(in_phase, quadrature, force) << 6
             self.recip = np.where(first, RECIP[amplitude_of(in_phase, quadrature)], self.recip)
             self.reference = np.where(
-                first, ((table + (BATCH_WORDS - 1) * self.zone_code + PHASE_ONE // 2) >> 12)
+                first, ((table + (ROTATED_WORDS - 1) * self.zone_code + PHASE_ONE // 2) >> 12)
                 % (4 * CODES_PER_BIT), self.reference)
+            base = self.reference * PHASE_ONE
         else:
             table = np.zeros(self.runs, dtype=np.int64)
         predict_first = (table + self.frequency) % PHASE_MODULO
         target_first = (self.target - table) % PHASE_MODULO
 
-        # Count 3: the four words rotated by the reference, weighted sums rounded once
+        # Count 3: the four words rotated by the reference are held, and give the next reference
+        hold = inside & open_fit & (count == ROTATED_WORDS - 1)
+        if hold.any():
+            first_word = word - (ROTATED_WORDS - 1)
+            for index in range(ROTATED_WORDS):
+                angle = self.small_angle(first_word + index, self.reference, force)
+                self.deltas[index] = np.where(hold, angle, self.deltas[index])
+            total = self.zone_code * self.weights[3][BATCH_WORDS] + (1 << 23)
+            for index in range(ROTATED_WORDS):
+                total = total + ((self.deltas[index] * self.weights[3][index]) << 6)
+            self.early_reference = np.where(hold, self.reference + (total >> 24),
+                                            self.early_reference)
+
+        # The word on from count 4: its own rotated phase, in 1/64 codes
+        in_phase, quadrature = self.pairs[word]
+        measured = rotated_phase(in_phase, quadrature, reference + force + CODES_PER_BIT // 2,
+                                 self.recip)
+        measured = measured - table_offset(force) - BIAS[(reference + force) % CODES_PER_BIT]
+
+        # Count 4: the five words, each weighted sum rounded once
         batch = update & (count == BATCH_WORDS - 1)
         predict_batch = target_batch = frequency_batch = np.zeros(self.runs, dtype=np.int64)
         if batch.any():
-            first_word = word - (BATCH_WORDS - 1)
-            delta = [self.small_angle(first_word + index, self.reference, force)
-                     for index in range(BATCH_WORDS)]
-            sums = []
-            for row in self.weights:
-                total = self.zone_code * row[BATCH_WORDS] + PHASE_ONE // 2
-                for index in range(BATCH_WORDS):
-                    total = total + ((delta[index] * row[index]) << 6)
-                sums.append(total >> 12)
-            base = self.reference * PHASE_ONE
+            fifth = wrap_int(measured - self.reference * MEASURE_ONE, MEASURE_MODULO)
+            sums = self.weighted(self.weights[:3], ROTATED_WORDS)
+            sums = [(total + ((fifth * row[ROTATED_WORDS]) << 6)) >> 12
+                    for total, row in zip(sums, self.weights[:3])]
             predict_batch = (base + sums[0]) % PHASE_MODULO
             frequency_batch = wrap_int(sums[1], FREQ_MODULO)
             target_batch = (sums[2] - base) % PHASE_MODULO
 
-        # Count 4 on: the word rotated by its own prediction, each product rounded half up
+        # A fit that ends at count 4 or 3 loads the state of the words it held, later
+        early_end = ended & ((count == BATCH_WORDS - 1) | (count == ROTATED_WORDS - 1))
+        if early_end.any():
+            words = np.where(count == BATCH_WORDS - 1, ROTATED_WORDS, ROTATED_WORDS - 1)
+            for kept, rows, delay, choose_kept in ((ROTATED_WORDS, self.weights[4:7], 1, True),
+                                                   (ROTATED_WORDS - 1, self.weights[7:10], 2, False)):
+                mask = early_end & (words == kept)
+                if mask.any():
+                    sums = [total >> 12 for total in self.weighted(rows, ROTATED_WORDS)]
+                    self.pending.append((word + delay, mask, (base + sums[0]) % PHASE_MODULO,
+                                         wrap_int(sums[1], FREQ_MODULO), (sums[2] - base) % PHASE_MODULO,
+                                         choose_kept))
+
+        # Count 5 on: the word rotated by its own prediction, each product rounded half up
         later = update & (count >= BATCH_WORDS)
-        in_phase, quadrature = self.pairs[word]
-        measured = rotated_phase(in_phase, quadrature, reference + force + CODES_PER_BIT // 2,
-                                 self.recip)
-        measured = (measured - table_offset(force) - BIAS[(reference + force) % CODES_PER_BIT]) << 6
-        residual = wrap_int(measured - self.predict_phase, PHASE_MODULO) >> 6
+        residual = wrap_int((measured << 6) - self.predict_phase, PHASE_MODULO) >> 6
         predict_gain = self.alpha[count] + self.beta[count]
         predict_later = (16 * (self.predict_phase + self.frequency) + predict_gain * residual + 8) >> 4
         frequency_later = wrap_int((16 * self.frequency + self.beta[count] * residual + 8) >> 4,
@@ -1051,12 +1103,21 @@ class Acquisition:
         frequency = np.where(batch, frequency_batch, np.where(later, frequency_later, self.frequency))
         target = np.where(first, target_first, np.where(batch, target_batch, target_later))
         loaded = first | batch | later
+        choose = first | batch
+        for entry in [entry for entry in self.pending if entry[0] == word]:
+            _, mask, predict_kept, frequency_kept, target_kept, choose_kept = entry
+            predict_phase = np.where(mask, predict_kept, predict_phase)
+            frequency = np.where(mask, frequency_kept, frequency)
+            target = np.where(mask, target_kept, target)
+            loaded = loaded | mask
+            if choose_kept:
+                choose = choose | mask
+            self.pending.remove(entry)
 
         # Bit centre, a multiple of a bit kept from the table load on
         placed = (target + self.centre) % PHASE_MODULO
         code_fixed = (np.asarray(code).astype(np.int64) % (4 * CODES_PER_BIT)) * PHASE_ONE
         chosen = (code_fixed + wrap_int(placed - code_fixed, CODES_PER_BIT * PHASE_ONE)) % PHASE_MODULO
-        choose = loaded & np.isin(count, CHOOSE_COUNTS)
         self.centre = np.where(choose, (self.centre + chosen - placed) % PHASE_MODULO, self.centre)
         placed = np.where(choose, chosen, placed)
 

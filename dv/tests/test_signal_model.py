@@ -339,9 +339,9 @@ def test_fit_gains_with_a_known_frequency_average_the_phase(monkeypatch):
 # First four words of the fit
 @pytest.mark.parametrize("known", [False, True])
 def test_batch_weights_follow_the_fit_recursion(known):
-    """The weights of counts 0 to 3 give the state that the word-by-word fit reaches."""
+    """The weights of counts 0 to 4 give the state that the word-by-word fit reaches."""
     alpha, beta, _ = signal.gain_codes(known)
-    predict, frequency, target = signal.batch_weights(alpha, beta)
+    predict, frequency, target = signal.batch_weights(alpha, beta)[:3]
     rng = np.random.default_rng(3)
     for _ in range(20):
         phases = rng.uniform(-20.0, 20.0, signal.BATCH_WORDS)
