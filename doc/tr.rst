@@ -371,7 +371,8 @@ With these shifts the pull-in gains hold for 32 used errors, step at 32, and
 reach the tracking shifts at 96 used errors (768 bits).
 The defaults are not enough for cold reads at the use case 1 points (see
 Cold reads under Results). No setting tried lowered the losses by more than
-the spread of the runs. Of the 400 reads, with this acquisition, the earlier
+the spread of the runs. Of the 400 reads, with the coarse table and the
+first four words fitted as one batch, the earlier
 defaults (shifts 5 and 9, 128 bits, no span) lost 182, these 169, shifts 6 and
 11 over 256 bits with a span of 64 words 171, shifts 6 and 10 with a span of
 32 words 186 and with 128 bits and a span of 64 words 201. With the octant
@@ -648,26 +649,25 @@ the window is moved by a code that rests on 6 to 13 fitted words (see
 Acquisition budget), and a least-squares line through ``n`` phases,
 extrapolated 11 words on, is off by about 3.4 times a word's noise at
 ``n = 6`` and 1.3 times at ``n = 13``, which we estimate at about 4.5% T over
-the window from the noise alone. With 2% jitter and no white noise, the
-ensemble figures of the same 64 pairs over 16 reads (the preamble window only)
-were 2.3% to 4.2% T in a scratch run of the model (not a make target), and
-2.1% to 3.9% T with the 8,192-entry octant table that the coarse table
-replaced. Meeting
-the target needs a shorter path from the word to the code or more preamble
-before bit 128.
+the window from the noise alone. With 2% jitter and no white noise, the ensemble
+figures of the same 64 pairs over 16 reads (the preamble window only, the
+first four words as one batch) were 2.3% to 4.2% T in a scratch run of the
+model (not a make target), and 2.1% to 3.9% T with the 8,192-entry octant
+table that the coarse table replaced. Meeting the target needs a shorter path
+from the word to the code or more preamble before bit 128.
 
 These runs use the plant's 16-bit gate lead, where the preamble starts at a
 word boundary. Without noise, from five phases at each offset limit
 (``test_acquisition_at_other_gate_leads``), leads of 0, 8, 24 and 64 bits give
-at most 1.65%, 2.31%, 3.21% and 2.64% T, so the 24-bit lead misses (0.25 T at
+at most 2.55%, 2.31%, 3.21% and 2.64% T, so the 24-bit lead misses (0.25 T at
 +2,000 ppm). Other leads were not run with this acquisition. The two
 noise-free misses come from the first rotated words. On a cold read their
 reference is the start word's coarse phase, up to about 10 codes from their
 own, and the amplitude estimate ``max + 3/8 min`` scales that distance by
--3% to +7%. In a scratch run of the model (not a make target) with the
-estimate ``max(L, L - L/8 + S/2)``, which stays within -3% and +0.8%, the
-worst figure at the 16-bit lead fell to 2.48% T and at the 24-bit lead to
-2.33% T.
+-3% to +7%. In a scratch run of the model (not a make target, with the first
+four words as one batch) with the estimate ``max(L, L - L/8 + S/2)``, which
+stays within -3% and +0.8%, the worst figure at the 16-bit lead fell to
+2.48% T and at the 24-bit lead to 2.33% T.
 
 The unit testbench repeats the sweep on the block with 32 phases from -0.5 T
 at each offset limit (``unit/tr``, and ``unit/tr_uc3`` with 2% jitter). Its
@@ -845,8 +845,9 @@ points of ``build/operating_points.txt``, once with the zone frequency known
 cold, 200 reads at each offset limit. The reads start from random phases,
 with 2% RMS jitter and random data in place of a sector. The target fails when
 a point and offset loses more reads than the rule allows (2 at the 30% point,
-none at the others). The figures below were taken at 17.75, 17.81 and 17.89
-dB, the points of the model with the decoder's check scale of 7/8 as they
+none at the others). The figures below were taken with the first four words
+fitted as one batch (the five-word batch came after and was not run through
+this target) at 17.75, 17.81 and 17.89 dB, the points of the model with the decoder's check scale of 7/8 as they
 stood when the runs were made (17.75 dB measured at 9 failures of 30, the
 other two interpolated):
 
