@@ -630,15 +630,17 @@ per-read RMS is given beside it, and a read that loses lock fails the target.
 =====================  =====  ==============  ===========  ===============  ===============
 Window                 Limit  Ensemble worst  Pairs over   Per-read median  Per-read worst
 =====================  =====  ==============  ===========  ===============  ===============
-Bits 128 to 191        3% T   8.74% T         64 of 64     4.48% T          22.16% T
-Bits 192 to 37,711     5% T   1.10% T         0 of 64      --               1.47% T
+Bits 128 to 191        3% T   7.85% T         64 of 64     4.28% T          23.53% T
+Bits 192 to 37,711     5% T   1.10% T         0 of 64      --               1.46% T
 =====================  =====  ==============  ===========  ===============  ===============
 
-The best pair over bits 128 to 191 has 3.81% T, and the worst is -0.5 T at
--2,000 ppm. Of the 1,024 reads, 834 have 3% T or more over that window (90th
-percentile 9.14% T), and none lost lock. The same 64 phase and offset pairs
-without noise or jitter give a median of 1.46% T and at most 3.09% T
-(-0.333 T at -2,000 ppm), the one pair at 3% T or more.
+The best pair over bits 128 to 191 has 3.62% T, and the worst is -0.5 T at
+-2,000 ppm. Of the 1,024 reads, 793 have 3% T or more over that window (90th
+percentile 7.80% T), and none lost lock. The same 64 phase and offset pairs
+without noise or jitter give a median of 1.76% T and at most 3.09% T
+(-0.333 T at -2,000 ppm), the one pair at 3% T or more. With the first four
+words fitted as one batch, the same reads gave 8.74% T at worst over bits 128
+to 191, with 834 reads at 3% T or more.
 
 So use case 3 is met through the sector and missed over the preamble window
 at every phase. The miss comes from the noise of each word's phase and the
