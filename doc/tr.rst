@@ -847,9 +847,10 @@ points of ``build/operating_points.txt``, once with the zone frequency known
 cold, 200 reads at each offset limit. The reads start from random phases,
 with 2% RMS jitter and random data in place of a sector. The target fails when
 a point and offset loses more reads than the rule allows (2 at the 30% point,
-none at the others). The figures below were taken with the first four words
-fitted as one batch (the five-word batch came after and was not run through
-this target) at 17.75, 17.81 and 17.89 dB, the points of the model with the decoder's check scale of 7/8 as they
+none at the others). The rows with the zone frequency known were taken with the
+first four words fitted as one batch, and the cold rows with the five-word
+batch (the cold half of the target, ``timing_study.py lock`` without
+``--warm``), at 17.75, 17.81 and 17.89 dB, the points of the model with the decoder's check scale of 7/8 as they
 stood when the runs were made (17.75 dB measured at 9 failures of 30, the
 other two interpolated):
 
@@ -862,20 +863,20 @@ known           10%    17.81      -2,000 ppm  200    0     0      2.37% T       
 known           10%    17.81      +2,000 ppm  200    0     0      2.36% T       7.6% T
 known           1%     17.89      -2,000 ppm  200    0     0      2.33% T       8.3% T
 known           1%     17.89      +2,000 ppm  200    0     0      2.35% T       8.0% T
-cold            30%    17.75      -2,000 ppm  200    66    8      2.80% T
-cold            30%    17.75      +2,000 ppm  200    67    9      2.82% T
-cold            10%    17.81      -2,000 ppm  200    62    8      2.77% T
-cold            10%    17.81      +2,000 ppm  200    65    7      2.84% T
-cold            1%     17.89      -2,000 ppm  200    59    8      2.74% T
-cold            1%     17.89      +2,000 ppm  200    63    6      2.76% T
+cold            30%    17.75      -2,000 ppm  200    54    8      2.78% T
+cold            30%    17.75      +2,000 ppm  200    69    7      2.90% T
+cold            10%    17.81      -2,000 ppm  200    55    8      2.75% T
+cold            10%    17.81      +2,000 ppm  200    67    6      2.84% T
+cold            1%     17.89      -2,000 ppm  200    52    7      2.70% T
+cold            1%     17.89      +2,000 ppm  200    66    7      2.84% T
 ==============  =====  =========  ==========  =====  ====  =====  ============  ==========
 
 The median RMS is taken through the sector from bit 192. With the zone
 frequency known the rule is met, and the unit's lock monitor agreed with it on
-every read. Cold reads miss it at every point: about a third of them lose
-lock, and 6 to 9 of 200 by a cycle slip. On cold reads the monitor missed 29
-to 33 of the losses of each case and tripped on 8 to 27 reads that the rule
-keeps.
+every read. Cold reads miss it at every point: 26% to 35% of them lose lock,
+and 6 to 8 of 200 by a cycle slip. On cold reads the monitor missed 25 to 29
+of the losses of each case and tripped on 11 to 20 reads that the rule keeps.
+With the four-word batch the cold reads lost 59 to 67 of 200.
 
 A cold read starts tracking on the drift of the preamble fit, and that drift
 is poor at these SNRs. One preamble word's angle has about 10 codes RMS of
