@@ -836,12 +836,13 @@ def table_angle(in_phase, quadrature):
 
 
 def amplitude_of(in_phase, quadrature):
-    """Larger component plus 3/8 of the smaller, within 7% of the magnitude."""
+    """The larger of two segments, within -3% and +0.8% of the magnitude."""
     x = np.abs(in_phase)
     y = np.abs(quadrature)
     large = np.maximum(x, y)
     small = np.minimum(x, y)
-    return np.clip(large + ((3 * small) >> 3), 0, AMPLITUDE_MAX)
+    segment = large - (large >> 3) + (small >> 1)
+    return np.clip(np.maximum(large, segment), 0, AMPLITUDE_MAX)
 
 
 def rotated_phase(in_phase, quadrature, reference, recip):
