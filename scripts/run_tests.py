@@ -3,10 +3,12 @@
 
 import argparse
 import concurrent.futures
+import fnmatch
 import os
 import re
 import shlex
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -29,6 +31,13 @@ BUILD_TIMEOUT = 1800
 SIM_TIMEOUT = 600
 STEP_TIMEOUT = 600
 PYTEST_TIMEOUT = 1800
+# Seconds assumed for a test or build missing from the run-time table: a
+# top-level test runs longer than a unit test, and longer still where its
+# check step runs the model
+DEFAULT_SECONDS = 60.0
+TOP_SECONDS = 120.0
+TOP_CHECK_SECONDS = 300.0
+PYTEST_SECONDS = 300.0
 
 
 @dataclass
@@ -40,6 +49,7 @@ class Group:
     folder: Path = None
     error: str = ""
     params_words: list = field(default_factory=list)
+    seconds: float = 0.0
 
 
 @dataclass
@@ -73,6 +83,7 @@ class Runner:
     templates: dict
     results: list = field(default_factory=list)
     timeout_scale: float = 1.0
+    pytest_seconds: float = 0.0
 
 
 def read_rows(path, columns):
@@ -128,7 +139,8 @@ def load_tests(root, top_lists=None):
             raise ValueError(f"{path}:{number}: name, file list and top are needed")
         key = ("unit", files, top)
         if key not in groups:
-            groups[key] = Group(f"unit-{len(groups)}-{top}", [files], top, [])
+            stem = Path(files).with_suffix("").as_posix().removeprefix("dv/unit/").removesuffix("/files")
+            groups[key] = Group(f"unit-{stem.replace('/', '-')}-{top}", [files], top, [])
         args, seed, timeout, random_init = split_args(path, number, text)
         if random_init:
             raise ValueError(f"{path}:{number}: init=random is for top-level tests only")
@@ -182,13 +194,17 @@ def run_logged(command, log, cwd, timeout, shell=False):
     with open(log, "a") as out:
         out.write(f"$ {command if shell else shlex.join(command)}\n")
         out.flush()
+        # The command runs in a session of its own, so that a time-out also
+        # ends what a shell or a model step started
+        process = subprocess.Popen(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
+                                   stdin=subprocess.DEVNULL, shell=shell, start_new_session=True)
         try:
-            done = subprocess.run(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
-                                  stdin=subprocess.DEVNULL, timeout=timeout, shell=shell)
+            return process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
             out.write(f"\ntimed out after {timeout} s\n")
             return None
-    return done.returncode
 
 
 def fill(text, test_dir, root):
@@ -218,8 +234,13 @@ def build_group(runner, group):
     group.params_words = params
     log = group.folder / "build.log"
     log.write_text("")
-    command = expand(runner.templates["SIM_BUILD"], group_fields(runner, group), {"params": params})
+    template = runner.templates["SIM_BUILD"]
+    if group.top == TOP_MODULE and runner.templates["SIM_BUILD_TOP"]:
+        template = runner.templates["SIM_BUILD_TOP"]
+    command = expand(template, group_fields(runner, group), {"params": params})
+    start = time.monotonic()
     code = run_logged(command, log, runner.root, BUILD_TIMEOUT)
+    group.seconds = time.monotonic() - start
     if code != 0:
         group.error = f"build {'timed out' if code is None else 'failed'}, see {log}"
 
@@ -313,6 +334,7 @@ def run_pytest(runner):
                     message = (element.get("message") or "").strip().splitlines()
                     status, note = "fail", f"{kind}: {message[0][:100] if message else ''}"
             results.append(Result(name, status, note, float(case.get("time", 0)), str(log)))
+    runner.pytest_seconds = time.monotonic() - start
     failed = sum(result.status != "pass" for result in results)
     # pytest exits 5 when it collects nothing, 1 when a test failed
     if code is None or code not in (0, 1, 5) or (code == 1 and not failed) or (code == 0 and failed):
@@ -321,13 +343,89 @@ def run_pytest(runner):
     runner.results.extend(results)
 
 
+def load_times(root, path):
+    """Seconds of each test and build in an earlier run: name | seconds."""
+    times = {}
+    if path is None:
+        return times
+    path = path if path.is_absolute() else root / path
+    if not path.exists():
+        return times
+    for number, (name, seconds) in read_rows(path, 2):
+        try:
+            times[name] = float(seconds)
+        except ValueError:
+            raise ValueError(f"{path}:{number}: cannot read seconds {seconds!r}") from None
+    return times
+
+
+def estimate(times, test):
+    if test.name in times:
+        return times[test.name]
+    if not test.name.startswith("top/"):
+        return DEFAULT_SECONDS
+    return TOP_CHECK_SECONDS if test.check else TOP_SECONDS
+
+
+def write_times(path, runner, groups):
+    rows = [(f"build/{group.name}", group.seconds) for group in groups if group.folder is not None]
+    rows += [(result.name, result.seconds) for result in runner.results if not result.name.startswith("pytest/")]
+    if runner.pytest_seconds:
+        rows.append(("pytest", runner.pytest_seconds))
+    width = max([len(name) for name, _ in rows] + [10])
+    lines = ["# Seconds of each build and test in one run, written by scripts/run_tests.py --write-times.",
+             "# The runner starts the longest work first by this table, and estimates a name missing",
+             "# here. name | seconds"]
+    lines += [f"{name:{width}} | {seconds:.0f}" for name, seconds in sorted(rows)]
+    path.write_text("\n".join(lines) + "\n")
+
+
+def run_scheduled(runner, tasks, times, jobs):
+    """Run the tasks on jobs workers, the longest ready one first.
+
+    A group task builds the group and runs its first test; its other tests
+    become ready when it ends.
+    """
+    ready = list(tasks)
+    running = {}
+
+    def start(pool):
+        ready.sort(key=lambda task: -task[0])
+        while ready and len(running) < max(1, jobs):
+            _, kind, item = ready.pop(0)
+            if kind == "pytest":
+                future = pool.submit(run_pytest, runner)
+            elif kind == "group":
+                group, first, rest = item
+                future = pool.submit(lambda g=group, t=first: (build_group(runner, g), run_test(runner, t)))
+            else:
+                future = pool.submit(run_test, runner, item)
+            running[future] = (kind, item)
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
+        start(pool)
+        while running:
+            done, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                kind, item = running.pop(future)
+                future.result()
+                if kind == "group":
+                    ready.extend((estimate(times, test), "test", test) for test in item[2])
+            start(pool)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--root", default=Path(__file__).resolve().parent.parent, type=Path)
     parser.add_argument("--build", default="build/test", type=Path)
     parser.add_argument("--jobs", default=min(os.cpu_count() or 1, 8), type=int)
     parser.add_argument("--kind", choices=["all", "python", "unit", "top"], default="all")
-    parser.add_argument("--only", nargs="*", default=[], help="full test names, such as unit/seq")
+    parser.add_argument("--only", nargs="*", default=[],
+                        help="full test names, such as unit/seq, or patterns, such as unit/*")
+    parser.add_argument("--times", type=Path,
+                        help="seconds of each test and build in an earlier run, to start the longest first")
+    parser.add_argument("--write-times", type=Path,
+                        help="write the seconds of this run's tests and builds to this table")
     parser.add_argument("--top-list", action="append", type=Path,
                         help="top-level test list to use instead of the usual ones, for runs outside CI")
     options = parser.parse_args()
@@ -335,7 +433,7 @@ def main():
     root = options.root.resolve()
     build = (options.build if options.build.is_absolute() else Path.cwd() / options.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
-    names = ("SIM_BUILD", "SIM_RUN", "SIM_PARAM", "SIM_INIT", "SIM_FAIL_LINE")
+    names = ("SIM_BUILD", "SIM_BUILD_TOP", "SIM_RUN", "SIM_PARAM", "SIM_INIT", "SIM_FAIL_LINE")
     templates = {name: os.environ.get(name, "") for name in names}
     if not all(templates[name] for name in ("SIM_BUILD", "SIM_RUN", "SIM_PARAM")):
         sys.exit("run_tests.py: SIM_BUILD, SIM_RUN and SIM_PARAM are not set; run it through make")
@@ -350,6 +448,7 @@ def main():
         top_lists = None if options.top_list is None else [root / path for path in options.top_list]
         tests = load_tests(root, top_lists)
         known = load_known(root)
+        times = load_times(root, options.times)
     except ValueError as error:
         print(f"run_tests.py: {error}")
         print("0 passed, 1 failed")
@@ -360,34 +459,35 @@ def main():
     if options.kind not in ("all", "top"):
         tests = [test for test in tests if not test.name.startswith("top/")]
     if options.only:
-        unknown = [name for name in options.only if name not in [t.name for t in tests]]
+        unknown = [name for name in options.only if not fnmatch.filter([t.name for t in tests], name)]
         if unknown:
             print(f"run_tests.py: no test named {', '.join(unknown)}")
             print("0 passed, 1 failed")
             return 1
-        tests = [test for test in tests if test.name in options.only]
+        tests = [test for test in tests if any(fnmatch.fnmatchcase(test.name, name) for name in options.only)]
     run_python = options.kind in ("all", "python") and not options.only
 
     # Each group is built once and its first test runs alone, so that the
-    # compiled image is there before the other tests of the group start.
+    # compiled image is there before the other tests of the group start. The
+    # longest work starts first, by the seconds of an earlier run, so that no
+    # core idles at the end while one long test finishes.
     groups = list({id(test.group): test.group for test in tests}.values())
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
-        waiting = set()
-        if run_python:
-            waiting.add(pool.submit(run_pytest, runner))
-
-        def first(group):
-            build_group(runner, group)
-            members = [test for test in tests if test.group is group]
-            run_test(runner, members[0])
-            return members[1:]
-
-        waiting |= {pool.submit(first, group) for group in groups}
-        while waiting:
-            done, waiting = concurrent.futures.wait(waiting, return_when="FIRST_COMPLETED")
-            for future in done:
-                for test in future.result() or []:
-                    waiting.add(pool.submit(run_test, runner, test))
+    tasks = []
+    if run_python:
+        tasks.append((times.get("pytest", PYTEST_SECONDS), "pytest", None))
+    for group in groups:
+        members = sorted((test for test in tests if test.group is group), key=lambda test: -estimate(times, test))
+        first, rest = members[0], members[1:]
+        chain = times.get(f"build/{group.name}", DEFAULT_SECONDS) + estimate(times, first)
+        if rest:
+            chain += estimate(times, rest[0])
+        tasks.append((chain, "group", (group, first, rest)))
+    run_scheduled(runner, tasks, times, options.jobs)
+    for group in groups:
+        if group.folder is not None:
+            print(f"BUILD    build/{group.name:44} {group.seconds:7.1f} s  {group.error}")
+    (build / "builds.tsv").write_text("".join(
+        f"build/{group.name}\t{group.seconds:.1f}\t{group.error}\n" for group in groups if group.folder is not None))
 
     # Summary
     passed = failed = known_count = 0
@@ -410,6 +510,9 @@ def main():
     for name in sorted(tests_known - {result.name for result in runner.results}):
         if not options.only and options.kind == "all":
             print(f"note: known issue {name} names no test that ran")
+
+    if options.write_times:
+        write_times(options.write_times, runner, groups)
 
     if not runner.results:
         print("run_tests.py: no test ran")
