@@ -32,16 +32,19 @@ VERILATOR_LINT := verilator --lint-only -Wall --quiet --top-module $(TOP) rtl/li
 SLANG := slang --quiet -Wextra -Wno-useless-cast -Wno-case-redundant-default -Werror --top $(TOP)
 
 # Coverage builds the testbenches in Verilator instead of the simulator. The
-# top level is built once, with its default parameters, and its C++ is
-# compiled without optimization: the testbench's test tasks are inlined into
-# one function of about 150,000 lines, which the optimizer takes far longer
-# over than the tests take to run. A test goes on past an $error, so a known
-# issue still writes its data.
+# top level is built once, with its default parameters. Its testbench's test
+# tasks are inlined into one function of about 150,000 lines, which the
+# optimizer takes far longer over than the tests take to run, so the file that
+# holds it is compiled without optimization (rtl/lint/coverage_build.mk) and
+# every other file at -O1, which runs the tests about three times faster than
+# -O0 throughout. The C++ files are not concatenated, so that the large one
+# stays alone. A test goes on past an $error, so a known issue still writes
+# its data.
 COVERAGE_BUILD := verilator --binary --timing --assert --coverage-line --coverage-user \
   -Wno-fatal -Wno-lint -Wno-style --x-initial unique --build-jobs 2 --Mdir {cache} -o sim \
   rtl/lint/coverage.vlt -f {files} --top-module {top} {params}
-COVERAGE_BUILD_TOP := $(COVERAGE_BUILD) --output-split 20000 --output-split-cfuncs 2000 \
-  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+COVERAGE_BUILD_TOP := $(COVERAGE_BUILD) --output-split 20000 --output-split-cfuncs 2000 --output-groups 0 \
+  -MAKEFLAGS "-f $(abspath rtl/lint/coverage_build.mk) OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 COVERAGE_RUN := {cache}/sim +verilator+seed+{seed} +verilator+error+limit+1000 \
   +verilator+coverage+file+{dir}/coverage.dat {args}
 COVERAGE_INIT := +verilator+rand+reset+2
@@ -64,8 +67,7 @@ COVERAGE_TOP ?= host_regs host_bad_cmd host_write_gate host_reset_channel host_r
 # tests miss, chosen the same way, or all of them with COVERAGE_UNIT=all
 COVERAGE_UNIT ?= tr_kick tr_asperity adapt_lms adapt_llr adapt_capture adapt_hist sched ldpc seq_s1 \
   det_exact fe_fir
-COVERAGE_UNIT_JOBS ?= $(shell echo $$(( $(JOBS) > 2 ? $(JOBS) / 3 : 1 )))
-COVERAGE_TOP_JOBS ?= $(shell echo $$(( $(JOBS) - $(COVERAGE_UNIT_JOBS) > 0 ? $(JOBS) - $(COVERAGE_UNIT_JOBS) : 1 )))
+COVERAGE_UNIT_NAMES = $(if $(filter all,$(COVERAGE_UNIT)),'unit/*',$(addprefix unit/,$(COVERAGE_UNIT)))
 # Files whose cover points must all be hit or named as known issues
 COVERAGE_POINTS := dv/tb/kr_cover.sv dv/tb/kr_cover_sched.sv
 
@@ -203,6 +205,13 @@ gls-tests: $(GLS_FILES)
 	  $(PYTHON) scripts/run_tests.py --kind top --top-list dv/gls/tests.txt \
 	  --build $(GLS_DIR)/tests --jobs 2 $(if $(GLS_ONLY),--only $(GLS_ONLY))
 
+# Seconds of each test and build in an earlier run. The runner starts the
+# longest work first by them, so that on few cores no core waits at the end
+# for one long test. Each run writes its own table as run_times.txt in its
+# build folder; copy it here when tests are added or change much.
+TEST_TIMES := dv/tests/run_times_test.txt
+COVERAGE_TIMES := dv/tests/run_times_coverage.txt
+
 LINT_JOBS := $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b)) lint-slang-checkers
 ELAB_JOBS := $(addprefix elab-,$(BUILDS))
 
@@ -221,7 +230,8 @@ lint-slang-checkers:
 	$(SLANG) -f $(RTL_LIST) -f $(SVA_LIST)
 
 test:
-	$(PYTHON) scripts/run_tests.py --build $(BUILD)/test --jobs $(JOBS)
+	$(PYTHON) scripts/run_tests.py --build $(BUILD)/test --jobs $(JOBS) --times $(TEST_TIMES) \
+	  --write-times $(BUILD)/test/run_times.txt
 
 elab:
 	@$(MAKE) --no-print-directory -k -O -j$(JOBS) $(ELAB_JOBS)
@@ -235,16 +245,11 @@ coverage:
 	@rm -rf $(COVERAGE_DIR) && mkdir -p $(COVERAGE_DIR)
 	@echo "coverage: $(words $(COVERAGE_UNIT)) unit and $(words $(COVERAGE_TOP)) top-level tests, logs in $(COVERAGE_DIR)"
 	@status=0; \
-	$(COVERAGE_ENV) SIM_BUILD='$(COVERAGE_BUILD)' $(PYTHON) scripts/run_tests.py --kind unit \
-	  --build $(COVERAGE_DIR)/unit --jobs $(COVERAGE_UNIT_JOBS) $(if $(filter-out all,$(COVERAGE_UNIT)),--only $(addprefix unit/,$(COVERAGE_UNIT))) \
-	  > $(COVERAGE_DIR)/unit.log 2>&1 & unit=$$!; \
-	$(COVERAGE_ENV) SIM_BUILD='$(COVERAGE_BUILD_TOP)' $(PYTHON) scripts/run_tests.py --kind top \
-	  --build $(COVERAGE_DIR)/top --jobs $(COVERAGE_TOP_JOBS) --only $(addprefix top/,$(COVERAGE_TOP)) \
-	  > $(COVERAGE_DIR)/top.log 2>&1 & top=$$!; \
-	wait $$unit || status=1; wait $$top || status=1; \
-	cat $(COVERAGE_DIR)/unit.log $(COVERAGE_DIR)/top.log; \
-	$(PYTHON) scripts/merge_coverage.py --out $(COVERAGE_DIR)/merged \
-	  --results $(COVERAGE_DIR)/unit/results.tsv $(COVERAGE_DIR)/top/results.tsv \
+	$(COVERAGE_ENV) SIM_BUILD='$(COVERAGE_BUILD)' SIM_BUILD_TOP='$(COVERAGE_BUILD_TOP)' \
+	  $(PYTHON) scripts/run_tests.py --build $(COVERAGE_DIR) --jobs $(JOBS) --times $(COVERAGE_TIMES) \
+	  --write-times $(COVERAGE_DIR)/run_times.txt \
+	  --only $(COVERAGE_UNIT_NAMES) $(addprefix top/,$(COVERAGE_TOP)) || status=1; \
+	$(PYTHON) scripts/merge_coverage.py --out $(COVERAGE_DIR)/merged --results $(COVERAGE_DIR)/results.tsv \
 	  --cover-file $(COVERAGE_POINTS) || status=1; \
 	exit $$status
 
