@@ -196,10 +196,13 @@ def run_logged(command, log, cwd, timeout, shell=False):
         out.flush()
         # The command runs in a session of its own, so that a time-out also
         # ends what a shell or a model step started
+        start = time.monotonic()
         process = subprocess.Popen(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
                                    stdin=subprocess.DEVNULL, shell=shell, start_new_session=True)
         try:
-            return process.wait(timeout=timeout)
+            code = process.wait(timeout=timeout)
+            out.write(f"(exit {code} after {time.monotonic() - start:.1f} s)\n")
+            return code
         except subprocess.TimeoutExpired:
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
@@ -234,10 +237,7 @@ def build_group(runner, group):
     group.params_words = params
     log = group.folder / "build.log"
     log.write_text("")
-    template = runner.templates["SIM_BUILD"]
-    if group.top == TOP_MODULE and runner.templates["SIM_BUILD_TOP"]:
-        template = runner.templates["SIM_BUILD_TOP"]
-    command = expand(template, group_fields(runner, group), {"params": params})
+    command = expand(build_template(runner, group), group_fields(runner, group), {"params": params})
     start = time.monotonic()
     code = run_logged(command, log, runner.root, BUILD_TIMEOUT)
     group.seconds = time.monotonic() - start
@@ -380,11 +380,22 @@ def write_times(path, runner, groups):
     path.write_text("\n".join(lines) + "\n")
 
 
+def build_template(runner, group):
+    if group.top == TOP_MODULE and runner.templates["SIM_BUILD_TOP"]:
+        return runner.templates["SIM_BUILD_TOP"]
+    return runner.templates["SIM_BUILD"]
+
+
+def builds_image(runner, group):
+    """Whether the build command writes the image into the cache folder itself."""
+    return "{cache}" in build_template(runner, group)
+
+
 def run_scheduled(runner, tasks, times, jobs):
     """Run the tasks on jobs workers, the longest ready one first.
 
-    A group task builds the group and runs its first test; its other tests
-    become ready when it ends.
+    A group task builds the group and, unless the build writes the image
+    itself, runs its first test; its other tests become ready when it ends.
     """
     ready = list(tasks)
     running = {}
@@ -397,7 +408,10 @@ def run_scheduled(runner, tasks, times, jobs):
                 future = pool.submit(run_pytest, runner)
             elif kind == "group":
                 group, first, rest = item
-                future = pool.submit(lambda g=group, t=first: (build_group(runner, g), run_test(runner, t)))
+                if builds_image(runner, group):
+                    future = pool.submit(build_group, runner, group)
+                else:
+                    future = pool.submit(lambda g=group, t=first: (build_group(runner, g), run_test(runner, t)))
             else:
                 future = pool.submit(run_test, runner, item)
             running[future] = (kind, item)
@@ -410,7 +424,9 @@ def run_scheduled(runner, tasks, times, jobs):
                 kind, item = running.pop(future)
                 future.result()
                 if kind == "group":
-                    ready.extend((estimate(times, test), "test", test) for test in item[2])
+                    group, first, rest = item
+                    waiting = [first] + rest if builds_image(runner, group) else rest
+                    ready.extend((estimate(times, test), "test", test) for test in waiting)
             start(pool)
 
 
@@ -467,10 +483,11 @@ def main():
         tests = [test for test in tests if any(fnmatch.fnmatchcase(test.name, name) for name in options.only)]
     run_python = options.kind in ("all", "python") and not options.only
 
-    # Each group is built once and its first test runs alone, so that the
-    # compiled image is there before the other tests of the group start. The
-    # longest work starts first, by the seconds of an earlier run, so that no
-    # core idles at the end while one long test finishes.
+    # Each group is built once. Where the first run compiles the image into
+    # the cache, the group's first test runs alone, so that the image is there
+    # before the other tests of the group start. The longest work starts
+    # first, by the seconds of an earlier run, so that no core idles at the
+    # end while one long test finishes.
     groups = list({id(test.group): test.group for test in tests}.values())
     tasks = []
     if run_python:
