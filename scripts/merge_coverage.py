@@ -245,9 +245,37 @@ def merge(options):
     if unmet:
         problems.append(f"{unmet} cover points were not hit")
 
+    text += unique_points(files, set(design), options.cover_file)
+
     (out / "summary.txt").write_text("\n".join(text) + "\n")
     print("\n".join(text))
     return problems
+
+
+def unique_points(files, design_keys, cover_files):
+    """Per test, the design and cover points that no other merged test reaches.
+
+    A test with none adds nothing to the figures, which helps when the
+    coverage test lists are chosen.
+    """
+    reached = {}
+    for name, _, data in files:
+        keys = set()
+        for key, count in read_points(data).items():
+            if count == 0:
+                continue
+            key = normal_key(key)
+            info = fields(key)
+            cover = info.get("page", "").startswith("v_user") and info.get("f") in cover_files
+            if key in design_keys or cover:
+                keys.add(key)
+        reached[name] = keys
+    hits = collections.Counter(key for keys in reached.values() for key in keys)
+    text = [f"{'test':40} {'points':>7} {'only here':>9}"]
+    for name in sorted(reached):
+        only = sum(hits[key] == 1 for key in reached[name])
+        text.append(f"{name:40} {len(reached[name]):7} {only:9}")
+    return text
 
 
 def main():
