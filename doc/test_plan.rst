@@ -286,9 +286,9 @@ Coverage
 --------
 
 ``make coverage`` builds the unit testbenches and the top level in Verilator
-with line and branch coverage and runs chosen unit and top-level tests side
-by side. ``scripts/merge_coverage.py`` then merges the
-data of every test that passed or is a known issue. A test whose data is
+with line and branch coverage and runs chosen unit and top-level tests in one
+runner on every core, the longest first. ``scripts/merge_coverage.py`` then
+merges the data of every test that passed or is a known issue. A test whose data is
 missing, a test that fails and is not a known issue, and a build that does not
 finish all fail the target. Points are merged by source position, so a line
 reached from a unit testbench and from the top level counts once. Only the
@@ -304,11 +304,13 @@ without their parameters, and over all 68 unit tests the builds at the
 parameter corners reach no point that the default builds miss. Verilator inlines every test
 task of the testbench into one function of about 150,000 lines of C++ (11 MB),
 and an optimized compile of the build had not finished after more than five
-minutes, so the build compiles without optimization and takes two to four
-minutes on three cores. A top-level test then runs about five times slower
-than in the simulator (``mixed_reset_decode`` took 224 s against 41 s), and
-the runner stretches every time limit by ``COVERAGE_TIMEOUT_SCALE`` (3). Only
-the top-level tests that reach lines or cover points that the unit tests miss
+minutes. That function is alone in a file of over 4 MB, so
+``rtl/lint/coverage_build.mk`` compiles such a file without optimization and
+the rest of the build at ``-O1``. ``host_regs`` then ran in 66 s against 225 s
+with every file at ``-O0``, and wrote the same coverage data. The build took
+19 minutes on two cores that also built and ran the unit tests. The runner
+stretches every time limit by ``COVERAGE_TIMEOUT_SCALE`` (3). Only the
+top-level tests that reach lines or cover points that the unit tests miss
 are run (``COVERAGE_TOP``). We chose them greedily by the points each adds to
 all unit tests and the tests already chosen. The top-level tests so chosen
 reach 2,749 of the 2,815 points (lines, branches and cover points) that all
@@ -316,7 +318,7 @@ tests together reach. The unit tests that add the other 66 were chosen the
 same way (``COVERAGE_UNIT``), 11 tests in 7 builds instead of 68 tests in 35
 builds, and ``COVERAGE_UNIT=all`` runs every one. The long random and queue tests
 (``host_random``, ``host_queue_full``, ``host_reset_phase``) are left out,
-because they ran past their time limits in this build, so what they add was
+because they ran past their time limits in the unoptimized build, so what they add was
 not measured.
 
 Cover points

@@ -121,9 +121,13 @@ branches and every cover point of the test plan hit or listed as known.
 proof. `make mutants` plants each fault of `dv/mutants/table.tsv` in a
 copy of the RTL and requires its test to fail. `.ci/run` installs the Python
 packages it needs into a virtual environment and calls the same command. On
-8 cores it took 32 minutes (lint 107 s, test 564 s, elab 6 s, coverage
-1,125 s, formal 67 s, mutants 42 s). The
-tools are named in `tools/`.
+2 cores (taskset -c 0,1), while the machine's other cores were fully loaded,
+lint took 398 s, test 3,167 s and elab 32 s. The coverage build of the top
+level took 19 minutes of that run's coverage step, whose end and the formal
+and mutant steps after it were not timed. The test step is nearly all
+simulation: its tests add up to 6,322 s on one core, 5,566 s of it in the 69
+top-level tests, and the runner keeps both cores busy to its end, so on 2
+cores `.ci/run` takes well over an hour. The tools are named in `tools/`.
 
 ## Measured results
 
