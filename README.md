@@ -122,12 +122,11 @@ proof. `make mutants` plants each fault of `dv/mutants/table.tsv` in a
 copy of the RTL and requires its test to fail. `.ci/run` installs the Python
 packages it needs into a virtual environment and calls the same command. On
 2 cores (taskset -c 0,1), while the machine's other cores were fully loaded,
-lint took 398 s, test 3,167 s, elab 32 s and coverage 2,027 s, 19 minutes of
-it in the top level's coverage build. The formal and mutant steps after them
-were not timed. The test step is nearly all
-simulation: its tests add up to 6,322 s on one core, 5,566 s of it in the 69
-top-level tests, and the runner keeps both cores busy to its end, so on 2
-cores `.ci/run` takes well over an hour. The tools are named in `tools/`.
+it took 101 minutes (lint 398 s, test 3,167 s, elab 32 s, coverage 2,027 s,
+formal 172 s, mutants 199 s). The top level's coverage build took 19 minutes
+of the coverage step. The test step is nearly all simulation: its tests add
+up to 6,322 s on one core, 5,566 s of it in the 69 top-level tests, and the
+runner keeps both cores busy to its end. The tools are named in `tools/`.
 
 ## Measured results
 
