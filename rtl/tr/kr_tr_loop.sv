@@ -69,9 +69,9 @@ module kr_tr_loop
   logic [PHASE_W-1:0] phase_d;
   logic [PHASE_W-1:0] centre_q;
   logic [PHASE_W-1:0] centre_d;
-  logic [PHASE_W-1:0] ahead;
   logic [PHASE_W-1:0] sum;
   logic [PHASE_W-1:0] offset;
+  logic [PHASE_W-WRAP_W-1:0] move_bits;
   logic loading;
   logic coasting;
   logic correcting;
@@ -198,22 +198,24 @@ module kr_tr_loop
     offset = sum - {code_q, FRACTION'(0)};
   end
 
+  // A choosing load wraps the distance to half a turn, which moves the
+  // target by whole bits, so only the top bits of the accumulator and the
+  // centre change
+  assign move_bits = {(PHASE_W - WRAP_W) {offset[WRAP_W-1]}} - offset[PHASE_W-1:WRAP_W];
+
   always_comb begin
-    ahead     = offset;
     phase_d   = sum;
     centre_d  = centre_q;
     integ_d   = integ_q;
     integ_sum = '0;
     if (loop_sync) begin
-      ahead    = '0;
       phase_d  = {code_q, FRACTION'(0)};
       centre_d = '0;
       integ_d  = '0;
     end else if (!loop_freeze) begin
       if (loading && phase_choose) begin
-        ahead    = PHASE_W'(signed'(offset[WRAP_W-1:0]));
-        phase_d  = {code_q, FRACTION'(0)} + ahead;
-        centre_d = phase_d - phase_target;
+        phase_d  = {sum[PHASE_W-1:WRAP_W] + move_bits, sum[WRAP_W-1:0]};
+        centre_d = {centre_q[PHASE_W-1:WRAP_W] + move_bits, centre_q[WRAP_W-1:0]};
       end
       if (correcting) begin
         integ_sum = (INTEG_W + 1)'(integ_q) - (INTEG_W + 1)'(integral_q);
