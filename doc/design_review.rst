@@ -184,3 +184,38 @@ V4     The rule assumes that a decoder is free when    Low       None yet. Inclu
        past its deadline
 =====  ==============================================  ========  ==================================================  ==============================
 
+
+Review of the timing-closure revision
+-------------------------------------
+
+The plan was reviewed again after timing recovery's acquisition missed
+``clk_ch`` in synthesis, use case 3's acquisition missed in a third of the
+jittered model runs, and cold reads lost lock at the use case 1 points. The
+rows below are the timing-recovery findings of that review.
+
+=====  ==============================================  ========  ==================================================  ==============================
+Id     Failing case                                    Severity  Fix                                                 Covered by
+=====  ==============================================  ========  ==================================================  ==============================
+W1     Use case 3 was judged once without jitter and   High      Both figures come from the same jittered reads (2%  ``unit/tr_uc3_0`` to
+       once with it, so the figure could pass under              RMS, white noise at 30 dB), 16 draws for each of    ``unit/tr_uc3_7``,
+       whichever setting suited                                  32 starting phases at both offset limits, the RMS   ``top/sys_uc3_pos``,
+                                                                 taken over the draws of each phase and offset,      ``top/sys_uc3_neg``, and the
+                                                                 with each read's own figure printed beside it       known issues while they miss
+W2     A fifth cycle from raw word to code rests the   Medium    The path stays four cycles and is retimed: the      Unit synthesis of ``kr_tr``
+       window's first word on 5 fitted words instead             first-word table is registered before it is         (see Synthesis in Timing
+       of 6, which raises the noise-only figure over             unfolded, the first five words enter the fit over   recovery; still failing),
+       bits 128 to 191 from 2.15% to 2.75% of T                  two cycles, the fit's gains are looked up a cycle   ``unit/tr``
+                                                                 ahead, and the loop's start, kick and centre
+                                                                 choice come late in its cycle
+W3     The first word's table angle weighs -1.76 in a  High      A 512-entry first-word table serves only the step   ``unit/tr`` (start and sweep
+       fit of words 0 to 5 extrapolated to word 16,              and the first reference, and the start word enters  without jitter),
+       so a 3-code table error adds about 2.3% of T              the fit as its held pair rotated by that reference  ``unit/tr_uc3_0`` to
+       over the window at the table's worst cells                                                                    ``unit/tr_uc3_7``
+W5     With the zone frequency preloaded a lock loss   Medium    Cold reads keep the pull-in gains for ACQ_SPAN      ``unit/tr`` (schedule rule
+       could not show, and a cold zone is left after             used words (TIMING_TRK, reset 64) before the gain   with the span),
+       a channel reset or a read that lost lock                  schedule, and every lock loss counts as a failure   ``unit/seq_s1``,
+                                                                                                                     ``top/sys_track_pos``,
+                                                                                                                     ``top/sys_track_neg`` (cold
+                                                                                                                     reads, known issues while they
+                                                                                                                     lose lock)
+=====  ==============================================  ========  ==================================================  ==============================

@@ -142,7 +142,9 @@ module kr_tr_acq
   logic short_word;
   logic signed [2:0][BATCH_SUM_W-1:0] three_known_q;
   logic signed [2:0][BATCH_SUM_W-1:0] three_cold_q;
-  logic three_load_q;
+  logic [1:0] three_load_q;
+  logic short_load_q;
+  logic [ROTATED_WORDS-1:0][MEASURE_W-1:0] held_delta_q;
   logic [CODE_W-1:0] reference_known_q;
   logic [CODE_W-1:0] reference_cold_q;
   logic [CODE_W-1:0] reference_step_q;
@@ -294,18 +296,6 @@ module kr_tr_acq
       partial_cold_q[0] <= weighted(batch_delta, PREDICT_WEIGHT_COLD, START_W'(0), HALF_STATE);
       partial_cold_q[1] <= weighted(batch_delta, FREQ_WEIGHT_COLD, START_W'(0), HALF_STATE);
       partial_cold_q[2] <= weighted(batch_delta, TARGET_WEIGHT_COLD, START_W'(0), HALF_STATE);
-      short_known_q[0] <= weighted(
-          batch_delta, SHORT_PREDICT_WEIGHT_KNOWN, start_known_q[4], HALF_STATE
-      );
-      short_known_q[1] <= weighted(
-          batch_delta, SHORT_FREQ_WEIGHT_KNOWN, start_known_q[5], HALF_STATE
-      );
-      short_known_q[2] <= weighted(
-          batch_delta, SHORT_TARGET_WEIGHT_KNOWN, start_known_q[6], HALF_STATE
-      );
-      short_cold_q[0] <= weighted(batch_delta, SHORT_PREDICT_WEIGHT_COLD, START_W'(0), HALF_STATE);
-      short_cold_q[1] <= weighted(batch_delta, SHORT_FREQ_WEIGHT_COLD, START_W'(0), HALF_STATE);
-      short_cold_q[2] <= weighted(batch_delta, SHORT_TARGET_WEIGHT_COLD, START_W'(0), HALF_STATE);
       reference_known_q <= reference_step(
           weighted(batch_delta, REFERENCE_WEIGHT_KNOWN, start_known_q[3], HALF_REFERENCE)
       );
@@ -317,24 +307,36 @@ module kr_tr_acq
 
   assign reference_step_q = zone_known ? reference_known_q : reference_cold_q;
 
-  // The state after the first three words, for a fit that ends at count 3.
-  // It is summed in that count's cycle whether or not the fit goes on, and
-  // loaded a cycle later.
+  // The states after the first three and four words, for a fit that ends
+  // at count 3 or 4. The deltas are held from count 3, and both states are
+  // summed from them in the next cycles, off the first sums' cycle, because a
+  // fit that ends early only falls back.
   always_ff @(posedge clk) begin
-    if (state_q == ST_FIT && count_q == PARTIAL_COUNT) begin
-      three_known_q[0] <= weighted(
-          batch_delta, THREE_PREDICT_WEIGHT_KNOWN, start_known_q[7], HALF_STATE
-      );
-      three_known_q[1] <= weighted(
-          batch_delta, THREE_FREQ_WEIGHT_KNOWN, start_known_q[8], HALF_STATE
-      );
-      three_known_q[2] <= weighted(
-          batch_delta, THREE_TARGET_WEIGHT_KNOWN, start_known_q[9], HALF_STATE
-      );
-      three_cold_q[0] <= weighted(batch_delta, THREE_PREDICT_WEIGHT_COLD, START_W'(0), HALF_STATE);
-      three_cold_q[1] <= weighted(batch_delta, THREE_FREQ_WEIGHT_COLD, START_W'(0), HALF_STATE);
-      three_cold_q[2] <= weighted(batch_delta, THREE_TARGET_WEIGHT_COLD, START_W'(0), HALF_STATE);
-    end
+    if (state_q == ST_FIT && count_q == PARTIAL_COUNT) held_delta_q <= batch_delta;
+    three_known_q[0] <= weighted(
+        held_delta_q, THREE_PREDICT_WEIGHT_KNOWN, start_known_q[7], HALF_STATE
+    );
+    three_known_q[1] <= weighted(
+        held_delta_q, THREE_FREQ_WEIGHT_KNOWN, start_known_q[8], HALF_STATE
+    );
+    three_known_q[2] <= weighted(
+        held_delta_q, THREE_TARGET_WEIGHT_KNOWN, start_known_q[9], HALF_STATE
+    );
+    three_cold_q[0] <= weighted(held_delta_q, THREE_PREDICT_WEIGHT_COLD, START_W'(0), HALF_STATE);
+    three_cold_q[1] <= weighted(held_delta_q, THREE_FREQ_WEIGHT_COLD, START_W'(0), HALF_STATE);
+    three_cold_q[2] <= weighted(held_delta_q, THREE_TARGET_WEIGHT_COLD, START_W'(0), HALF_STATE);
+    short_known_q[0] <= weighted(
+        held_delta_q, SHORT_PREDICT_WEIGHT_KNOWN, start_known_q[4], HALF_STATE
+    );
+    short_known_q[1] <= weighted(
+        held_delta_q, SHORT_FREQ_WEIGHT_KNOWN, start_known_q[5], HALF_STATE
+    );
+    short_known_q[2] <= weighted(
+        held_delta_q, SHORT_TARGET_WEIGHT_KNOWN, start_known_q[6], HALF_STATE
+    );
+    short_cold_q[0] <= weighted(held_delta_q, SHORT_PREDICT_WEIGHT_COLD, START_W'(0), HALF_STATE);
+    short_cold_q[1] <= weighted(held_delta_q, SHORT_FREQ_WEIGHT_COLD, START_W'(0), HALF_STATE);
+    short_cold_q[2] <= weighted(held_delta_q, SHORT_TARGET_WEIGHT_COLD, START_W'(0), HALF_STATE);
   end
 
   always_comb begin
@@ -447,11 +449,11 @@ module kr_tr_acq
         predict_q <= batch_predict;
         freq_q    <= batch_freq;
         target_q  <= batch_target;
-      end else if (short_word) begin
+      end else if (short_load_q) begin
         predict_q <= short_predict;
         freq_q    <= short_freq;
         target_q  <= short_target;
-      end else if (three_load_q) begin
+      end else if (three_load_q[1]) begin
         predict_q <= {reference_q, FRACTION'(0)} + PHASE_W'((zone_known ? three_known_q[0]
             : three_cold_q[0]) >>> FRACTION);
         freq_q <= FREQ_W'((zone_known ? three_known_q[1] : three_cold_q[1]) >>> FRACTION);
@@ -474,13 +476,15 @@ module kr_tr_acq
     if (!rst_n) begin
       load_q       <= 1'b0;
       choose_q     <= 1'b0;
-      three_load_q <= 1'b0;
+      three_load_q <= '0;
+      short_load_q <= 1'b0;
       lost_load_q  <= 1'b0;
       lost_integ_q <= '0;
     end else begin
-      load_q       <= (first_word || batch_word || short_word || three_load_q || fit_word_update) &&
-          !seq_rx_start;
-      three_load_q <= fit_ended && count_q == PARTIAL_COUNT && !seq_rx_start;
+      load_q       <= (first_word || batch_word || short_load_q || three_load_q[1] ||
+          fit_word_update) && !seq_rx_start;
+      three_load_q <= {three_load_q[0], fit_ended && count_q == PARTIAL_COUNT && !seq_rx_start};
+      short_load_q <= short_word && !seq_rx_start;
       choose_q <= count_q == '0 || count_q == BATCH_COUNT;
       lost_load_q <= lost_entry && !seq_rx_start;
       lost_integ_q <= zone_known ? FREQ_W'(zone_integ) : '0;
