@@ -358,9 +358,9 @@ module kr_tr_acq
       target_sum = partial_cold_q[2] + ((BATCH_SUM_W'(last) * BATCH_SUM_W'(LAST_TARGET_WEIGHT_COLD)) <<< 6);
     end
     short_predict = {reference_q, FRACTION'(0)} + PHASE_W'((zone_known ? short_known_q[0]
-        : short_cold_q[0]) >>> FRACTION);
-    short_freq = FREQ_W'((zone_known ? short_known_q[1] : short_cold_q[1]) >>> FRACTION);
-    short_target = PHASE_W'((zone_known ? short_known_q[2] : short_cold_q[2]) >>> FRACTION) -
+        : short_cold_q[0]) >> FRACTION);
+    short_freq = FREQ_W'((zone_known ? short_known_q[1] : short_cold_q[1]) >> FRACTION);
+    short_target = PHASE_W'((zone_known ? short_known_q[2] : short_cold_q[2]) >> FRACTION) -
         {reference_q, FRACTION'(0)};
     batch_predict = {reference_q, FRACTION'(0)} + PHASE_W'(predict_sum >>> FRACTION);
     batch_freq = FREQ_W'(freq_sum >>> FRACTION);
@@ -455,9 +455,9 @@ module kr_tr_acq
         target_q  <= short_target;
       end else if (three_load_q[1]) begin
         predict_q <= {reference_q, FRACTION'(0)} + PHASE_W'((zone_known ? three_known_q[0]
-            : three_cold_q[0]) >>> FRACTION);
-        freq_q <= FREQ_W'((zone_known ? three_known_q[1] : three_cold_q[1]) >>> FRACTION);
-        target_q <= PHASE_W'((zone_known ? three_known_q[2] : three_cold_q[2]) >>> FRACTION) -
+            : three_cold_q[0]) >> FRACTION);
+        freq_q <= FREQ_W'((zone_known ? three_known_q[1] : three_cold_q[1]) >> FRACTION);
+        target_q <= PHASE_W'((zone_known ? three_known_q[2] : three_cold_q[2]) >> FRACTION) -
             {reference_q, FRACTION'(0)};
       end else if (fit_word_update) begin
         predict_q <= predict_d;

@@ -259,7 +259,7 @@ module kr_tr_phase
       pair_in_phase = j == HELD ? in_phase_q : held_in_phase_q[HELD-1-j];
       pair_quadrature = j == HELD ? quadrature_q : held_quadrature_q[HELD-1-j];
       turned[j] = pair_sum(pair_in_phase, pair_quadrature);
-      small_angle[j] = MEASURE_W'(turned[j] >>> 6);
+      small_angle[j] = MEASURE_W'(turned[j] >> 6);
     end
   end
 
