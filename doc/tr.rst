@@ -716,19 +716,24 @@ Version                      Cells     Registers   Worst slack   Failing endpoin
 Before this revision         391,675   33,669      -141.7 ps     43: fit -141.7 ps, octant
                                                                  table -136.6 ps, loop code
                                                                  -94.3 ps
-This revision                380,302   35,298      -136.7 ps     36: first-word sums -136.7 ps,
-                                                                 hot check -63.4 ps, loop error
-                                                                 -42.2 ps
+This revision                376,422   35,344      -239.9 ps     68: first-word sums (reference
+                                                                 -239.9 ps, four-word fallback
+                                                                 -159.8 ps, partial sums -131.1
+                                                                 ps), reference lookup -63.6
+                                                                 ps, loop error -9.9 ps
 ===========================  ========  ==========  ============  ==============================
 
 The four-cycle path still misses the clock in this report, so W2 is not
 closed. The octant table's path and the loop's code path are gone from the
-failing list, and what is left is the sums of the first four words, the hot
-check behind the ADC port and the loop's error recursion. The worst paths move
-by up to about 100 ps between runs of synthesis on small changes of the text,
-because it builds most sums as ripple adders where its own estimate sees spare
-time, so a figure from one run is not a bound. Synthesis's estimate of the
-layout misses the clock by 1 ps.
+failing list, and what is left is mostly the constant-weight sums of the first
+four words and the sine lookup behind the prediction. The worst paths move by
+100 ps and more between runs of synthesis on small changes of the text: the
+run before the last change, which differed only in summing the fallback
+states in the same cycle as the first sums, gave -136.7 ps at 36 endpoints. Synthesis builds most sums as
+ripple adders where its own estimate sees spare time, and that estimate of the
+layout meets the clock with 10 ps to spare on this revision, so a figure from
+one run is not a bound. Closing the report needs the first-word sums and the
+fit's recursion written as explicit carry-save trees, or fewer weights.
 
 First lock window
 ~~~~~~~~~~~~~~~~~
