@@ -128,10 +128,15 @@ The sine and cosine are looked up in the cycle before the word and scaled by
 the reciprocal in the word's own cycle, so the word's cycle after the
 correlation holds two multiplies and one sum. ``recip`` is
 ``4096 * 512 / (2 pi A)`` from a table of amplitudes
-``A = max(|I|, |Q|) + (3 min(|I|, |Q|) >> 3)``, which is within 7% of
-``sqrt(I^2 + Q^2)``, taken on the start word. Within 10 codes of the
-reference the small angle and the amplitude estimate lose at most 8% of the
-distance, which the fit tolerates because the next words measure it again.
+``A = max(L, L - (L >> 3) + (S >> 1))``, with ``L`` and ``S`` the larger
+and smaller of ``|I|`` and ``|Q|``, which is within -3% and +0.8% of
+``sqrt(I^2 + Q^2)``, taken on the start word. The first four words of a cold
+read lie up to about 10 codes from their common reference, and their small
+angles scale with the amplitude's error, so the single segment
+``L + 3 S / 8`` (up to 7% high) is not used: it left the drift of a fit that
+ends at its fifth word 0.09 codes a word short. Within 10 codes of the
+reference the small angle and the amplitude estimate are off by at most about
+3% of the distance.
 
 The media phase of word ``n`` is the measured angle less 64, less
 ``code_in_force[n]`` (the code that moved word ``n``, the flop value of cycle
@@ -336,7 +341,11 @@ KNOWN is set and from zero when not. Otherwise the phase of the fit is kept,
 and the integrator is loaded from the zone frequency when it is known. A fit
 that ends at count 3 or 4 keeps the state of the three or four words fitted
 so far, which the first words' sums already hold, and one that ends at count
-1 or 2 keeps the start's state. In
+1 or 2 keeps the start's state. The three- and four-word states reach the loop
+three and two cycles later than a fitted word's state would, so their target
+weights extrapolate the phase by ``11 + 3`` and ``11 + 2`` words of drift
+instead of 11 (``THREE_LATE`` and ``SHORT_LATE`` in ``dv/model/tr_tables.py``).
+Without that, the loop started a cold read's fallback about 4 codes behind. In
 both cases tracking starts from word ``s + 24`` (``s`` = 10 when no start was
 found) and pulls in the phase alone, with the pull-in Kp shift and the
 tracking Ki shift, for ``fallback_bits / 8`` used words, and then takes the

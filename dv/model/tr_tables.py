@@ -28,6 +28,10 @@ COARSE_Y_BITS = 5
 BATCH_WORDS = 5
 ROTATED_WORDS = 4
 WEIGHT_ONE = 4096
+# A fit that ends at count 4 or 3 loads the state after count 3 or 2 this many cycles later
+# than a fitted word's own load, so its target is extrapolated that much further
+SHORT_LATE = 2
+THREE_LATE = 3
 
 
 def coarse_table():
@@ -57,7 +61,8 @@ def batch_weights(alpha, beta):
     linear in the phases and f0. The phases enter relative to the reference, and the weights of
     the phase sum to one, so the reference passes through whole. The last row is the reference
     of the word four on from the fourth word, p + 4 f after count 3, and the rows after it the
-    state after count 3 and after count 2, for a fit that ends at count 4 or 3.
+    state after count 3 and after count 2, for a fit that ends at count 4 or 3, whose targets
+    reach the later cycle of their loads.
     """
     one = Fraction(1)
     phase = [one] + [Fraction(0)] * (BATCH_WORDS - 1) + [Fraction(0)]
@@ -71,11 +76,11 @@ def batch_weights(alpha, beta):
         freq = [f + gain_freq * r for f, r in zip(freq, residual)]
         if count == ROTATED_WORDS - 2:
             three = ([p + f for p, f in zip(phase, freq)], list(freq),
-                     [-(p + signal_model.FIT_AHEAD * f) for p, f in zip(phase, freq)])
+                     [-(p + (signal_model.FIT_AHEAD + THREE_LATE) * f) for p, f in zip(phase, freq)])
         if count == ROTATED_WORDS - 1:
             reference = [p + 4 * f for p, f in zip(phase, freq)]
             short = ([p + f for p, f in zip(phase, freq)], list(freq),
-                     [-(p + signal_model.FIT_AHEAD * f) for p, f in zip(phase, freq)])
+                     [-(p + (signal_model.FIT_AHEAD + SHORT_LATE) * f) for p, f in zip(phase, freq)])
     target = [-(p + signal_model.FIT_AHEAD * f) for p, f in zip(phase, freq)]
     predict = [p + f for p, f in zip(phase, freq)]
     return [[round(w * WEIGHT_ONE) for w in row] for row in (predict, freq, target, reference, *short, *three)]

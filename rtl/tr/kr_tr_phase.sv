@@ -275,13 +275,20 @@ module kr_tr_phase
   end
 
   // Strength and amplitude. The fit of the start word loads the reciprocal
-  // of its amplitude.
+  // of its amplitude. We take the larger of two segments (within -3% and
+  // +0.8% of the size) rather than the larger plus 3/8 of the smaller (up to
+  // +7%), because the first words' small angles on a cold read reach several
+  // codes and scale with that error.
   assign in_phase_size = MAG_W'(in_phase_q < 0 ? -in_phase_q : in_phase_q);
   assign quadrature_size = MAG_W'(quadrature_q < 0 ? -quadrature_q : quadrature_q);
   assign strength = (MAG_W + 1)'(in_phase_size) + (MAG_W + 1)'(quadrature_size);
   assign larger = in_phase_size > quadrature_size ? in_phase_size : quadrature_size;
   assign smaller = in_phase_size > quadrature_size ? quadrature_size : in_phase_size;
-  assign amplitude = AMPLITUDE_W'(larger) + AMPLITUDE_W'((MAG_W + 2)'(smaller) * 3 >> 3);
+  always_comb begin
+    logic [AMPLITUDE_W-1:0] segment;
+    segment   = AMPLITUDE_W'(larger) - AMPLITUDE_W'(larger >> 3) + AMPLITUDE_W'(smaller >> 1);
+    amplitude = segment > AMPLITUDE_W'(larger) ? segment : AMPLITUDE_W'(larger);
+  end
 
   always_ff @(posedge clk) begin
     word_phase  <= rotated_phase;

@@ -243,7 +243,7 @@ package kr_tr_table_pkg;
     18'sd0, -18'sd2040, 18'sd0, 18'sd2040
   };
   localparam logic signed [WEIGHT_W-1:0] SHORT_TARGET_WEIGHT_COLD[4] = '{
-    18'sd0, 18'sd23114, -18'sd1366, -18'sd25844
+    18'sd0, 18'sd27193, -18'sd1365, -18'sd29924
   };
   localparam logic signed [WEIGHT_W-1:0] THREE_PREDICT_WEIGHT_COLD[4] = '{
     18'sd0, -18'sd4000, 18'sd8096, 18'sd0
@@ -252,7 +252,7 @@ package kr_tr_table_pkg;
     18'sd0, -18'sd4032, 18'sd4032, 18'sd0
   };
   localparam logic signed [WEIGHT_W-1:0] THREE_TARGET_WEIGHT_COLD[4] = '{
-    18'sd0, 18'sd44320, -18'sd48416, 18'sd0
+    18'sd0, 18'sd56416, -18'sd60512, 18'sd0
   };
   localparam logic signed [WEIGHT_W-1:0] PREDICT_WEIGHT_KNOWN[4] = '{
     18'sd0, 18'sd1024, 18'sd1024, 18'sd1023
@@ -293,10 +293,10 @@ package kr_tr_table_pkg;
   localparam logic signed [START_WEIGHT_W-1:0] START_REFERENCE_KNOWN = 20'sd20482;
   localparam logic signed [START_WEIGHT_W-1:0] START_SHORT_PREDICT_KNOWN = 20'sd8194;
   localparam logic signed [START_WEIGHT_W-1:0] START_SHORT_FREQ_KNOWN = 20'sd4096;
-  localparam logic signed [START_WEIGHT_W-1:0] START_SHORT_TARGET_KNOWN = -20'sd49154;
+  localparam logic signed [START_WEIGHT_W-1:0] START_SHORT_TARGET_KNOWN = -20'sd57346;
   localparam logic signed [START_WEIGHT_W-1:0] START_THREE_PREDICT_KNOWN = 20'sd6144;
   localparam logic signed [START_WEIGHT_W-1:0] START_THREE_FREQ_KNOWN = 20'sd4096;
-  localparam logic signed [START_WEIGHT_W-1:0] START_THREE_TARGET_KNOWN = -20'sd47104;
+  localparam logic signed [START_WEIGHT_W-1:0] START_THREE_TARGET_KNOWN = -20'sd59392;
 
   // Fit gains in 1/1024 by the count of fitted words, from count 5,
   // of the prediction (alpha + beta), the drift and the target
