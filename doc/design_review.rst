@@ -211,10 +211,10 @@ W3     The first word's table angle weighs -1.76 in a  High      A 512-entry fir
        fit of words 0 to 5 extrapolated to word 16,              and the first reference, and the start word enters  without jitter),
        so a 3-code table error adds about 2.3% of T              the fit as its held pair rotated by that reference  ``unit/tr_uc3_0`` to
        over the window at the table's worst cells                                                                    ``unit/tr_uc3_7``
-W5     With the zone frequency preloaded a lock loss   Medium    Cold reads keep the pull-in gains for ACQ_SPAN      ``unit/tr`` (schedule rule
-       could not show, and a cold zone is left after             used words (TIMING_TRK, reset 64) before the gain   with the span),
-       a channel reset or a read that lost lock                  schedule, and every lock loss counts as a failure   ``unit/seq_s1``,
-                                                                                                                     ``top/sys_track_pos``,
+W5     With the zone frequency preloaded a lock loss   Medium    Cold reads can keep the pull-in gains for ACQ_SPAN  ``unit/tr`` (schedule rule
+       could not show, and a cold zone is left after             used words (TIMING_TRK, reset 0, as no span helped  with the span),
+       a channel reset or a read that lost lock                  on the model) before the gain schedule, and every   ``unit/seq_s1``,
+                                                                 lock loss counts as a failure                       ``top/sys_track_pos``,
                                                                                                                      ``top/sys_track_neg`` (cold
                                                                                                                      reads, known issues while they
                                                                                                                      lose lock)

@@ -416,18 +416,20 @@ point with 2% jitter at both offset limits, where the acquisition leaves about
 ===========  ========  ========  ============  =========  ==================
 Register     Kp shift  Ki shift  Length        Span       Reset value
 ===========  ========  ========  ============  =========  ==================
-TIMING_ACQ   6         11        256 bits                 ``0x0100_64B6``
-TIMING_TRK   8         14        1,024 bits    64 words   ``0x0400_40E8``
+TIMING_ACQ   6         10        256 bits                 ``0x0100_64A6``
+TIMING_TRK   8         14        1,024 bits    0 words    ``0x0400_00E8``
 ===========  ========  ========  ============  =========  ==================
 
 The length of TIMING_TRK is the fallback length. With these values the
-pull-in gains hold for 96 used errors (the span and one step), step at 96
-and 160, and reach the tracking shifts after 160 used errors (1,280 bits). In that screen (200 cold
-reads per offset at 17.62 dB over the first 2,520 bits) every setting lost
-lock in 41% to 51% of the reads, these in 44% and the earlier defaults (5, 9,
-128 bits and no span) in 47%, so the span does not bring cold reads to the
-lock rule by itself (see Cold reads). Larger pull-in gains (Ki shift 6 to 8)
-made the loop unstable at the 30% point, and pull-in gains held for 1,024
+pull-in gains hold for the first 32 used errors (one step), the shifts step
+at 32 and 96 used errors, and they reach the tracking shifts after 96 used
+errors (768 bits). In that screen (200 cold reads per offset at 17.62 dB over
+the first 2,520 bits) every setting lost lock in 41% to 51% of the reads,
+these in 43% and the earlier defaults (5, 9, 128 bits and no span) in 47%.
+No span helped: with the first five words fitted together, spans of 256 and
+512 bits lost more reads than no span. The gains alone do not bring cold
+reads to the lock rule (see Cold reads). Larger pull-in gains (Ki shift 6 to
+8) made the loop unstable at the 30% point, and pull-in gains held for 1,024
 bits at Kp 5 and Ki 9 lost nearly every read.
 
 Sign conventions
@@ -698,8 +700,8 @@ noise: with the white noise at 30 dB a word's phase carries about 2.6 codes
 RMS against about 1.3 from the jitter alone, and each word of the window is
 moved by a code that rests on 6 to 13 fitted words extrapolated 11 words on
 (see Acquisition budget). Without jitter and noise the same acquisition stays
-below 2.89% T at every phase and offset (``unit/tr``), which also reads each
-phase once with 2% jitter alone (16 of 66 reads at 3% T or more, worst 6.26%
+below 2.46% T at every phase and offset (``unit/tr``), which also reads each
+phase once with 2% jitter alone (18 of 67 reads at 3% T or more, worst 5.74%
 T). Meeting the figure with this noise needs a shorter path from the word to
 the code or more preamble before bit 128, and the miss is listed as a known
 issue with these figures.

@@ -208,12 +208,12 @@ module kr_seq_regs #(
     profile.agc_amplitude = 7'h40;
     profile.baseline_shift = 4'h8;
     profile.acq_kp_shift = 4'h6;
-    profile.acq_ki_shift = 4'hB;
+    profile.acq_ki_shift = 4'hA;
     profile.acq_bits = 12'h100;
     profile.acq_detect = 8'h64;
     profile.trk_kp_shift = 4'h8;
     profile.trk_ki_shift = 4'hE;
-    profile.acq_span = 8'h40;
+    profile.acq_span = 8'h00;
     profile.fallback_bits = 12'h400;
     profile.ta_threshold = 7'h64;
     profile.ta_guard_before = 8'h08;

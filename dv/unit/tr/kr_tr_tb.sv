@@ -174,12 +174,12 @@ module kr_tr_tb #(
     profile.target                  = TARGET;
     // TIMING_ACQ and TIMING_TRK reset values
     profile.acq_kp_shift            = 4'd6;
-    profile.acq_ki_shift            = 4'd11;
+    profile.acq_ki_shift            = 4'd10;
     profile.acq_bits                = 12'd256;
     profile.acq_detect              = 8'd100;
     profile.trk_kp_shift            = 4'd8;
     profile.trk_ki_shift            = 4'd14;
-    profile.acq_span                = 8'd64;
+    profile.acq_span                = 8'd0;
     profile.fallback_bits           = 12'd1024;
     // Front-end register defaults, for the asperity detector
     profile.fir_tap[FIR_TAPS_MAX/2] = 10'h100;
@@ -997,9 +997,14 @@ module kr_tr_tb #(
       sector_run(-0.5 + p / real'(SWEEP_PHASES), -2000.0, 2.0, 0.0, 1'b0);
     end
     foreach (SECTOR_SNR_DB[i]) sector_run(0.25, 2000.0, 2.0, SECTOR_SNR_DB[i], 1'b0);
+    // The span resets to 0, so one read keeps the pull-in gains for 64 used
+    // words to check the schedule's rule with a span
+    seq_rx_profile.acq_span = ACQ_SPAN_W'(64);
+    sector_run(0.25, -2000.0, 2.0, 0.0, 1'b0);
+    seq_rx_profile = profile_default();
     $display(
         "with 2 %% jitter: worst RMS over bits 128-191 %0.2f %% T (%0d of %0d reads at 3 %% T or more), over the sector %0.2f %% T",
-        100.0 * worst_preamble, preamble_misses, 2 * SWEEP_PHASES + 2, 100.0 * worst_sector);
+        100.0 * worst_preamble, preamble_misses, 2 * SWEEP_PHASES + 3, 100.0 * worst_sector);
 
     if (errors == 0) $display("PASS");
     else $error("FAIL: %0d checks", errors);
