@@ -684,16 +684,16 @@ a read with a window over 10% T or a slip fails the test as a lock loss.
 ======================================  ================  ==============
 Figure, over the 64 phases and offsets  Bits 128 to 191   Bits 192 on
 ======================================  ================  ==============
-Best phase and offset                   4.02% T           --
-Median phase and offset                 5.15% T           --
-Worst phase and offset                  7.72% T           1.24% T
-Reads at 3% T or more                   809 of 1,024      --
-Median read                             4.24% T           --
-Worst read                              23.49% T          1.76% T
+Best phase and offset                   4.05% T           --
+Median phase and offset                 5.19% T           --
+Worst phase and offset                  7.77% T           1.18% T
+Reads at 3% T or more                   818 of 1,024      --
+Median read                             4.22% T           --
+Worst read                              23.50% T          1.72% T
 ======================================  ================  ==============
 
-The worst acquisition figures are 7.02% T from 0 T at +2,000 ppm and 7.72% T
-from 0.499 T at -2,000 ppm. No read lost lock (worst 1,024-bit window 7.98% T,
+The worst acquisition figures are 7.02% T from 0 T at +2,000 ppm and 7.77% T
+from 0.499 T at -2,000 ppm. No read lost lock (worst 1,024-bit window 8.27% T,
 no slip), and the tracking figure meets the 5% T of use case 3 everywhere. The
 acquisition figure misses the 3% T at every phase and offset. Most of it is
 noise: with the white noise at 30 dB a word's phase carries about 2.6 codes
@@ -727,24 +727,32 @@ Version                      Cells     Registers   Worst slack   Failing endpoin
 Before this revision         391,675   33,669      -141.7 ps     43: fit -141.7 ps, octant
                                                                  table -136.6 ps, loop code
                                                                  -94.3 ps
-This revision                376,422   35,344      -239.9 ps     68: first-word sums (reference
-                                                                 -239.9 ps, four-word fallback
-                                                                 -159.8 ps, partial sums -131.1
-                                                                 ps), reference lookup -63.6
-                                                                 ps, loop error -9.9 ps
+This revision                376,562   35,335      -165.2 ps     105: first-word sums (four-word
+                                                                 fallback -165.2 ps, partial sums
+                                                                 -156.0 ps, three-word fallback
+                                                                 -131.9 ps), sine lookup behind
+                                                                 the prediction -137.1 ps, loop
+                                                                 error -133.3 ps
 ===========================  ========  ==========  ============  ==============================
 
 The four-cycle path still misses the clock in this report, so W2 is not
-closed. The octant table's path and the loop's code path are gone from the
-failing list, and what is left is mostly the constant-weight sums of the first
-four words and the sine lookup behind the prediction. The worst paths move by
-100 ps and more between runs of synthesis on small changes of the text: the
-run before the last change, which differed only in summing the fallback
-states in the same cycle as the first sums, gave -136.7 ps at 36 endpoints. Synthesis builds most sums as
-ripple adders where its own estimate sees spare time, and that estimate of the
-layout meets the clock with 10 ps to spare on this revision, so a figure from
-one run is not a bound. Closing the report needs the first-word sums and the
-fit's recursion written as explicit carry-save trees, or fewer weights.
+closed. What is left is mostly the constant-weight sums of the first four
+words, the sine lookup behind the prediction and the loop's error stage. The
+worst paths move by 100 ps and more between runs of synthesis on small changes
+of the text. The same script on the acquisition before the fallback targets
+and the start word's amplitude changed gave -239.9 ps at 68 endpoints, and
+one change before that -136.7 ps at 36. Synthesis builds most sums as ripple
+adders where its own estimate sees spare time. That estimate of the layout
+misses the clock by 79 ps on this revision, where it met it with 10 ps to
+spare on the run of -239.9 ps, so a figure from one run is not a bound.
+
+We also tried the first-word sums as one carry-save tree, with each weight
+split into signed digits that each add a shifted delta, the start word left
+out, and a single adder at the end. It gave the same logs in the timing
+recovery unit tests, and the report gave -136.2 ps at 99 endpoints with the
+estimate of the layout 92 ps short, so it brought no clear gain and the plain
+sums were kept. Closing the report needs a shorter path from the rotated words
+to the first sums, for example rotating and summing each word as it arrives.
 
 First lock window
 ~~~~~~~~~~~~~~~~~
