@@ -866,7 +866,7 @@ module kr_seq_tb;
 
   always @(posedge clk) begin
     slot_before <= sched_seq_slot;
-    if (seq_rx_start) begin
+    if (rst_n && seq_rx_start) begin
       read_job_t job;
       job.tag = seq_rx_cmd.tag;
       job.lba = seq_rx_cmd.lba;
@@ -925,7 +925,7 @@ module kr_seq_tb;
 
   // result data on request
   always @(posedge clk) begin
-    if (seq_sched_data_req) begin
+    if (rst_n && seq_sched_data_req) begin
       check(rbuf_used[seq_sched_data_rbuf], "data request for a free result buffer");
       data_lba.push_back(rbuf_lba[seq_sched_data_rbuf]);
       rbuf_used[seq_sched_data_rbuf] = 0;
@@ -956,7 +956,7 @@ module kr_seq_tb;
   // Gates. The gate rises after a negedge, the sampling edge E follows, and
   // the start is expected from the flop that is set at E+1.
   longint last_drop_cycle = -100;
-  always @(posedge clk) if (seq_wrf_drop) last_drop_cycle <= cycle;
+  always @(posedge clk) if (rst_n && seq_wrf_drop) last_drop_cycle <= cycle;
 
   // Decide the expected outcome in the cycle after E, as the interface table says
   task automatic model_gate(input bit read_rise, input bit write_rise, output bit expect_read,
@@ -1153,7 +1153,7 @@ module kr_seq_tb;
   end
 
   logic [47:0] tag_lba[CMD_QUEUE_DEPTH];
-  always @(posedge clk) if (seq_rx_start) tag_lba[seq_rx_cmd.tag] <= seq_rx_cmd.lba;
+  always @(posedge clk) if (rst_n && seq_rx_start) tag_lba[seq_rx_cmd.tag] <= seq_rx_cmd.lba;
   function automatic logic [47:0] lba_of_report(input logic [CMD_TAG_W-1:0] tag);
     return tag_lba[tag];
   endfunction
