@@ -36,8 +36,8 @@ module tb_kr_async_fifo;
   end
 
   // Raw resets, released through reset synchronizers as in a real block
-  logic wr_rst_raw_n = 1'b0;
-  logic rd_rst_raw_n = 1'b0;
+  logic wr_rst_raw_n = 1'b1;
+  logic rd_rst_raw_n = 1'b1;
   logic wr_rst_n;
   logic rd_rst_n;
 
@@ -258,7 +258,13 @@ module tb_kr_async_fifo;
     wr_en   = 1'b0;
     rd_en   = 1'b0;
     wr_data = '0;
-    #20;
+
+    // Both resets fall after time zero and before the first clock edge, so
+    // every asynchronous reset sees an edge when the flops start random
+    #0.1;
+    wr_rst_raw_n = 1'b0;
+    rd_rst_raw_n = 1'b0;
+    #19.9;
     wr_rst_raw_n = 1'b1;
     #(real'($urandom_range(1, 20)));
     rd_rst_raw_n = 1'b1;
