@@ -17,8 +17,8 @@ module tb_kr_hif;
   // Clocks and resets
   logic clk_host = 1'b0;
   logic clk_ch = 1'b0;
-  logic rst_host_n = 1'b0;
-  logic rst_ch_n = 1'b0;
+  logic rst_host_n = 1'b1;
+  logic rst_ch_n = 1'b1;
 
   initial forever #(HOST_HALF_NS) clk_host = ~clk_host;
   initial begin
@@ -300,13 +300,18 @@ module tb_kr_hif;
     end
   end
 
-  // Host reset as seen in the channel clock
+  // Host reset as seen in the channel clock. We skip the first edge. The core
+  // reset is decoded from flops and can be low from time zero, so the
+  // simulator applies it only at that edge, and the values sampled there are
+  // still power-up values.
   int unsigned host_reset_rises = 0;
   logic        host_reset_q = 1'b0;
+  bit          ch_clock_started = 1'b0;
 
   always @(posedge clk_ch) begin
-    if (hif_seq_host_reset && !host_reset_q) host_reset_rises++;
+    if (ch_clock_started && hif_seq_host_reset && !host_reset_q) host_reset_rises++;
     host_reset_q <= hif_seq_host_reset;
+    ch_clock_started <= 1'b1;
   end
 
   // Packet helpers
@@ -369,7 +374,12 @@ module tb_kr_hif;
     int unsigned cycles;
     int unsigned accepted_before_close;
 
-    #13;
+    // Both resets fall after time zero and before the first clock edge, so
+    // every asynchronous reset sees an edge when the flops start random
+    #0.1;
+    rst_host_n = 1'b0;
+    rst_ch_n   = 1'b0;
+    #12.9;
     rst_host_n = 1'b1;
     #7;
     rst_ch_n = 1'b1;
