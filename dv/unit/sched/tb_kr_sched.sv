@@ -628,8 +628,8 @@ module tb_kr_sched
   // The scheduler takes the sector pulse through an input register, so the
   // job records see it a cycle after the port, and aborts come in the cycle
   // after that
-  logic pulse_seen;
-  logic pulse_q;
+  logic pulse_seen = 1'b0;
+  logic pulse_q = 1'b0;
   int det_aborts;
   int dec_aborts;
   int dec_aborts_by[DECODERS];
@@ -638,7 +638,7 @@ module tb_kr_sched
   always @(posedge clk) begin
     pulse_seen <= sector_pulse;
     pulse_q <= pulse_seen;
-    if (sched_ilv_gdet_abort != '0 || sched_ldpc_abort != '0) begin
+    if (rst_n && (sched_ilv_gdet_abort != '0 || sched_ldpc_abort != '0)) begin
       if (!pulse_q) fail("abort not two cycles after a sector pulse");
       det_aborts += $countones(sched_ilv_gdet_abort);
       for (int d = 0; d < DECODERS; d++) begin
