@@ -869,12 +869,6 @@ def table_phase(in_phase, quadrature, code_in_force):
     return (table_angle(in_phase, quadrature) - table_offset(code_in_force)) % MEASURE_MODULO
 
 
-# A fit that ends at count 4 or 3 loads the state after count 3 or 2 this many cycles later
-# than a fitted word's own load, so its target is extrapolated that much further
-SHORT_LATE = 2
-THREE_LATE = 3
-
-
 def batch_weights(alpha, beta):
     """Weights in 1/4096 of the phases of counts 0 to 4 and of f0 in the fit state.
 
@@ -887,9 +881,9 @@ def batch_weights(alpha, beta):
     phase = [Fraction(1)] + [Fraction(0)] * BATCH_WORDS
     freq = [Fraction(0)] * BATCH_WORDS + [Fraction(1)]
 
-    def state(late=0):
+    def state():
         return ([p + f for p, f in zip(phase, freq)], list(freq),
-                [-(p + (FIT_AHEAD + late) * f) for p, f in zip(phase, freq)])
+                [-(p + FIT_AHEAD * f) for p, f in zip(phase, freq)])
 
     for count in range(1, BATCH_WORDS):
         gain_phase = Fraction(int(alpha[count]), GAIN_ONE)
@@ -899,10 +893,10 @@ def batch_weights(alpha, beta):
         phase = [p + f + gain_phase * r for p, f, r in zip(phase, freq, residual)]
         freq = [f + gain_freq * r for f, r in zip(freq, residual)]
         if count == ROTATED_WORDS - 2:
-            three = state(THREE_LATE)
+            three = state()
         if count == ROTATED_WORDS - 1:
             reference = [p + 4 * f for p, f in zip(phase, freq)]
-            short = state(SHORT_LATE)
+            short = state()
     rows = (*state(), reference, *short, *three)
     return [np.array([round(w * WEIGHT_ONE) for w in row], dtype=np.int64) for row in rows]
 

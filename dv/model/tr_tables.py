@@ -28,8 +28,10 @@ COARSE_Y_BITS = 5
 BATCH_WORDS = 5
 ROTATED_WORDS = 4
 WEIGHT_ONE = 4096
-SHORT_LATE = signal_model.SHORT_LATE
-THREE_LATE = signal_model.THREE_LATE
+# A fit that ends at count 4 or 3 loads the state after count 3 or 2 this many cycles later
+# than a fitted word's own load, so its target is extrapolated that much further
+SHORT_LATE = 2
+THREE_LATE = 3
 
 
 def coarse_table():
