@@ -387,6 +387,7 @@ Gain schedule
 ~~~~~~~~~~~~~
 
 The gains fall as the count of used errors grows, as those of a least-squares
+<<<<<<< HEAD
 fit do. TIMING_ACQ gives the pull-in shifts and a step length, TIMING_TRK the
 tracking shifts, and ACQ_SPAN (bits 15:8 of TIMING_TRK, in used words) how
 long the pull-in shifts are held before the steps begin:
@@ -395,6 +396,17 @@ long the pull-in shifts are held before the steps begin:
 
    u = used - ACQ_SPAN                      the pull-in shifts hold while u < 0
    k = number of doublings: the largest k with u >= step * (2^k - 1)
+=======
+fit do. A cold read first keeps the pull-in gains for a span of used words
+into the data, because a noisy preamble fit leaves a residual frequency that
+the loop must still pull in. TIMING_ACQ gives the pull-in shifts and a step
+length, and TIMING_TRK the span (ACQ_SPAN) and the tracking shifts:
+
+.. code-block:: text
+
+   n = used - span                  (no doubling while n < 0)
+   k = number of doublings: the largest k with n >= step * (2^k - 1)
+>>>>>>> trrtl
    kp_shift = min(acq_kp_shift + k,     trk_kp_shift)
    ki_shift = min(acq_ki_shift + 2 k,   trk_ki_shift)
 
@@ -408,6 +420,7 @@ point with 2% jitter and +2,000 ppm, 4 lost lock with the schedule and none
 without it. A fallback read follows neither the span nor the schedule (see
 above).
 
+<<<<<<< HEAD
 The defaults were chosen on the model on cold reads at 17.62 dB with 2%
 jitter, 200 reads at each offset limit over the first 2,520 bits:
 
@@ -430,6 +443,30 @@ defaults (shifts 5 and 9, 128 bits, no span) lost 182, these 169, shifts 6 and
 table acquisition before, holding shifts 5 and 9 for a span of 128 words lost
 117 of 120 such reads, 101 of them by a cycle slip. So the span is 0 by
 default.
+=======
+The reset values come from the timing model's screen of cold reads at the 30%
+point with 2% jitter at both offset limits, where the acquisition leaves about
+10 codes RMS of phase error per word and 0.28 codes a word of frequency error:
+
+===========  ========  ========  ============  =========  ==================
+Register     Kp shift  Ki shift  Length        Span       Reset value
+===========  ========  ========  ============  =========  ==================
+TIMING_ACQ   6         10        256 bits                 ``0x0100_64A6``
+TIMING_TRK   8         14        1,024 bits    0 words    ``0x0400_00E8``
+===========  ========  ========  ============  =========  ==================
+
+The length of TIMING_TRK is the fallback length. With these values the
+pull-in gains hold for the first 32 used errors (one step), the shifts step
+at 32 and 96 used errors, and they reach the tracking shifts after 96 used
+errors (768 bits). In that screen (200 cold reads per offset at 17.62 dB over
+the first 2,520 bits) every setting lost lock in 41% to 51% of the reads,
+these in 43% and the earlier defaults (5, 9, 128 bits and no span) in 47%.
+No span helped: with the first five words fitted together, spans of 256 and
+512 bits lost more reads than no span. The gains alone do not bring cold
+reads to the lock rule (see Cold reads). Larger pull-in gains (Ki shift 6 to
+8) made the loop unstable at the 30% point, and pull-in gains held for 1,024
+bits at Kp 5 and Ki 9 lost nearly every read.
+>>>>>>> trrtl
 
 Sign conventions
 ~~~~~~~~~~~~~~~~
@@ -669,6 +706,7 @@ whose marks failed more often.
 Use case 3
 ~~~~~~~~~~
 
+<<<<<<< HEAD
 The target ``tr-uc3`` runs ``dv/model/timing_study.py uc3``. It reads whole
 sectors from 32 starting phases (24 across the bit from -0.5 T, and 0.49,
 0.495, 0.499 and 0.4999 T each way) at +2,000 and -2,000 ppm, 16 times each
@@ -720,11 +758,13 @@ own, and the amplitude estimate ``max + 3/8 min`` scales that distance by
 -3% to +7%. In a scratch run of the model (not a make target, with the first
 four words as one batch) with the estimate ``max(L, L - L/8 + S/2)``, which
 stays within -3% and +0.8%, the worst figure at the 16-bit lead fell to
-2.48% T and at the 24-bit lead to 2.33% T. The block and the model now take
-that estimate, and ``test_acquisition_next_to_half_a_bit`` and
-``test_acquisition_at_other_gate_leads`` pass with it. The jittered figures
-above were measured with the earlier estimate and were not run again.
+2.48% T and at the 24-bit lead to 2.33% T.
 
+The unit testbench repeats the sweep on the block with 32 phases from -0.5 T
+at each offset limit (``unit/tr``, and ``unit/tr_uc3`` with 2% jitter). Its
+figures in the known-issues list were measured with the 8,192-entry octant
+table and are not repeated here for the coarse table.
+=======
 Use case 3 is measured on the block by the unit tests ``unit/tr_uc3_0`` to
 ``unit/tr_uc3_7``, each taking every eighth of 32 starting phases (24 across
 the bit from -0.5 T, and 0.49, 0.495, 0.499 and 0.4999 T each way) at +2,000
@@ -760,6 +800,11 @@ phase once with 2% jitter alone (18 of 67 reads at 3% T or more, worst 5.74%
 T). Meeting the figure with this noise needs a shorter path from the word to
 the code or more preamble before bit 128, and the miss is listed as a known
 issue with these figures.
+
+The floating-point model runs the same sweep with ``make tr-uc3``
+(``dv/model/timing_study.py uc3``), whose figures belong to the model and are
+not repeated here.
+>>>>>>> trrtl
 
 Synthesis
 ~~~~~~~~~
