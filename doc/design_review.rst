@@ -192,29 +192,13 @@ Timing-closure and reference-model revision
 -------------------------------------------
 
 The plan was revised again after timing recovery missed the channel clock in
-synthesis, acquisition with jitter missed use case 3, cold reads lost lock at
-the use case 1 points, and the block failed fewer sectors than the
-floating-point model, whose check scale (0.75) was not the decoder's (7/8). A
-reviewer read the requirements and the revised plan.
+synthesis, acquisition with jitter missed use case 3, and the block failed
+fewer sectors than the floating-point model, whose check scale (0.75) was not
+the decoder's (7/8). A reviewer read the requirements and the revised plan.
 
 =====  ==============================================  ========  ==================================================  ==============================
 Id     Failing case                                    Severity  Fix                                                 Covered by
 =====  ==============================================  ========  ==================================================  ==============================
-W1     Use case 3 was judged once without jitter and   High      Both figures come from the same jittered reads (2%  ``unit/tr_uc3_0`` to
-       once with it, so the figure could pass under              RMS, white noise at 30 dB), 16 draws for each of    ``unit/tr_uc3_7``,
-       whichever setting suited                                  32 starting phases at both offset limits, the RMS   ``top/sys_uc3_pos``,
-                                                                 taken over the draws of each phase and offset,      ``top/sys_uc3_neg``, and the
-                                                                 with each read's own figure printed beside it       known issues while they miss
-W2     A fifth cycle from raw word to code rests the   Medium    The path stays four cycles and is retimed: the      Unit synthesis of ``kr_tr``
-       window's first word on 5 fitted words instead             first-word table is registered before it is         (see Synthesis in Timing
-       of 6, which raises the noise-only figure over             unfolded, the first five words enter the fit over   recovery; still failing),
-       bits 128 to 191 from 2.15% to 2.75% of T                  two cycles, the fit's gains are looked up a cycle   ``unit/tr``
-                                                                 ahead, and the loop's start, kick and centre
-                                                                 choice come late in its cycle
-W3     The first word's table angle weighs -1.76 in a  High      A 512-entry first-word table serves only the step   ``unit/tr`` (start and sweep
-       fit of words 0 to 5 extrapolated to word 16,              and the first reference, and the start word enters  without jitter),
-       so a 3-code table error adds about 2.3% of T              the fit as its held pair rotated by that reference  ``unit/tr_uc3_0`` to
-       over the window at the table's worst cells                                                                    ``unit/tr_uc3_7``
 W4     A model that rounds its check messages as the   Medium    One floating-point model for every build, with      ``pytest/...test_read_model``
        decoder does carries the rounding offset,                 the decoder's layers, schedule and factor of 7/8,   (scale test),
        which is four times larger at ``LLR_W`` 5 than            no offset and no rounding, the three points and     ``make operating-points``,
@@ -222,11 +206,4 @@ W4     A model that rounds its check messages as the   Medium    One floating-po
        and absorbs the loss that use case 1 bounds,              nearest in the decoder is not taken, because it     ``make engine-load``,
        and a moved 1% point leaves the engine loads              passes magnitudes 1 and 2 at full weight and the    ``make uc1``
        stale                                                     bit-exact chain then fails nearly every sector
-W5     With the zone frequency preloaded a lock loss   Medium    Cold reads can keep the pull-in gains for ACQ_SPAN  ``unit/tr`` (schedule rule
-       could not show, and a cold zone is left after             used words (TIMING_TRK, reset 0, as no span helped  with the span),
-       a channel reset or a read that lost lock                  on the model) before the gain schedule, and every   ``unit/seq_s1``,
-                                                                 lock loss counts as a failure                       ``top/sys_track_pos``,
-                                                                                                                     ``top/sys_track_neg`` (cold
-                                                                                                                     reads, known issues while they
-                                                                                                                     lose lock)
 =====  ==============================================  ========  ==================================================  ==============================

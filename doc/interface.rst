@@ -373,10 +373,9 @@ Offset   Name         Fields                                                    
 0x48     AGC          [11:0] initial gain, 8 fraction bits, [15:12] loop shift,           0x0040_6100
                       [22:16] target amplitude
 0x4C     BASELINE     [3:0] loop shift                                                    8
-0x50     TIMING_ACQ   [3:0] Kp shift, [7:4] Ki shift, [15:8] start threshold              0x0100_64A6
+0x50     TIMING_ACQ   [3:0] Kp shift, [7:4] Ki shift, [15:8] start threshold              0x0080_6495
                       (ACQ_DETECT), [27:16] acquisition length (bits)
-0x54     TIMING_TRK   [3:0] Kp shift, [7:4] Ki shift, [15:8] acquisition span in used     0x0400_00E8
-                      words (ACQ_SPAN), [27:16] fallback length (bits)
+0x54     TIMING_TRK   [3:0] Kp shift, [7:4] Ki shift, [27:16] fallback length (bits)      0x0400_00E8
 0x58     ASPERITY     [6:0] threshold, [15:8] guard before, [23:16] guard after (cycles)  0x0008_0864
 0x5C     PRECOMP_LO   entry n of 0 to 7 at [3n+2:3n]                                      0
 0x60     PRECOMP_HI   entry n of 8 to 15 at [3(n-8)+2:3(n-8)]                             0
@@ -399,9 +398,6 @@ reached by any equalizer.
 
 The TIMING_ACQ shifts are the tracking loop's pull-in gains, and its length
 sets the step of the gain schedule (see Gain schedule in Timing recovery).
-On a cold read the pull-in gains are kept for the first ACQ_SPAN used words
-of tracking, and the schedule counts from the end of that span. A span of 0
-starts the schedule with the first used word.
 The preamble fit itself starts on the preamble, so the length no
 longer depends on how far before the sector the gate rises. ACQ_DETECT is the
 preamble strength ``|I| + |Q|`` that a raw word needs to start acquisition,

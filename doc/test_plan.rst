@@ -240,9 +240,8 @@ Write formatter        ``wrf``: H·c, CRC and fields of the captured sectors, ch
 Front end              ``fe_*``: FIR against a direct convolution, AGC, baseline, asperity flag span
 Timing recovery        ``tr``: RMS timing error against the plant's true phase from 32 starting
                        phases at each offset limit, over preamble bits 128 to 191 without jitter
-                       and through the sector with 2% jitter; ``tr_uc3_0`` to ``tr_uc3_7``:
-                       16 reads a phase and offset with 2% jitter and 30 dB noise, RMS over
-                       the reads for that window and the sector (known issues)
+                       and through the sector with 2% jitter; ``tr_uc3``: the same window with
+                       2% jitter, each read with its own draw (a known issue)
 Framer                 ``sync*``: mark decisions and every output LLR against its media index
 Detector bank          ``det*``: noiseless decisions and branch metrics; ``det_exact*``: every LLR and
                        decision against the bit-exact detector model, and the pass length bound

@@ -74,11 +74,10 @@ Acquisition
 Acquisition works on the raw ADC words, so that it never waits for the front
 end. Word ``n`` is on the port in cycle ``n``, and the ``pi_code`` flop value of
 cycle ``n + 4`` is the first that reflects it. This four-cycle path is the
-acquisition latency, and every word of the preamble keeps it. The phase of
-word ``n`` leaves the phase module (``kr_tr_phase``) at the end of cycle
-``n + 1``, the fit (``kr_tr_acq``) takes it in cycle ``n + 2``, and the loop
-loads the fit's target in cycle ``n + 3``. No stage holds an iterative angle
-computation, and no stage divides.
+acquisition latency. The phase of word ``n`` leaves the phase module
+(``kr_tr_phase``) at the end of cycle ``n + 1``, the fit (``kr_tr_acq``) takes
+it in cycle ``n + 2``, and the loop loads the fit's target in cycle ``n + 3``.
+No stage holds an iterative angle computation.
 
 Correlation and phase
 ~~~~~~~~~~~~~~~~~~~~~
@@ -95,26 +94,20 @@ Each raw word ``y[0..7]`` is correlated with the period-4 preamble:
 The angle of the pair ``atan2(Q, I)`` is 512 codes a turn, because the
 preamble repeats every four bits. For the ``1100`` preamble sampled at bit
 centres it is 64 codes plus a multiple of 128. The unit measures it in one of
-two ways.
+two ways, both in 1/64 codes modulo the turn.
 
-*First-word table.* Only the start word is measured this way, and only for
-the first step and the first reference. Both components are shifted up
-together until one of them has its first bit below the sign at bit 8 (the
-shift comes from the leading bit of the OR of their sizes, in the word's own
-cycle). Their sizes in ones' complement (one LSB short for a negative
-component) are folded into the first octant, and the larger one's bits 7 to 4
-and the smaller one's bits 8 to 4 index a table of 512 octant angles in whole
-codes, each taken at the centre of its cell. The table angle is within 3.26
-codes of ``atan2`` (``dv/model/tr_tables.py`` prints the bound into the
-package). The cell and the fold are registered, and the next cycle unfolds
-them with the signs of ``I`` and ``Q``:
+*Table.* Both components are shifted up together until one of them has its
+first bit below the sign at bit 8. Their sizes in ones' complement (one LSB
+short for a negative component) are folded into the first octant, and the
+larger one's bits 7 to 2 and the smaller one's bits 8 to 2 index an octant
+table of 8,192 angles, each taken at the centre of its cell. A cell spans 4
+LSB of each normalized size, so the table angle is within 0.8 codes of
+``atan2``. The fold is undone with the signs of ``I`` and ``Q``. The
+correlation registers ``I``, ``Q`` and the shift in the word's own cycle, and
+the shift, fold and table follow in the next.
 
-.. code-block:: text
-
-   table = quadrant(I, Q, swap) +- octant - code_in_force - 64      whole codes
-
-*Rotation.* Every fitted word is measured against a reference angle
-``theta`` (whole codes). The pair is rotated back by it, and the rotated
+*Rotation.* When the fit already predicts the word's phase, the pair is
+rotated back by the reference angle ``theta`` (whole codes), and the rotated
 quadrature times the reciprocal of the preamble amplitude is the small angle
 left:
 
@@ -122,34 +115,36 @@ left:
 
    cs = (COS[theta] * recip + 128) >> 8           COS, SIN in 1/256
    ss = (SIN[theta] * recip + 128) >> 8           recip in 1/4096 codes per LSB
-   phase = ((theta << 12) + Q cs - I ss + 32 - (bias << 6)) >> 6     1/64 codes
+   phase = ((theta << 12) + Q cs - I ss + 32) >> 6
 
-The sine and cosine are looked up in the cycle before the word and scaled by
-the reciprocal in the word's own cycle, so the word's cycle after the
-correlation holds two multiplies and one sum. ``recip`` is
-``4096 * 512 / (2 pi A)`` from a table of amplitudes
-``A = max(L, L - (L >> 3) + (S >> 1))``, with ``L`` and ``S`` the larger
-and smaller of ``|I|`` and ``|Q|``, which is within -3% and +0.8% of
-``sqrt(I^2 + Q^2)``, taken on the start word. The first four words of a cold
-read lie up to about 10 codes from their common reference, and their small
-angles scale with the amplitude's error, so the single segment
-``L + 3 S / 8`` (up to 7% high) is not used: it left the drift of a fit that
-ends at its fifth word 0.09 codes a word short. Within 10 codes of the
-reference the small angle and the amplitude estimate are off by at most about
-3% of the distance.
+The sine and cosine are looked up in the cycle before the word and scaled in
+the word's own cycle. ``recip`` is ``4096 * 512 / (2 pi A)`` from a table of
+amplitudes ``A = max(|I|, |Q|) + (3 min(|I|, |Q|) >> 3)``, which is within 7%
+of ``sqrt(I^2 + Q^2)``, taken on the start word. Within 10
+codes of the reference the small angle and the amplitude estimate lose at most
+8% of the distance, which the fit tolerates because the next words measure it
+again.
 
-The media phase of word ``n`` is the measured angle less 64, less
-``code_in_force[n]`` (the code that moved word ``n``, the flop value of cycle
-``n - 7``) and less a bias. The correlation cancels any baseline offset
-because each sum has two positive and two negative samples. On the plant with
-PW50 2.5 and the 7-bit ADC the angle of a word departs from the true phase by
-a sine of about 1.3 codes over the sampling error, from the aliased third
-harmonic of the preamble and the rounding of its samples
-(``preamble_bias_fit`` in the signal model). A 128-entry table takes 0.6 of
-that sine off, indexed by the reference's sampling error, inside the
-rotation's sum. The first-word table carries no bias, because its angle never
-enters the fit. The jitter adds about 1.3 codes RMS of noise to each word's
-phase at 2% and the white noise 9 codes at 17.7 dB.
+Either way the media phase of word ``n`` is
+
+.. code-block:: text
+
+   a[n] = angle[n] - 64 - code_in_force[n] - bias(sampling error)      1/64 codes
+
+where ``code_in_force[n]`` is the code that moved word ``n`` (the flop value of
+cycle ``n - 7``). The correlation cancels any baseline offset because each sum
+has two positive and two negative samples. On the plant with PW50 2.5 and the
+7-bit ADC the angle of a word departs from the true phase by a sine of about
+1.3 codes over the sampling error, from the aliased third harmonic of the
+preamble and the rounding of its samples (``preamble_bias_fit`` in the signal
+model). A 128-entry table takes 0.6 of that sine off, indexed by the sampling
+error: the reference's for a rotated word, the table angle's whole codes for
+the others. Removing all of it left up to 2.91% T at a 24-bit gate lead in
+the model without noise, 0.6 of it 2.55% T, because the fitted sine also holds
+part of the ADC rounding. The unit folds the bias into two columns of the octant table, one
+for a fold that adds the octant angle to a multiple of a bit and one for a fold
+that subtracts it. The jitter adds about 1.3 codes RMS of noise to each
+word's phase at 2% and the white noise 9 codes at 17.7 dB.
 
 A word is hot when ``|S| > 2 * TA_THRESHOLD``, and never when the threshold
 is 0. The front end compares four times the same threshold with its sum of 16
@@ -169,34 +164,6 @@ angle is off by up to 27 codes, so the default keeps it from starting
 acquisition. Silence with the noise of the 30% point stays far below the
 threshold.
 
-First step
-~~~~~~~~~~
-
-In the cycle that finds the start word (``s + 2``) the fit state is loaded
-from the start word's table phase ``a0`` and the zone frequency ``f0``
-(``-FREQ`` of the zone word when KNOWN is set and 0 otherwise), and the loop
-takes the target in the next cycle:
-
-.. code-block:: text
-
-   p = a0,   f = f0,   t = -(a0 + 11 f0)
-
-``t`` is the phase that the code must take to move the word 11 words on,
-which is the one that the resulting code moves. This load chooses the bit
-centre: the loop moves the target by whole bits to the centre nearest to the
-present code, and keeps that move (``centre``) for the rest of the read, so
-the code never jumps between bit centres. The start word's load therefore
-issues a first step of up to 64 codes four cycles after the word, with no
-wait for a drift estimate. The table's few codes of error only set where the
-step lands, well inside the small-angle range of the rotation.
-
-The same cycle forms the reference ``R = a0 + round(3 f0)`` (whole codes) and
-looks up its sine and cosine. Words ``s`` to ``s + 3`` are all rotated by
-``R`` in cycle ``s + 4``: the pairs of words ``s`` to ``s + 2`` are held in a
-three-word delay line, and word ``s + 3`` is on time. So the start word
-reaches the fit through the rotation, as its own pair turned by the table
-angle, and the table angle itself never enters the fit.
-
 Fit
 ~~~
 
@@ -205,43 +172,30 @@ Words ``s`` to ``s + 22`` are fitted, word ``s + k`` with count ``k``. Word
 when the start word is the first whole preamble word. A word is fitted only if
 it and the next word are not hot, and the first hot word ends the fit. The fit
 is an alpha-beta filter of the media phase with gains from a constant table
-indexed by the count. It keeps the prediction of the next word's phase
-``q = p + f`` and carries the target of the accumulator along, so that no
-multiply follows the gain products:
+indexed by the count, and it carries the target of the accumulator along, so
+that no multiply follows the gain products:
 
 .. code-block:: text
 
-   r = wrap512(a - q) >> 6                        1/64 codes, floor
-   q = q + f + (((alpha[k] + beta[k]) r + 8) >> 4)
+   r = wrap512(a - (p + f)) >> 6                  1/64 codes, floor
+   p = p + f + ((alpha[k] r + 8) >> 4)
    f = f + ((beta[k] r + 8) >> 4)
    t = t - f_old - ((gamma[k] r + 8) >> 4)        gamma = alpha + 11 beta
    accumulator <- t + centre,  integrator <- -f
 
-``q`` is in 1/4096 codes, modulo 512 codes, ``f`` in 1/4096 codes per word
-(18 bits, as the zone frequency, so modulo 64 codes a word). The gains of
-the next count are looked up a cycle ahead into registers.
-
-The first five words enter the fit together, because their references all
-come from the start word. Counts 1 and 2 wait for the rotations. In cycle
-``s + 5`` (count 3) the four rotated phases, taken relative to ``R``, are
-summed with constant weights, and in cycle ``s + 6`` (count 4) the fifth word
-is added and the state after count 4 is loaded:
-
-.. code-block:: text
-
-   d_j = a_j - R                                  1/64 codes, j = 0 to 4
-   x = (64 * sum_j Wx_j d_j + Vx f0 + 2048) >> 12      x = q, f, t
-   q = R + xq,  f = xf,  t = xt - R
-
-The weights (in 1/4096) are the exact recursion of counts 0 to 4 with the
-table's gains, which ``dv/model/tr_tables.py`` computes with fractions, so
-the two cycles give the same state as five steps of the recursion, rounded
-once. This load chooses the bit centre again. A fit that ends at count 4 loads
-the state after the first four words instead, from a second set of weights.
-The references of words ``s + 4`` to ``s + 6`` come from the start's state
-(``a0 + 4 f0``), that of word ``s + 7`` from the first four words' sum, and
-from word ``s + 8`` on each word's reference is ``round(p + 4 f)`` of the
-state four words earlier, looked up a cycle before the word.
+``p`` is the media phase of the newest fitted word (1/4096 codes, modulo 512
+codes), ``f`` its drift in 1/4096 codes per word (18 bits, as the zone
+frequency, so modulo 64 codes a word) and ``t`` the target
+``-(p + 11 f)``, the phase that the code must take to move the word 11 words
+on, which is the one that the resulting code moves. At the read start ``p`` is
+0, ``f`` is the zone frequency ``f0`` (``-FREQ`` of the zone word when KNOWN is
+set and 0 otherwise) and ``t`` is ``-11 f0``. Counts 0 and 1 have gains 1 and
+0, so they take the word's own phase with ``f0``. The loads of counts 0 and 1
+also choose the bit centre: the loop moves the target by whole bits to the
+centre nearest to the present code, and keeps that move (``centre``) for the
+rest of the read, so the code never jumps between bit centres. The start
+word's load therefore issues a first step of up to 64 codes four cycles after
+the word, with no wait for a drift estimate.
 
 The integrator loaded from ``f`` is limited to ``FREQ_LIMIT`` as always, but
 ``f`` itself is not, because a limited ``f`` no longer follows the line fit:
@@ -255,8 +209,7 @@ Priors of 2 to 16 gave more reads over the target, not fewer. With the zone
 frequency known the frequency is kept and the phase is the mean of the angles
 (``1/n`` and 0). A zone word written back by an earlier read is good to about
 0.02 codes a word, while a 22-word fit at the 30% point is only good to about
-0.35, so the fit does not touch it. The table holds the gains in 1/1024
-(counts 0 to 4 only through the weights):
+0.35, so the fit does not touch it. The table holds the gains in 1/1024:
 
 ====  ============  ===========  ============  ============
 k     alpha cold    beta cold    gamma cold    alpha known
@@ -287,10 +240,22 @@ k     alpha cold    beta cold    gamma cold    alpha known
 ====  ============  ===========  ============  ============
 
 The model computes the tables with ``gain_codes`` in the signal model, and
-``dv/model/tr_tables.py`` writes them, with the first-word, sine, reciprocal,
-bias and weight tables, into the package ``kr_tr_table_pkg``. The generated
-package is committed with its generator, and the generator's ``--check``
-option tells whether the two agree.
+``dv/model/tr_tables.py`` writes them, with the octant, sine, reciprocal and
+bias tables, into the package ``kr_tr_table_pkg``.
+
+The phase module needs the predicted phase of a word one cycle before the
+word. In that cycle the fit holds the state of four words earlier, so the
+reference of word ``n`` is ``round(p + 4 f) + code_in_force[n] + 64`` from
+the state after word ``n - 4``. The cycle that fits the start word gives word
+``s + 3`` the start word's own phase plus ``3 f0`` instead. Words ``s + 1``
+and ``s + 2`` come before any reference and are measured by the table.
+
+Example: a cold read at +2,000 ppm (the media phase grows by 2.05 codes a
+word) from a start at -0.375 T on the plant's 16-bit lead has its start word
+at word 2, 47 codes early. Its load in cycle 5 places the target at +47 codes,
+and the code climbs by 16 a cycle from cycle 6. The fit of words 3 and 4 finds
+the drift, so that by cycle 8 the target is 25 codes and the integrator holds
+-1.4 codes a cycle. From cycle 10 on the code falls by about 2 codes a cycle.
 
 Acquisition budget
 ~~~~~~~~~~~~~~~~~~
@@ -299,33 +264,26 @@ With the plant's 16-bit gate lead the preamble starts with word 2, and bits
 128 to 191 are words 18 to 25. The budget of a start half a bit off, with the
 PI latency of 6 cycles and the slew limit of 16 codes a cycle, is:
 
-===================================================  ======================
-Step                                                 Cycle (word 2 = start)
-===================================================  ======================
-Start word on the port, correlation and shift        2
-First-word table cell and strength                   3
-Start found, table phase, count 0 loaded, ``R``      4
-looked up
-Accumulator takes the target, ``R`` scaled           5
-First code step in the flop (moves word 13), words   6
-2 to 5 rotated by ``R``
-Words 2 to 5 summed (count 3)                        7
-Word 6 added, state after count 4 loaded             8
-A 64-code step complete (moves word 16)              9
-Code from the first five words (moves word 17)       10
-Fitted words 7 to 13 loaded (last moves word 24)     10 to 16
-Code of word 18, the first of the window             11
-Code of word 25, the last of the window              18
-Last fitted word (24) loaded                         27
-===================================================  ======================
+=================================================  ======================
+Step                                               Cycle (word 2 = start)
+=================================================  ======================
+Start word on the port, correlation and shift      2
+Table phase and strength                           3
+Start found, first load of the fit                 4
+Accumulator takes the target                       5
+First code step in the flop (moves word 13)        6
+A 64-code step complete (moves word 16)            9
+Fitted words 3 to 13 loaded (last moves word 24)   7 to 17
+Code of word 18, the first of the window           11
+Code of word 25, the last of the window            18
+Last fitted word (24) loaded                       28
+=================================================  ======================
 
 So the first step is in force three words before the window, and each word of
-the window is moved by a code that rests on 6 to 13 fitted words, as with a
-fit that takes one word a cycle from the start. A line fitted through them
-and extrapolated 11 words on is off by about 3.4 times the phase noise of one
-word for the first word of the window and 1.3 times for the last (see Use
-case 3). A fifth cycle anywhere on this path would move the first step to
-word 14 and rest the window's first word on 5 fitted words.
+the window is moved by a code that rests on 6 to 13 fitted words. A line
+fitted through them and extrapolated 11 words on is off by about 3.4 times
+the phase noise of one word for the first word of the window and 1.3 times
+for the last (see Use case 3).
 
 End of the fit
 ~~~~~~~~~~~~~~
@@ -338,14 +296,7 @@ If no start word is found before word 10, or the fit ends with 8 fitted words
 or fewer (counts 0 to 8), the read falls back. With no fitted word the code
 stays where it is, and the integrator is loaded from the zone frequency when
 KNOWN is set and from zero when not. Otherwise the phase of the fit is kept,
-and the integrator is loaded from the zone frequency when it is known. A fit
-that ends at count 3 or 4 keeps the state of the three or four words fitted
-so far, which the first words' sums already hold, and one that ends at count
-1 or 2 keeps the start's state. The three- and four-word states reach the loop
-three and two cycles later than a fitted word's state would, so their target
-weights extrapolate the phase by ``11 + 3`` and ``11 + 2`` words of drift
-instead of 11 (``THREE_LATE`` and ``SHORT_LATE`` in ``dv/model/tr_tables.py``).
-Without that, the loop started a cold read's fallback about 4 codes behind. In
+and the integrator is loaded from the zone frequency when it is known. In
 both cases tracking starts from word ``s + 24`` (``s`` = 10 when no start was
 found) and pulls in the phase alone, with the pull-in Kp shift and the
 tracking Ki shift, for ``fallback_bits / 8`` used words, and then takes the
@@ -387,7 +338,6 @@ Gain schedule
 ~~~~~~~~~~~~~
 
 The gains fall as the count of used errors grows, as those of a least-squares
-<<<<<<< HEAD
 fit do. TIMING_ACQ gives the pull-in shifts and a step length, TIMING_TRK the
 tracking shifts, and ACQ_SPAN (bits 15:8 of TIMING_TRK, in used words) how
 long the pull-in shifts are held before the steps begin:
@@ -396,31 +346,17 @@ long the pull-in shifts are held before the steps begin:
 
    u = used - ACQ_SPAN                      the pull-in shifts hold while u < 0
    k = number of doublings: the largest k with u >= step * (2^k - 1)
-=======
-fit do. A cold read first keeps the pull-in gains for a span of used words
-into the data, because a noisy preamble fit leaves a residual frequency that
-the loop must still pull in. TIMING_ACQ gives the pull-in shifts and a step
-length, and TIMING_TRK the span (ACQ_SPAN) and the tracking shifts:
-
-.. code-block:: text
-
-   n = used - span                  (no doubling while n < 0)
-   k = number of doublings: the largest k with n >= step * (2^k - 1)
->>>>>>> trrtl
    kp_shift = min(acq_kp_shift + k,     trk_kp_shift)
    ki_shift = min(acq_ki_shift + 2 k,   trk_ki_shift)
 
-``used`` counts the errors used since tracking started, ``span`` is ACQ_SPAN
-in used words and ``step`` is the acquisition length field of TIMING_ACQ in
-bits divided by 8. A span of 0 gives the schedule from the first used word.
-The schedule is for cold reads. A read with KNOWN set takes the tracking
-shifts from its first used error, because its fit leaves only a few codes of
-phase error and the pull-in gains would add noise: in 24 sectors at the 10%
-point with 2% jitter and +2,000 ppm, 4 lost lock with the schedule and none
-without it. A fallback read follows neither the span nor the schedule (see
-above).
+``used`` counts the errors used since tracking started, and ``step`` is the
+acquisition length field of TIMING_ACQ in bits divided by 8. The schedule is
+for cold reads. A read with KNOWN set takes the tracking shifts from its first
+used error, because its fit leaves only a few codes of phase error and the
+pull-in gains would add noise: in 24 sectors at the 10% point with 2% jitter
+and +2,000 ppm, 4 lost lock with the schedule and none without it. A fallback
+read does not follow the schedule either (see above).
 
-<<<<<<< HEAD
 The defaults were chosen on the model on cold reads at 17.62 dB with 2%
 jitter, 200 reads at each offset limit over the first 2,520 bits:
 
@@ -443,30 +379,6 @@ defaults (shifts 5 and 9, 128 bits, no span) lost 182, these 169, shifts 6 and
 table acquisition before, holding shifts 5 and 9 for a span of 128 words lost
 117 of 120 such reads, 101 of them by a cycle slip. So the span is 0 by
 default.
-=======
-The reset values come from the timing model's screen of cold reads at the 30%
-point with 2% jitter at both offset limits, where the acquisition leaves about
-10 codes RMS of phase error per word and 0.28 codes a word of frequency error:
-
-===========  ========  ========  ============  =========  ==================
-Register     Kp shift  Ki shift  Length        Span       Reset value
-===========  ========  ========  ============  =========  ==================
-TIMING_ACQ   6         10        256 bits                 ``0x0100_64A6``
-TIMING_TRK   8         14        1,024 bits    0 words    ``0x0400_00E8``
-===========  ========  ========  ============  =========  ==================
-
-The length of TIMING_TRK is the fallback length. With these values the
-pull-in gains hold for the first 32 used errors (one step), the shifts step
-at 32 and 96 used errors, and they reach the tracking shifts after 96 used
-errors (768 bits). In that screen (200 cold reads per offset at 17.62 dB over
-the first 2,520 bits) every setting lost lock in 41% to 51% of the reads,
-these in 43% and the earlier defaults (5, 9, 128 bits and no span) in 47%.
-No span helped: with the first five words fitted together, spans of 256 and
-512 bits lost more reads than no span. The gains alone do not bring cold
-reads to the lock rule (see Cold reads). Larger pull-in gains (Ki shift 6 to
-8) made the loop unstable at the 30% point, and pull-in gains held for 1,024
-bits at Kp 5 and Ki 9 lost nearly every read.
->>>>>>> trrtl
 
 Sign conventions
 ~~~~~~~~~~~~~~~~
@@ -706,7 +618,6 @@ whose marks failed more often.
 Use case 3
 ~~~~~~~~~~
 
-<<<<<<< HEAD
 The target ``tr-uc3`` runs ``dv/model/timing_study.py uc3``. It reads whole
 sectors from 32 starting phases (24 across the bit from -0.5 T, and 0.49,
 0.495, 0.499 and 0.4999 T each way) at +2,000 and -2,000 ppm, 16 times each
@@ -764,91 +675,38 @@ The unit testbench repeats the sweep on the block with 32 phases from -0.5 T
 at each offset limit (``unit/tr``, and ``unit/tr_uc3`` with 2% jitter). Its
 figures in the known-issues list were measured with the 8,192-entry octant
 table and are not repeated here for the coarse table.
-=======
-Use case 3 is measured on the block by the unit tests ``unit/tr_uc3_0`` to
-``unit/tr_uc3_7``, each taking every eighth of 32 starting phases (24 across
-the bit from -0.5 T, and 0.49, 0.495, 0.499 and 0.4999 T each way) at +2,000
-and -2,000 ppm. Every phase and offset gets 16 cold reads of a whole sector,
-each with its own draw of 2% RMS jitter and of white noise at 30 dB, because
-the plant keys both to the read. The acquisition figure is the RMS timing
-error over preamble bits 128 to 191 taken over the 16 reads, and the tracking
-figure the same over bits 192 to 37,711, from the same reads. Each read's own
-RMS, its worst 1,024-bit window and its bit slips are printed beside them, and
-a read with a window over 10% T or a slip fails the test as a lock loss.
-
-======================================  ================  ==============
-Figure, over the 64 phases and offsets  Bits 128 to 191   Bits 192 on
-======================================  ================  ==============
-Best phase and offset                   4.05% T           --
-Median phase and offset                 5.19% T           --
-Worst phase and offset                  7.77% T           1.18% T
-Reads at 3% T or more                   818 of 1,024      --
-Median read                             4.22% T           --
-Worst read                              23.50% T          1.72% T
-======================================  ================  ==============
-
-The worst acquisition figures are 7.02% T from 0 T at +2,000 ppm and 7.77% T
-from 0.499 T at -2,000 ppm. No read lost lock (worst 1,024-bit window 8.27% T,
-no slip), and the tracking figure meets the 5% T of use case 3 everywhere. The
-acquisition figure misses the 3% T at every phase and offset. Most of it is
-noise: with the white noise at 30 dB a word's phase carries about 2.6 codes
-RMS against about 1.3 from the jitter alone, and each word of the window is
-moved by a code that rests on 6 to 13 fitted words extrapolated 11 words on
-(see Acquisition budget). Without jitter and noise the same acquisition stays
-below 2.46% T at every phase and offset (``unit/tr``), which also reads each
-phase once with 2% jitter alone (18 of 67 reads at 3% T or more, worst 5.74%
-T). Meeting the figure with this noise needs a shorter path from the word to
-the code or more preamble before bit 128, and the miss is listed as a known
-issue with these figures.
-
-The floating-point model runs the same sweep with ``make tr-uc3``
-(``dv/model/timing_study.py uc3``), whose figures belong to the model and are
-not repeated here.
->>>>>>> trrtl
 
 Synthesis
 ~~~~~~~~~
 
-``kr_tr`` is synthesized on its own at the slow corner of ASAP7 with
-``syn/kr_tr.f`` and ``syn/kr_tr.sdc``, through the synthesis script of
-``tools/`` in the same way as ``make synth TOP=kr_tr RTL_LIST=syn/kr_tr.f
-SYN_SDC=syn/kr_tr.sdc``: the channel clock of 2,046 ps on ``clk``, 40% of the
-cycle taken before the unit by the ADC word and the read gate and 20% by the
-other inputs, and no timing exception. The report times ideal clocks with
-wires by fan-out and no buffering:
+``kr_tr`` was synthesized on its own at the slow corner with ``make synth
+TOP=kr_tr RTL_LIST=syn/kr_tr.f SYN_SDC=syn/kr_tr.sdc``: the channel clock of
+2,046 ps on ``clk``, 40% of the cycle taken before the unit by the ADC word
+and the read gate and 20% by the other inputs, and no timing exception. The
+report, which times ideal clocks with wires by fan-out and no buffering, gives
+a worst setup slack of -157.1 ps at 42 of 33,669 endpoints: the octant table
+path of the phase module (-157.1 ps), the fit's phase and target (-131.4 ps)
+and the loop's code (-86.2 ps). Synthesis's own estimate of the layout meets
+the clock with 14 ps to spare. The acquisition that this unit had before, with
+its CORDIC, missed by 666.3 ps in the same report of the whole design.
 
-===========================  ========  ==========  ============  ==============================
-Version                      Cells     Registers   Worst slack   Failing endpoints
-===========================  ========  ==========  ============  ==============================
-Before this revision         391,675   33,669      -141.7 ps     43: fit -141.7 ps, octant
-                                                                 table -136.6 ps, loop code
-                                                                 -94.3 ps
-This revision                376,562   35,335      -165.2 ps     105: first-word sums (four-word
-                                                                 fallback -165.2 ps, partial sums
-                                                                 -156.0 ps, three-word fallback
-                                                                 -131.9 ps), sine lookup behind
-                                                                 the prediction -137.1 ps, loop
-                                                                 error -133.3 ps
-===========================  ========  ==========  ============  ==============================
-
-The four-cycle path still misses the clock in this report, so W2 is not
-closed. What is left is mostly the constant-weight sums of the first four
-words, the sine lookup behind the prediction and the loop's error stage. The
-worst paths move by 100 ps and more between runs of synthesis on small changes
-of the text. The same script on the acquisition before the fallback targets
-and the start word's amplitude changed gave -239.9 ps at 68 endpoints, and
-one change before that -136.7 ps at 36. Synthesis builds most sums as ripple
-adders where its own estimate sees spare time. That estimate of the layout
-misses the clock by 79 ps on this revision, where it met it with 10 ps to
-spare on the run of -239.9 ps, so a figure from one run is not a bound.
-
-We also tried the first-word sums as one carry-save tree, with each weight
-split into signed digits that each add a shifted delta, the start word left
-out, and a single adder at the end. It gave the same logs in the timing
-recovery unit tests, and the report gave -136.2 ps at 99 endpoints with the
-estimate of the layout 92 ps short, so it brought no clear gain and the plain
-sums were kept. Closing the report needs a shorter path from the rotated words
-to the first sums, for example rotating and summing each word as it arrives.
+Restructurings of these three paths that keep the arithmetic of the unit were
+synthesized the same way and did not close them. Handing the table phase to
+the fit as octant angle and whole codes, keeping ``p + f`` in a register of
+its own, looking the gains up a cycle ahead, multiplying at the operands' own
+widths and slewing the code with and without a kick gave worst slacks of
+-187.9 to -267.0 ps over four versions, and each of the three paths moved
+between -87 and -267 ps from one version to the next. Two causes stay in
+every version: the index of the 8,192-angle octant table fans out through a
+tree of up to six inverters after the shift (up to 0.9 ns), and the fit's
+gain products and sums take one cycle between the phase and the fit state.
+Closing them needs a pipeline stage in one of the two, and so a fifth cycle
+from the ADC word to the PI code. In a scratch run of the model with every
+step of the acquisition one word later (not a make target, and with the start
+word's own reference not reworked for it), the use case 3 sweep missed the
+target in 17 of 64 runs without jitter (worst 5.92% T) and in 160 of 256 with
+2% jitter (median 3.55% T), against 0 and 90 with four cycles, so with a
+fifth cycle use case 3 would be missed even without jitter.
 
 First lock window
 ~~~~~~~~~~~~~~~~~

@@ -76,12 +76,7 @@
 #define KR_TIMING_ACQ(kp_shift, ki_shift, detect, bits) \
   (((uint32_t)(kp_shift) & 0xFu) | (((uint32_t)(ki_shift) & 0xFu) << 4) | \
    (((uint32_t)(detect) & 0xFFu) << 8) | (((uint32_t)(bits) & 0xFFFu) << 16))
-#define KR_TIMING_ACQ_RESET   0x010064A6u
-
-#define KR_TIMING_TRK(kp_shift, ki_shift, span, fallback) \
-  (((uint32_t)(kp_shift) & 0xFu) | (((uint32_t)(ki_shift) & 0xFu) << 4) | \
-   (((uint32_t)(span) & 0xFFu) << 8) | (((uint32_t)(fallback) & 0xFFFu) << 16))
-#define KR_TIMING_TRK_RESET   0x040000E8u
+#define KR_TIMING_ACQ_RESET   0x00806495u
 
 #define KR_DECODE(global_iters, local_iters, deadline) \
   (((uint32_t)(global_iters) & 0x3u) | (((uint32_t)(local_iters) & 0x7u) << 4) | \

@@ -230,9 +230,6 @@ package kr_pkg;
   // verilog_format: on
   // End of the generated taps
 
-  // Width of the span of used words that keeps the pull-in gains on a cold read
-  localparam int unsigned ACQ_SPAN_W = 8;
-
   typedef struct packed {
     logic [FIR_TAPS_MAX-1:0][FIR_COEF_W-1:0] fir_tap;
     logic [TARGET_TAPS-1:0][TARGET_W-1:0] target;
@@ -246,7 +243,6 @@ package kr_pkg;
     logic [7:0] acq_detect;
     logic [3:0] trk_kp_shift;
     logic [3:0] trk_ki_shift;
-    logic [ACQ_SPAN_W-1:0] acq_span;
     logic [11:0] fallback_bits;
     logic [6:0] ta_threshold;
     logic [7:0] ta_guard_before;

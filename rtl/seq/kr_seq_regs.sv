@@ -120,7 +120,6 @@ module kr_seq_regs #(
         PRF_TIMING_TRK: begin
           word[3:0]   = profile.trk_kp_shift;
           word[7:4]   = profile.trk_ki_shift;
-          word[15:8]  = profile.acq_span;
           word[27:16] = profile.fallback_bits;
         end
         PRF_ASPERITY: begin
@@ -172,7 +171,6 @@ module kr_seq_regs #(
         PRF_TIMING_TRK: begin
           result.trk_kp_shift  = word[3:0];
           result.trk_ki_shift  = word[7:4];
-          result.acq_span      = word[15:8];
           result.fallback_bits = word[27:16];
         end
         PRF_ASPERITY: begin
@@ -207,13 +205,12 @@ module kr_seq_regs #(
     profile.agc_shift = 4'h6;
     profile.agc_amplitude = 7'h40;
     profile.baseline_shift = 4'h8;
-    profile.acq_kp_shift = 4'h6;
-    profile.acq_ki_shift = 4'hA;
-    profile.acq_bits = 12'h100;
+    profile.acq_kp_shift = 4'h5;
+    profile.acq_ki_shift = 4'h9;
+    profile.acq_bits = 12'h080;
     profile.acq_detect = 8'h64;
     profile.trk_kp_shift = 4'h8;
     profile.trk_ki_shift = 4'hE;
-    profile.acq_span = 8'h00;
     profile.fallback_bits = 12'h400;
     profile.ta_threshold = 7'h64;
     profile.ta_guard_before = 8'h08;

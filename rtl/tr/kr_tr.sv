@@ -61,12 +61,11 @@ module kr_tr
   localparam int unsigned START_DEPTH = FE_LATENCY + VITERBI_LATENCY + 1;
 
   typedef struct packed {
-    logic [3:0] acq_kp_shift;
-    logic [3:0] acq_ki_shift;
+    logic [3:0]  acq_kp_shift;
+    logic [3:0]  acq_ki_shift;
     logic [11:0] acq_bits;
-    logic [3:0] trk_kp_shift;
-    logic [3:0] trk_ki_shift;
-    logic [ACQ_SPAN_W-1:0] acq_span;
+    logic [3:0]  trk_kp_shift;
+    logic [3:0]  trk_ki_shift;
     logic [11:0] fallback_bits;
   } timing_profile_t;
 
@@ -81,11 +80,9 @@ module kr_tr
   logic word_hot;
   logic next_hot;
   logic [14:0] word_phase;
-  logic [kr_tr_table_pkg::ROTATED_WORDS-1:0][14:0] batch_delta;
   logic word_strong;
+  logic ref_valid;
   logic [PI_W+1:0] ref_code;
-  logic [PI_W+1:0] ref_theta;
-  logic [PI_W+1:0] table_phase;
   logic [PI_W+1:0] code_lookup;
   logic [PI_W+1:0] code_table;
   logic recip_load;
@@ -143,7 +140,6 @@ module kr_tr
   logic scheduled;
   logic error_used;
   logic [USED_W-1:0] used_q;
-  logic [ACQ_SPAN_W-1:0] span_q;
   logic [THRESHOLD_W-1:0] threshold_q;
   logic [THRESHOLD_W:0] threshold_next;
   logic [DOUBLINGS_W-1:0] doublings_q;
@@ -157,7 +153,6 @@ module kr_tr
   logic block_crowded_q;
   logic signed [ERROR_SUM_W-1:0] error_sum_q;
   logic signed [ERROR_SUM_W-1:0] error_sum;
-  logic kick_due;
   logic kick;
   logic kicked_q;
   logic [KICK_WAIT_W-1:0] kick_wait_q;
@@ -179,7 +174,6 @@ module kr_tr
       timing_q.acq_bits      <= seq_rx_profile.acq_bits;
       timing_q.trk_kp_shift  <= seq_rx_profile.trk_kp_shift;
       timing_q.trk_ki_shift  <= seq_rx_profile.trk_ki_shift;
-      timing_q.acq_span      <= seq_rx_profile.acq_span;
       timing_q.fallback_bits <= seq_rx_profile.fallback_bits;
     end
   end
@@ -215,13 +209,12 @@ module kr_tr
       .read_gate_rise(read_gate_rise),
       .ta_threshold  (seq_rx_profile.ta_threshold),
       .acq_detect    ((ADC_W + 3)'(seq_rx_profile.acq_detect)),
+      .ref_valid     (ref_valid),
       .ref_code      (ref_code),
-      .ref_theta     (ref_theta),
+      .code_lookup   (code_lookup),
       .code_table    (code_table),
       .recip_load    (recip_load),
-      .table_phase   (table_phase),
       .word_phase    (word_phase),
-      .batch_delta   (batch_delta),
       .word_strong   (word_strong),
       .word_hot      (word_hot),
       .next_hot      (next_hot)
@@ -244,15 +237,12 @@ module kr_tr
       .zone_known      (zone_known_q),
       .zone_integ      (zone_integ_q),
       .error_used      (error_used),
-      .table_phase     (table_phase),
       .word_phase      (word_phase),
-      .code_lookup     (code_lookup),
-      .batch_delta     (batch_delta),
       .word_strong     (word_strong),
       .word_hot        (word_hot),
       .next_hot        (next_hot),
+      .ref_valid       (ref_valid),
       .ref_code        (ref_code),
-      .ref_theta       (ref_theta),
       .recip_load      (recip_load),
       .fit_update      (fit_update),
       .loop_sync       (loop_sync),
@@ -274,8 +264,7 @@ module kr_tr
   // Gain schedule. The shifts grow by one and two each time the count of
   // used errors reaches step (2^k - 1), with the step the acquisition length
   // in words. The next threshold is twice the last plus one step, and the
-  // threshold just reached counts at once. The count starts only after the
-  // span's first used errors, which keep the pull-in gains.
+  // threshold just reached counts at once.
   assign step_words = THRESHOLD_W'(timing_q.acq_bits >> 3);
   assign threshold_next = {threshold_q, 1'b0} + (THRESHOLD_W + 1)'(step_words);
   assign threshold_reached = THRESHOLD_W'(used_q) >= threshold_q && doublings_q != '1;
@@ -283,17 +272,14 @@ module kr_tr
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       used_q      <= '0;
-      span_q      <= '0;
       threshold_q <= '0;
       doublings_q <= '0;
     end else if (!use_track_gains) begin
       used_q      <= '0;
-      span_q      <= timing_q.acq_span;
       threshold_q <= step_words;
       doublings_q <= '0;
     end else begin
-      if (error_used && span_q != '0) span_q <= span_q - 1'b1;
-      if (error_used && span_q == '0 && used_q != '1) used_q <= used_q + 1'b1;
+      if (error_used && used_q != '1) used_q <= used_q + 1'b1;
       if (threshold_reached) begin
         doublings_q <= doublings_q + 1'b1;
         threshold_q <= threshold_next[THRESHOLD_W] ? '1 : threshold_next[THRESHOLD_W-1:0];
@@ -514,29 +500,22 @@ module kr_tr
     end
   end
 
-  // The mean is in quarter codes over 64 words, so the bound is on the sum.
-  // The move is registered before it reaches the accumulator, which keeps the
-  // error sum and its compare out of the code's cycle.
-  assign kick_due = pull_in && !kicked_q && block_end_q && block_crowded_q &&
+  // The mean is in quarter codes over 64 words, so the bound is on the sum
+  assign kick = pull_in && !kicked_q && block_end_q && block_crowded_q &&
       error_sum < KICK_ERROR_SUM && error_sum > -KICK_ERROR_SUM;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      kick        <= 1'b0;
       kicked_q    <= 1'b0;
       kick_wait_q <= '0;
     end else if (loop_sync) begin
-      kick        <= 1'b0;
       kicked_q    <= 1'b0;
       kick_wait_q <= '0;
-    end else begin
-      kick <= kick_due;
-      if (kick) begin
-        kicked_q    <= 1'b1;
-        kick_wait_q <= KICK_WAIT_W'(KICK_WAIT);
-      end else if (kick_wait_q != '0) begin
-        kick_wait_q <= kick_wait_q - 1'b1;
-      end
+    end else if (kick) begin
+      kicked_q    <= 1'b1;
+      kick_wait_q <= KICK_WAIT_W'(KICK_WAIT);
+    end else if (kick_wait_q != '0) begin
+      kick_wait_q <= kick_wait_q - 1'b1;
     end
   end
 
@@ -604,24 +583,12 @@ module kr_tr
     end
   end
 
-  // The history starts from zero at each read. Words that arrive between the
-  // start and the read's first word belong to no read, and their samples
-  // depend on what the ADC saw before the gate, so they must not reach the
-  // first word's history.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       adapt_decision_q <= '0;
-    end else if (seq_rx_start) begin
-      adapt_decision_q <= '0;
-    end else if (viterbi_valid && new_word) begin
-      adapt_decision_q <= viterbi_decision;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      adapt_error_q <= '0;
+      adapt_error_q    <= '0;
     end else if (viterbi_valid) begin
+      adapt_decision_q <= viterbi_decision;
       for (int unsigned i = 0; i < HISTORY; i++) begin
         adapt_error_q[i] <= slicer_error(sample_line_q[VITERBI_LATENCY-1][i],
                                          target_ideal(adapt_target_q, adapt_pattern[i]));

@@ -49,9 +49,6 @@ module kr_tr_loop
   localparam int unsigned HISTORY = TRK_DELAY > CODE_TO_WORD + 1 ? TRK_DELAY : CODE_TO_WORD + 1;
   localparam int unsigned VALUE_W = 24;
   localparam logic signed [CODE_W-1:0] SLEW_MAX = 16;
-  localparam logic signed [PHASE_W-1:0] SLEW_REACH = PHASE_W'(
-      (int'(SLEW_MAX) + 1) * (1 << FRACTION) - (1 << (FRACTION - 1))
-  );
   localparam int unsigned KICK_CODES = 64;
   localparam logic signed [INTEG_W-1:0] INTEG_MAX = INTEG_W'(FREQ_LIMIT);
   localparam logic signed [INTEG_W-1:0] INTEG_MIN = -INTEG_MAX;
@@ -69,12 +66,7 @@ module kr_tr_loop
   logic [PHASE_W-1:0] phase_d;
   logic [PHASE_W-1:0] centre_q;
   logic [PHASE_W-1:0] centre_d;
-  logic [PHASE_W-1:0] sum;
-  logic [PHASE_W-1:0] offset;
-  logic [PHASE_W-WRAP_W-1:0] move_bits;
-  logic loading;
-  logic coasting;
-  logic correcting;
+  logic [PHASE_W-1:0] ahead;
   logic signed [INTEG_W-1:0] integ_q;
   logic signed [INTEG_W-1:0] integ_d;
   logic [CODE_W-1:0] code_q;
@@ -100,6 +92,7 @@ module kr_tr_loop
   logic signed [ERROR_W-1:0] integral_q;
   // verilator lint_on UNUSEDSIGNAL
   logic signed [INTEG_W:0] integ_sum;
+  logic signed [CODE_W-1:0] slew;
   logic pipeline_clear;
 
   // The code that moved a word, seen one cycle before the word and one
@@ -176,52 +169,36 @@ module kr_tr_loop
 
   // Integrator and phase accumulator. The accumulator is formed as its
   // distance ahead of the code, so that the slew takes one adder after it.
-  // The terms of each mode are gated into one adder tree ahead of the code,
-  // so that the mode flops only select operands. A start overrides the sum
-  // last, because it comes straight from the sequencer's ports. A choosing load moves the
-  // target by whole bits to the centre nearest to the code and keeps that
-  // move for the later loads.
-  assign loading = phase_load && !loop_freeze;
-  assign coasting = !phase_load && !loop_freeze;
-  assign correcting = coasting && stage_c_valid_q && loop_run;
-
+  // A choosing load moves the target by whole bits to the centre nearest to
+  // the code and keeps that move for the later loads.
   always_comb begin
-    logic [PHASE_W-1:0] first;
-    logic [PHASE_W-1:0] second;
-    logic [PHASE_W-1:0] correction;
-    logic [PHASE_W-1:0] move;
-    first = loading ? phase_target : phase_q;
-    second = loading ? centre_q : (coasting ? PHASE_W'(integ_q) : '0);
-    correction = correcting ? -PHASE_W'(proportional_q) : '0;
-    move = coasting && kick ? PHASE_W'(KICK_CODES << FRACTION) : '0;
-    sum = first + second + correction + move;
-    offset = sum - {code_q, FRACTION'(0)};
-  end
-
-  // A choosing load wraps the distance to half a turn, which moves the
-  // target by whole bits, so only the top bits of the accumulator and the
-  // centre change
-  assign move_bits = {(PHASE_W - WRAP_W) {offset[WRAP_W-1]}} - offset[PHASE_W-1:WRAP_W];
-
-  always_comb begin
-    phase_d   = sum;
+    logic [PHASE_W-1:0] placed;
+    ahead     = phase_q - {code_q, FRACTION'(0)};
     centre_d  = centre_q;
     integ_d   = integ_q;
     integ_sum = '0;
+    placed    = phase_target + centre_q;
     if (loop_sync) begin
-      phase_d  = {code_q, FRACTION'(0)};
+      ahead    = '0;
       centre_d = '0;
       integ_d  = '0;
     end else if (!loop_freeze) begin
-      if (loading && phase_choose) begin
-        phase_d  = {sum[PHASE_W-1:WRAP_W] + move_bits, sum[WRAP_W-1:0]};
-        centre_d = {centre_q[PHASE_W-1:WRAP_W] + move_bits, centre_q[WRAP_W-1:0]};
-      end
-      if (correcting) begin
-        integ_sum = (INTEG_W + 1)'(integ_q) - (INTEG_W + 1)'(integral_q);
-        if (integ_sum > (INTEG_W + 1)'(INTEG_MAX)) integ_d = INTEG_MAX;
-        else if (integ_sum < (INTEG_W + 1)'(INTEG_MIN)) integ_d = INTEG_MIN;
-        else integ_d = integ_sum[INTEG_W-1:0];
+      if (phase_load) begin
+        ahead = placed - {code_q, FRACTION'(0)};
+        if (phase_choose) begin
+          ahead = PHASE_W'(signed'(ahead[WRAP_W-1:0]));
+          centre_d = {code_q, FRACTION'(0)} + ahead - phase_target;
+        end
+      end else begin
+        ahead = phase_q + PHASE_W'(integ_q) - {code_q, FRACTION'(0)};
+        if (stage_c_valid_q && loop_run) begin
+          ahead     = ahead - PHASE_W'(proportional_q);
+          integ_sum = (INTEG_W + 1)'(integ_q) - (INTEG_W + 1)'(integral_q);
+          if (integ_sum > (INTEG_W + 1)'(INTEG_MAX)) integ_d = INTEG_MAX;
+          else if (integ_sum < (INTEG_W + 1)'(INTEG_MIN)) integ_d = INTEG_MIN;
+          else integ_d = integ_sum[INTEG_W-1:0];
+        end
+        if (kick) ahead = ahead + PHASE_W'(KICK_CODES << FRACTION);
       end
       if (integ_load) begin
         if (integ_value > VALUE_MAX) integ_d = INTEG_MAX;
@@ -229,23 +206,15 @@ module kr_tr_loop
         else integ_d = INTEG_W'(integ_value);
       end
     end
+    phase_d = {code_q, FRACTION'(0)} + ahead;
   end
 
-  // Slew-limited code, rounded half up. The limits are compared on the
-  // unrounded distance, and the rounded step is added with its carry-in, so
-  // that the compare and the add run side by side after the distance. A
-  // choosing load wraps the distance to half a turn first.
+  // Slew-limited code, rounded half up
   always_comb begin
-    logic signed [WRAP_W-1:0] wrapped;
-    logic signed [PHASE_W-1:0] distance;
-    logic [CODE_W-1:0] step;
-    wrapped = signed'(offset[WRAP_W-1:0]);
-    distance = loading && phase_choose ? PHASE_W'(wrapped) : signed'(offset);
-    step = {distance[PHASE_W-1:WRAP_W], offset[WRAP_W-1:FRACTION]};
-    if (distance >= SLEW_REACH) code_d = code_q + CODE_W'(SLEW_MAX);
-    else if (distance < -SLEW_REACH) code_d = code_q - CODE_W'(SLEW_MAX);
-    else code_d = code_q + step + CODE_W'(offset[FRACTION-1]);
-    if (loop_freeze || loop_sync) code_d = code_q;
+    slew = signed'(ahead[PHASE_W-1:FRACTION] + CODE_W'(ahead[FRACTION-1]));
+    if (slew > SLEW_MAX) slew = SLEW_MAX;
+    else if (slew < -SLEW_MAX) slew = -SLEW_MAX;
+    code_d = loop_freeze || loop_sync ? code_q : code_q + CODE_W'(slew);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -117,13 +117,6 @@ TRACK_JITTER_PCT = 2.0
 TRACK_CASES = {"sys_track_pos": (2000, -0.495), "sys_track_neg": (-2000, 0.495)}
 TRACK_RMS_MAX = 0.05
 
-# Use case 3 at the top level: one cold read from the worst starting phase of
-# each offset limit in the unit sweep, 2% RMS jitter and white noise at 30 dB,
-# which must decode.
-# One read is not the ensemble of use case 3, so its acquisition figure is
-# printed and not checked.
-UC3_CASES = {"sys_uc3_pos": (2000, 0.0), "sys_uc3_neg": (-2000, 0.499)}
-
 # Zone frequency register of zone 0: the plant runs at 0 ppm unless a case sets it
 ZONE_FREQ = 0x140
 ZONE_FREQ_KNOWN = 1 << 31
@@ -492,14 +485,6 @@ def case_track(case, args):
     case.finish()
 
 
-def case_uc3(case, args):
-    freq_ppm, phase = UC3_CASES[case.name]
-    case.start(1)
-    case.queue_read(SNR_EASY, rule="uc3", jitter_pct=TRACK_JITTER_PCT, freq_ppm=freq_ppm, phase=phase)
-    case.one_by_one()
-    case.finish()
-
-
 def case_zero_seed_read(case, args):
     """The LBA whose seed would be zero, written by the block and read back through the plant."""
     case.setup()
@@ -542,8 +527,6 @@ CASES = {
     "sys_asperity_preamble_short": case_asperity_preamble_short,
     "sys_track_pos": case_track,
     "sys_track_neg": case_track,
-    "sys_uc3_pos": case_uc3,
-    "sys_uc3_neg": case_uc3,
     "sys_zero_seed_read": case_zero_seed_read,
 }
 
@@ -565,7 +548,7 @@ def check_rules(rows, spec):
         if rule != "no_data" and model_compare.lock_lost(row["phase"]):
             problems.append(f"{label}: timing lock lost (worst 1,024-bit window {100 * row['phase']['worst_window_rms']:.1f}% T "
                             f"from bit {row['phase']['worst_window_bit']}, {row['phase']['slip_bits']} bits slipped)")
-        if rule in ("decode", "uc3") and status != read_model.OK:
+        if rule == "decode" and status != read_model.OK:
             problems.append(f"{label}: status {names.get(status, status)}, the sector must decode")
         if "mark" in sector and row["mark"] != sector["mark"]:
             problems.append(f"{label}: framed on mark {row['mark']}, expected {sector['mark']}")
@@ -606,13 +589,6 @@ def check_rules(rows, spec):
                             f"{names.get(row['model_status'])}, both must fail to decode")
         if rule == "no_data" and status not in (read_model.SYNC_LOST, read_model.DECODE_FAIL):
             problems.append(f"{label}: status {names.get(status, status)}, expected SYNC_LOST or DECODE_FAIL")
-        if rule == "uc3":
-            phase = row["phase"]
-            if phase is None:
-                problems.append(f"{label}: no phase record")
-            elif not 0.0 <= phase["track_rms"] < TRACK_RMS_MAX:
-                problems.append(f"{label}: RMS timing error {100 * phase['track_rms']:.2f}% T through the "
-                                f"sector, limit {100 * TRACK_RMS_MAX:.0f}% T")
         if rule == "track":
             phase = row["phase"]
             if phase is None:

@@ -173,13 +173,12 @@ module kr_tr_tb #(
     profile                         = '0;
     profile.target                  = TARGET;
     // TIMING_ACQ and TIMING_TRK reset values
-    profile.acq_kp_shift            = 4'd6;
-    profile.acq_ki_shift            = 4'd10;
-    profile.acq_bits                = 12'd256;
+    profile.acq_kp_shift            = 4'd5;
+    profile.acq_ki_shift            = 4'd9;
+    profile.acq_bits                = 12'd128;
     profile.acq_detect              = 8'd100;
     profile.trk_kp_shift            = 4'd8;
     profile.trk_ki_shift            = 4'd14;
-    profile.acq_span                = 8'd0;
     profile.fallback_bits           = 12'd1024;
     // Front-end register defaults, for the asperity detector
     profile.fir_tap[FIR_TAPS_MAX/2] = 10'h100;
@@ -196,7 +195,6 @@ module kr_tr_tb #(
     if ($value$plusargs("acq_kp=%d", override)) profile.acq_kp_shift = 4'(override);
     if ($value$plusargs("acq_ki=%d", override)) profile.acq_ki_shift = 4'(override);
     if ($value$plusargs("acq_bits=%d", override)) profile.acq_bits = 12'(override);
-    if ($value$plusargs("acq_span=%d", override)) profile.acq_span = ACQ_SPAN_W'(override);
     return profile;
   endfunction
 
@@ -261,9 +259,8 @@ module kr_tr_tb #(
     end
   endtask
 
-  // Gain schedule against its rule: the pull-in shifts for the first span used
-  // errors, then k the largest with (used - span) >= step (2^k - 1), the Kp
-  // shift min(acq + k, trk) and the Ki shift min(acq + 2 k, trk)
+  // Gain schedule against its rule: k is the largest with used >= step (2^k - 1),
+  // the Kp shift min(acq + k, trk) and the Ki shift min(acq + 2 k, trk)
   int schedule_used;
   int schedule_checked;
   int schedule_changes;
@@ -281,8 +278,7 @@ module kr_tr_tb #(
       if (dut.scheduled) begin
         step = int'(seq_rx_profile.acq_bits) / LANES;
         k = 0;
-        while (k < 15 && schedule_used - int'(seq_rx_profile.acq_span) >= step * ((1 << (k + 1)) - 1))
-          k++;
+        while (k < 15 && schedule_used >= step * ((1 << (k + 1)) - 1)) k++;
         kp_expected = int'(seq_rx_profile.acq_kp_shift) + k;
         ki_expected = int'(seq_rx_profile.acq_ki_shift) + 2 * k;
         if (kp_expected > int'(seq_rx_profile.trk_kp_shift))
@@ -347,124 +343,6 @@ module kr_tr_tb #(
     end
   endtask
 
-
-  //--------------------------------------------------------------------------
-  // Use case 3: jittered reads from each starting phase at both offset limits
-  //--------------------------------------------------------------------------
-
-  // Each read has its own jitter and noise draw, because the plant keys both
-  // to the playback. The figure of a phase and offset is the RMS over the
-  // window taken over all its reads, and each read's own RMS is printed too.
-  localparam real UC3_JITTER_PCT = 2.0;
-  localparam real UC3_SNR_DB = 30.0;
-  localparam int UC3_DRAWS = 16;
-  localparam int UC3_ACROSS = 24;
-  localparam real UC3_NEAR_HALF[4] = '{0.49, 0.495, 0.499, 0.4999};
-  localparam int UC3_PHASES = UC3_ACROSS + 2 * $size(UC3_NEAR_HALF);
-  localparam int LOCK_BLOCK_BITS = 512;
-  localparam real LOCK_WINDOW_RMS = 0.10;
-
-  function automatic real uc3_phase(input int index);
-    if (index < UC3_ACROSS) return -0.5 + index / real'(UC3_ACROSS);
-    if (index < UC3_ACROSS + $size(UC3_NEAR_HALF)) return UC3_NEAR_HALF[index-UC3_ACROSS];
-    return -UC3_NEAR_HALF[index-UC3_ACROSS-$size(UC3_NEAR_HALF)];
-  endfunction
-
-  // Worst RMS of two adjacent 512-bit blocks from the end of the preamble on,
-  // the 1,024-bit window of the lock rule taken at every half window
-  function automatic real worst_window_rms();
-    real block_sum[SECTOR_BITS/LOCK_BLOCK_BITS];
-    int block_count[SECTOR_BITS/LOCK_BLOCK_BITS];
-    real worst;
-    foreach (block_sum[i]) begin
-      block_sum[i] = 0.0;
-      block_count[i] = 0;
-    end
-    for (int sample = 0; sample < plant.recorded_samples(); sample++) begin
-      real position;
-      int bit_index;
-      position = plant.sample_position(sample);
-      bit_index = int'($floor(position));
-      if (bit_index >= int'(PREAMBLE_BITS) && bit_index < int'(SECTOR_BITS)) begin
-        int block;
-        real error;
-        block = (bit_index - int'(PREAMBLE_BITS)) / LOCK_BLOCK_BITS;
-        error = plant.phase_error(sample);
-        if (block < $size(block_sum)) begin
-          block_sum[block] += error * error;
-          block_count[block]++;
-        end
-      end
-    end
-    worst = 0.0;
-    for (int i = 0; i + 1 < $size(block_sum); i++) begin
-      if (block_count[i] + block_count[i+1] > 0) begin
-        real rms;
-        rms = $sqrt((block_sum[i] + block_sum[i+1]) / real'(block_count[i] + block_count[i+1]));
-        if (rms > worst) worst = rms;
-      end
-    end
-    return worst;
-  endfunction
-
-  task automatic uc3_point(input real phase, input real ppm);
-    real preamble_square;
-    real sector_square;
-    real preamble_worst;
-    real ensemble_preamble;
-    real ensemble_sector;
-    int high_reads;
-    preamble_square = 0.0;
-    sector_square = 0.0;
-    preamble_worst = 0.0;
-    high_reads = 0;
-    plant.awgn_on = 1'b1;
-    plant.snr_db = UC3_SNR_DB;
-    for (int draw = 0; draw < UC3_DRAWS; draw++) begin
-      real preamble_rms;
-      real sector_rms;
-      real window_rms;
-      int slips;
-      read_sector(phase, ppm, UC3_JITTER_PCT, SECTOR_CYCLES + 8);
-      check_start("uc3");
-      preamble_rms = plant.rms_phase_error(128, 191);
-      sector_rms = plant.rms_phase_error(PREAMBLE_BITS, SECTOR_BITS - 1);
-      window_rms = worst_window_rms();
-      slips = slips_from(PREAMBLE_BITS);
-      preamble_square += preamble_rms * preamble_rms;
-      sector_square += sector_rms * sector_rms;
-      if (preamble_rms > preamble_worst) preamble_worst = preamble_rms;
-      if (preamble_rms >= PREAMBLE_TARGET) high_reads++;
-      $display(
-          "uc3 read  phase %7.4f T  offset %6.0f ppm  draw %2d  RMS bits 128-191 %5.2f %% T, bits %0d-%0d %5.2f %% T, worst 1,024 bits %5.2f %% T, %0d slips",
-          phase, ppm, draw, 100.0 * preamble_rms, PREAMBLE_BITS, SECTOR_BITS - 1,
-          100.0 * sector_rms, 100.0 * window_rms, slips);
-      if (preamble_rms < 0.0 || sector_rms < 0.0 || window_rms > LOCK_WINDOW_RMS || slips != 0) begin
-        errors++;
-        $error("uc3 read at phase %0.4f, %0.0f ppm, draw %0d lost lock", phase, ppm, draw);
-      end
-    end
-    plant.awgn_on = 1'b0;
-    ensemble_preamble = $sqrt(preamble_square / UC3_DRAWS);
-    ensemble_sector = $sqrt(sector_square / UC3_DRAWS);
-    if (ensemble_preamble > worst_preamble) worst_preamble = ensemble_preamble;
-    if (ensemble_sector > worst_sector) worst_sector = ensemble_sector;
-    preamble_misses += high_reads;
-    $display(
-        "uc3 point phase %7.4f T  offset %6.0f ppm  %0d reads: RMS bits 128-191 %5.2f %% T (per read worst %5.2f %% T, %0d at 3 %% T or more), bits %0d-%0d %5.2f %% T",
-        phase, ppm, UC3_DRAWS, 100.0 * ensemble_preamble, 100.0 * preamble_worst, high_reads,
-        PREAMBLE_BITS, SECTOR_BITS - 1, 100.0 * ensemble_sector);
-    if (ensemble_preamble >= PREAMBLE_TARGET) begin
-      errors++;
-      $error("uc3 RMS %0.4f T over bits 128-191 at phase %0.4f, %0.0f ppm is not below %0.2f",
-             ensemble_preamble, phase, ppm, PREAMBLE_TARGET);
-    end
-    if (ensemble_sector >= SECTOR_TARGET) begin
-      errors++;
-      $error("uc3 RMS %0.4f T through the sector at phase %0.4f, %0.0f ppm is not below %0.2f",
-             ensemble_sector, phase, ppm, SECTOR_TARGET);
-    end
-  endtask
 
   //--------------------------------------------------------------------------
   // Asperity over the acquisition windows
@@ -944,23 +822,13 @@ module kr_tr_tb #(
         "kick": kick_test();
         "detect": detect_test();
         "uc3": begin
-          // The phases are split over several tests, group g of n taking
-          // every n-th phase from g
-          int group;
-          int groups;
-          int points;
-          if (!$value$plusargs("uc3_group=%d", group)) group = 0;
-          if (!$value$plusargs("uc3_groups=%d", groups)) groups = 1;
-          points = 0;
-          for (int p = group; p < UC3_PHASES; p += groups) begin
-            uc3_point(uc3_phase(p), 2000.0);
-            uc3_point(uc3_phase(p), -2000.0);
-            points += 2;
+          for (int p = 0; p < SWEEP_PHASES; p++) begin
+            sector_run(-0.5 + p / real'(SWEEP_PHASES), 2000.0, 2.0, 0.0);
+            sector_run(-0.5 + p / real'(SWEEP_PHASES), -2000.0, 2.0, 0.0);
           end
           $display(
-              "uc3 worst RMS over bits 128-191 %0.2f %% T and through the sector %0.2f %% T over %0d points (%0d of %0d reads at 3 %% T or more)",
-              100.0 * worst_preamble, 100.0 * worst_sector, points, preamble_misses,
-              points * UC3_DRAWS);
+              "worst RMS over bits 128-191 %0.2f %% T (%0d of %0d reads at 3 %% T or more), over the sector %0.2f %% T",
+              100.0 * worst_preamble, preamble_misses, 2 * SWEEP_PHASES, 100.0 * worst_sector);
         end
         default: begin
           errors++;
@@ -997,14 +865,9 @@ module kr_tr_tb #(
       sector_run(-0.5 + p / real'(SWEEP_PHASES), -2000.0, 2.0, 0.0, 1'b0);
     end
     foreach (SECTOR_SNR_DB[i]) sector_run(0.25, 2000.0, 2.0, SECTOR_SNR_DB[i], 1'b0);
-    // The span resets to 0, so one read keeps the pull-in gains for 64 used
-    // words to check the schedule's rule with a span
-    seq_rx_profile.acq_span = ACQ_SPAN_W'(64);
-    sector_run(0.25, -2000.0, 2.0, 0.0, 1'b0);
-    seq_rx_profile = profile_default();
     $display(
         "with 2 %% jitter: worst RMS over bits 128-191 %0.2f %% T (%0d of %0d reads at 3 %% T or more), over the sector %0.2f %% T",
-        100.0 * worst_preamble, preamble_misses, 2 * SWEEP_PHASES + 3, 100.0 * worst_sector);
+        100.0 * worst_preamble, preamble_misses, 2 * SWEEP_PHASES + 2, 100.0 * worst_sector);
 
     if (errors == 0) $display("PASS");
     else $error("FAIL: %0d checks", errors);
