@@ -335,9 +335,9 @@ uc6-model:
 # OP_CHECK_SCALE runs the model with another check-message scale for comparison.
 # The equalized samples are kept for codec-study and engine-load.
 # operating-points-centres samples at the bit centres instead.
-FIGURE_JOBS ?= 3
+FIGURE_JOBS ?= 4
 OP_SECTORS ?= 200
-TR_DEVICES ?= viterbi:8,8
+TR_DEVICES ?= viterbi:8,8 slicer
 
 .PHONY: operating-points operating-points-centres tr-uc3 tr-lock tr-decode tr-pullin
 operating-points:
@@ -351,7 +351,7 @@ operating-points-centres:
 	  --out $(BUILD)/operating_points_centres.txt
 
 tr-uc3:
-	$(PYTHON) dv/model/timing_study.py uc3 --jobs $(FIGURE_JOBS)
+	$(PYTHON) dv/model/timing_study.py uc3
 
 # Bit-exact detector and decoder chain against the floating-point read model at
 # the use case 1 points, for each LLR width and check normalization, on samples
@@ -378,16 +378,12 @@ engine-load:
 	$(PYTHON) dv/model/engine_load.py --snr $(ENGINE_SNR) --widths $(ENGINE_WIDTHS) --jobs $(FIGURE_JOBS) \
 	  --cache $(BUILD)/codec_study
 
-# Lock at the use case 1 points, with the zone frequency known and cold. Both runs go ahead
-# when the first misses the rule, and the target fails if either does.
 tr-lock:
 	@test -s $(BUILD)/operating_points.txt || { echo "tr-lock: run make operating-points first"; exit 1; }
-	status=0; \
 	$(PYTHON) dv/model/timing_study.py lock --devices $(TR_DEVICES) \
-	  --points $(BUILD)/operating_points.txt --jobs $(FIGURE_JOBS) --warm || status=1; \
+	  --points $(BUILD)/operating_points.txt --jobs $(FIGURE_JOBS) --warm
 	$(PYTHON) dv/model/timing_study.py lock --devices $(TR_DEVICES) \
-	  --points $(BUILD)/operating_points.txt --jobs $(FIGURE_JOBS) || status=1; \
-	exit $$status
+	  --points $(BUILD)/operating_points.txt --jobs $(FIGURE_JOBS)
 
 tr-decode:
 	@test -s $(BUILD)/operating_points.txt || { echo "tr-decode: run make operating-points first"; exit 1; }

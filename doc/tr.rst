@@ -338,14 +338,12 @@ Gain schedule
 ~~~~~~~~~~~~~
 
 The gains fall as the count of used errors grows, as those of a least-squares
-fit do. TIMING_ACQ gives the pull-in shifts and a step length, TIMING_TRK the
-tracking shifts, and ACQ_SPAN (bits 15:8 of TIMING_TRK, in used words) how
-long the pull-in shifts are held before the steps begin:
+fit do. TIMING_ACQ gives the pull-in shifts and a step length, and TIMING_TRK
+the tracking shifts:
 
 .. code-block:: text
 
-   u = used - ACQ_SPAN                      the pull-in shifts hold while u < 0
-   k = number of doublings: the largest k with u >= step * (2^k - 1)
+   k = number of doublings: the largest k with used >= step * (2^k - 1)
    kp_shift = min(acq_kp_shift + k,     trk_kp_shift)
    ki_shift = min(acq_ki_shift + 2 k,   trk_ki_shift)
 
@@ -357,28 +355,21 @@ pull-in gains would add noise: in 24 sectors at the 10% point with 2% jitter
 and +2,000 ppm, 4 lost lock with the schedule and none without it. A fallback
 read does not follow the schedule either (see above).
 
-The defaults were chosen on the model on cold reads at 17.62 dB with 2%
-jitter, 200 reads at each offset limit over the first 2,520 bits:
+The defaults come from the model at the 30% point with 2% jitter at
++2,000 ppm, where the acquisition leaves about 9 codes RMS of phase error and
+0.35 codes a word of frequency error on a cold read:
 
-===========  ========  ========  ============  =======  ==================
-Register     Kp shift  Ki shift  Length        Span     Reset value
-===========  ========  ========  ============  =======  ==================
-TIMING_ACQ   6         10        256 bits               ``0x0100_64A6``
-TIMING_TRK   8         14        1,024 bits    0        ``0x0400_00E8``
-===========  ========  ========  ============  =======  ==================
+===========  ========  ========  ============  ==================
+Register     Kp shift  Ki shift  Length        Reset value
+===========  ========  ========  ============  ==================
+TIMING_ACQ   5         9         128 bits      ``0x0080_6495``
+TIMING_TRK   8         14        1,024 bits    ``0x0400_00E8``
+===========  ========  ========  ============  ==================
 
-With these shifts the pull-in gains hold for 32 used errors, step at 32, and
-reach the tracking shifts at 96 used errors (768 bits).
-The defaults are not enough for cold reads at the use case 1 points (see
-Cold reads under Results). No setting tried lowered the losses by more than
-the spread of the runs. Of the 400 reads, with the coarse table and the
-first four words fitted as one batch, the earlier
-defaults (shifts 5 and 9, 128 bits, no span) lost 182, these 169, shifts 6 and
-11 over 256 bits with a span of 64 words 171, shifts 6 and 10 with a span of
-32 words 186 and with 128 bits and a span of 64 words 201. With the octant
-table acquisition before, holding shifts 5 and 9 for a span of 128 words lost
-117 of 120 such reads, 101 of them by a cycle slip. So the span is 0 by
-default.
+With these shifts the pull-in gains hold for 16 used errors, step at 16 and
+48, and reach the tracking shifts after 112 used errors (896 bits). Larger
+pull-in gains (Ki shift 6 to 8) made the loop unstable at the 30% point, and
+longer pull-in steps raised the error over the first 1,200 bits.
 
 Sign conventions
 ~~~~~~~~~~~~~~~~
@@ -618,63 +609,49 @@ whose marks failed more often.
 Use case 3
 ~~~~~~~~~~
 
-The target ``tr-uc3`` runs ``dv/model/timing_study.py uc3``. It reads whole
-sectors from 32 starting phases (24 across the bit from -0.5 T, and 0.49,
-0.495, 0.499 and 0.4999 T each way) at +2,000 and -2,000 ppm, 16 times each
-with 2% RMS jitter and white noise at 30 dB, every read with a plant seed of
-its own. The figure of a phase and offset is taken over its 16 reads, as an
-acquisition curve is: the RMS timing error at each bit over the reads, then
-the RMS of that over the window. Both windows come from the same reads. The
-per-read RMS is given beside it, and a read that loses lock fails the target.
+The target ``tr-uc3`` runs ``dv/model/timing_study.py uc3``: 32 starting
+phases (24 across the bit from -0.5 T, and 0.49, 0.495, 0.499 and 0.4999 T
+each way) at +2,000 and -2,000 ppm, once noise-free and four times with 2% RMS
+jitter, and measures the RMS timing error over preamble bits 128 to 191. Each
+jittered run has a plant seed of its own, so each sees its own jitter. The
+same study with one jitter draw shared by all 64 runs met the target in all of
+them, which says little, because the runs then differ only in phase and
+offset.
 
-=====================  =====  ==============  ===========  ===============  ===============
-Window                 Limit  Ensemble worst  Pairs over   Per-read median  Per-read worst
-=====================  =====  ==============  ===========  ===============  ===============
-Bits 128 to 191        3% T   7.85% T         64 of 64     4.28% T          23.53% T
-Bits 192 to 37,711     5% T   1.10% T         0 of 64      --               1.46% T
-=====================  =====  ==============  ===========  ===============  ===============
+=============  ====  ===============  ========  ===============  =========
+Jitter         Runs  At 3% T or more  Median    90th percentile  Worst
+=============  ====  ===============  ========  ===============  =========
+none           64    0                1.10% T   --               2.86% T
+2% RMS         256   90               2.43% T   4.48% T          9.43% T
+=============  ====  ===============  ========  ===============  =========
 
-The best pair over bits 128 to 191 has 3.62% T, and the worst is -0.5 T at
--2,000 ppm. Of the 1,024 reads, 793 have 3% T or more over that window (90th
-percentile 7.80% T), and none lost lock. The same 64 phase and offset pairs
-without noise or jitter give a median of 1.76% T and at most 3.09% T
-(-0.333 T at -2,000 ppm), the one pair at 3% T or more. With the first four
-words fitted as one batch, the same reads gave 8.74% T at worst over bits 128
-to 191, with 834 reads at 3% T or more.
-
-So use case 3 is met through the sector and missed over the preamble window
-at every phase. The miss comes from the noise of each word's phase and the
-latency. At 30 dB with 2% jitter a preamble word's angle carries about 2.8
-codes RMS of noise (the jitter alone gives about 1.3, and the white noise at
-17.62 dB about 10). Each word of
-the window is moved by a code that rests on 6 to 13 fitted words (see
-Acquisition budget), and a least-squares line through ``n`` phases,
-extrapolated 11 words on, is off by about 3.4 times a word's noise at
-``n = 6`` and 1.3 times at ``n = 13``, which we estimate at about 4.5% T over
-the window from the noise alone. With 2% jitter and no white noise, the ensemble
-figures of the same 64 pairs over 16 reads (the preamble window only, the
-first four words as one batch) were 2.3% to 4.2% T in a scratch run of the
-model (not a make target), and 2.1% to 3.9% T with the 8,192-entry octant
-table that the coarse table replaced. Meeting the target needs a shorter path
-from the word to the code or more preamble before bit 128.
+Use case 3 is therefore met without jitter and missed with 2% jitter in about
+a third of the reads. The acquisition that this unit had before, with an
+11-iteration CORDIC on every word and the same fit, missed it in 96 of the
+same 256 jittered runs (median 2.62% T). Most of the miss comes from the
+latency: each word of the window is moved by a code that rests on 6 to 13
+fitted words (see Acquisition budget), and a least-squares line through ``n``
+phases with 1.3 codes of noise each, extrapolated 11 words on, is off by about
+3.4 times that noise at ``n = 6`` and 1.3 times at ``n = 13``. In a scratch
+run of the model with exact ``atan2`` angles in place of the table and the
+rotation (not a make target), 71 of the same 256 runs missed, so the
+measurement adds about a fifth to the misses. Meeting the target with 2%
+jitter needs a shorter path from the word to the code or more preamble before
+bit 128.
 
 These runs use the plant's 16-bit gate lead, where the preamble starts at a
 word boundary. Without noise, from five phases at each offset limit
 (``test_acquisition_at_other_gate_leads``), leads of 0, 8, 24 and 64 bits give
-at most 2.55%, 2.31%, 3.21% and 2.64% T, so the 24-bit lead misses (0.25 T at
-+2,000 ppm). Other leads were not run with this acquisition. The two
-noise-free misses come from the first rotated words. On a cold read their
-reference is the start word's coarse phase, up to about 10 codes from their
-own, and the amplitude estimate ``max + 3/8 min`` scales that distance by
--3% to +7%. In a scratch run of the model (not a make target, with the first
-four words as one batch) with the estimate ``max(L, L - L/8 + S/2)``, which
-stays within -3% and +0.8%, the worst figure at the 16-bit lead fell to
-2.48% T and at the 24-bit lead to 2.33% T.
+at most 2.00%, 2.22%, 2.55% and 2.11% T. Other leads were not run with this
+acquisition.
 
 The unit testbench repeats the sweep on the block with 32 phases from -0.5 T
-at each offset limit (``unit/tr``, and ``unit/tr_uc3`` with 2% jitter). Its
-figures in the known-issues list were measured with the 8,192-entry octant
-table and are not repeated here for the coarse table.
+at each offset limit. Without jitter the worst RMS over bits 128 to 191 is
+2.86% T (``unit/tr``), and each of the 64 figures equals the model's for the
+same phase and offset, because the acquisition of the block and of the model
+are the same integer arithmetic and the two plants give the same words. With 2% jitter 22 of 64 reads reach 3% T or more,
+worst 6.61% T (``unit/tr_uc3``), and through the sector the worst RMS over
+bits 192 to 37,711 is 1.14% T (``unit/tr``), against the 5% of use case 3.
 
 Synthesis
 ~~~~~~~~~
@@ -712,9 +689,7 @@ First lock window
 ~~~~~~~~~~~~~~~~~
 
 The lock rule's first 1,024-sample window after the preamble (record bits 192
-to 1,023) holds the end of the acquisition. The figures of this section were
-measured with an earlier acquisition and the earlier pull-in defaults, and
-were not repeated. The target ``tr-window``
+to 1,023) holds the end of the acquisition. The target ``tr-window``
 (``dv/model/timing_study.py window``) runs 64 reads at each offset limit with
 2% jitter, half of them from the worst starting phase (-0.495 T at +2,000 ppm,
 0.495 T at -2,000 ppm) and half from random phases:
@@ -769,10 +744,8 @@ At 17.7 dB the memoryless slicer chooses the wrong ideal sample for 28% of
 the samples, because the noise on the equalized samples (15 LSB RMS) is close
 to the slicer's margin of 16. The windowed Viterbi makes 2.5% bit errors with
 8 samples on each side of the word and 2.3% with 16, so the shorter window is
-kept. The lock figures below come from an earlier run of
-``dv/model/timing_study.py lock``, with the octant table acquisition, the
-earlier pull-in defaults and the points of an earlier code table (see Cold
-reads for the present figures): cold reads, or reads with the zone
+kept. The lock figures below come from ``make tr-lock``
+(``dv/model/timing_study.py lock``): cold reads, or reads with the zone
 frequency known to 0.02 codes a word (the zone word of an earlier read is
 within 0.023 to 0.025 codes a word RMS of the true drift at the end of a read
 in lock in these runs), from random starting phases, 2% RMS jitter, random
@@ -841,64 +814,41 @@ write-back guard after a cold read it is weak.
 Cold reads
 ~~~~~~~~~~
 
-The target ``tr-lock`` runs ``dv/model/timing_study.py lock`` at the three
-points of ``build/operating_points.txt``, once with the zone frequency known
-(to 0.02 codes a word, as a zone word written back by an earlier read) and once
-cold, 200 reads at each offset limit. The reads start from random phases,
-with 2% RMS jitter and random data in place of a sector. The target fails when
-a point and offset loses more reads than the rule allows (2 at the 30% point,
-none at the others). The rows with the zone frequency known were taken with the
-first four words fitted as one batch, and the cold rows with the five-word
-batch (the cold half of the target, ``timing_study.py lock`` without
-``--warm``), at 17.75, 17.81 and 17.89 dB, the points of the model with the decoder's check scale of 7/8 as they
-stood when the runs were made (17.75 dB measured at 9 failures of 30, the
-other two interpolated):
+At 17.76 dB a cold read loses lock in about 37% of the reads, with this
+acquisition as with the CORDIC acquisition that it replaced. Both
+were run on the same sectors, starting phases, noise and jitter at 17.76 dB,
+with ``timing_study.py lock --snr 17.76 --sectors 100`` and ``--seed`` 1 and
+2, the earlier one from the model as it stood before the octant table:
 
-==============  =====  =========  ==========  =====  ====  =====  ============  ==========
-Zone frequency  Point  SNR dB     Offset      Reads  Lost  Slips  Median RMS    Worst 1,024
-==============  =====  =========  ==========  =====  ====  =====  ============  ==========
-known           30%    17.75      -2,000 ppm  200    0     0      2.37% T       7.9% T
-known           30%    17.75      +2,000 ppm  200    0     0      2.37% T       8.1% T
-known           10%    17.81      -2,000 ppm  200    0     0      2.37% T       8.4% T
-known           10%    17.81      +2,000 ppm  200    0     0      2.36% T       7.6% T
-known           1%     17.89      -2,000 ppm  200    0     0      2.33% T       8.3% T
-known           1%     17.89      +2,000 ppm  200    0     0      2.35% T       8.0% T
-cold            30%    17.75      -2,000 ppm  200    54    8      2.78% T
-cold            30%    17.75      +2,000 ppm  200    69    7      2.90% T
-cold            10%    17.81      -2,000 ppm  200    55    8      2.75% T
-cold            10%    17.81      +2,000 ppm  200    67    6      2.84% T
-cold            1%     17.89      -2,000 ppm  200    52    7      2.70% T
-cold            1%     17.89      +2,000 ppm  200    66    7      2.84% T
-==============  =====  =========  ==========  =====  ====  =====  ============  ==========
+==================  ==========  =======  ====  =====
+Acquisition         Offset      Sectors  Lost  Slips
+==================  ==========  =======  ====  =====
+Table and rotation  -2,000 ppm  200      75    14
+Table and rotation  +2,000 ppm  200      72    13
+CORDIC              -2,000 ppm  200      82    12
+CORDIC              +2,000 ppm  200      67    9
+==================  ==========  =======  ====  =====
 
-The median RMS is taken through the sector from bit 192. With the zone
-frequency known the rule is met, and the unit's lock monitor agreed with it on
-every read. Cold reads miss it at every point: 26% to 35% of them lose lock,
-and 6 to 8 of 200 by a cycle slip. On cold reads the monitor missed 25 to 29
-of the losses of each case and tripped on 11 to 20 reads that the rule keeps.
-With the four-word batch the cold reads lost 59 to 67 of 200.
+The difference is within the spread of 200 reads. In both, nearly every loss
+starts in the first 1,024-bit window after the preamble. Scratch runs of the
+model (not a make target) on 50 reads at -2,000 ppm gave a drift error after
+the fit of 0.31 codes a word RMS with the table and rotation and 0.32 with the
+CORDIC, and a median RMS over preamble bits 128 to 191 of 15% T in both,
+because one word's phase has about 9 codes of noise at this SNR (see First lock
+window). From the worst phase (0.495 T at -2,000 ppm, 2% jitter) 21 of 50 cold
+reads lost lock with this acquisition and 23 of 50 with the CORDIC, and from
+phase 0 at 0 ppm without jitter 18 and 19 of 50. None of these 200 reads had
+less than 3% T over bits 128 to 191. So which cold read of a top-level test at
+this SNR keeps lock depends on its draw, with either acquisition. At 17.62 and
+17.67 dB, 50 cold reads at each offset limit lost 23 to 24 and 20 to 21
+(``--sectors 50``).
 
-A cold read starts tracking on the drift of the preamble fit, and that drift
-is poor at these SNRs. One preamble word's angle has about 10 codes RMS of
-noise at 17.62 dB, so the fit of 23 words leaves about 0.28 codes a word RMS
-of drift error. The loop's first Mueller-Muller error is used about ``D`` (36)
-words after its word was sampled, so until errors of the data can act, the
-phase runs off by the drift error times the words since the fit. In a scratch
-run of the model without noise (not a make target), with a drift error of 0.3
-codes a word put into the fit, the phase error rose to about 12 codes
-(9.4% T) near word 72 and came back to zero near word 115, with the earlier
-pull-in defaults, and about the same with a schedule of Kalman gains for the
-data. A read whose
-drift error is well above the RMS therefore passes 10% T over a 1,024-sample
-window whatever the pull-in gains, and no gains or span tried changed the
-losses by more than the spread of the runs (see Gain schedule). Holding lock
-cold at the use case 1 points needs a better drift estimate than 192
-preamble bits give, or a data phase detector with a much shorter delay than
-``D`` for the pull-in. Neither is in this design.
-
-With the octant table acquisition and the earlier pull-in defaults, 200 cold
-reads at each offset limit lost 2 and 3 at 24 dB, 0 and 1 at 25 dB and none at
-26 dB (``timing_study.py lock --sectors 200``). Those SNRs were not run again.
+Higher SNRs were run to find where cold reads keep lock (``timing_study.py
+lock --sectors 200``): 24 dB lost 2 of 200 reads at
+-2,000 ppm and 3 of 200 at +2,000 ppm, 25 dB none of 200 at -2,000 ppm and 1
+of 200 at +2,000 ppm, and 26 dB none of 200 at either offset limit. The lowest
+SNR measured at which 200 cold reads at each offset limit lose none is thus
+26 dB.
 
 Reads through the loop
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -4,7 +4,6 @@ import math
 import os
 import sys
 from dataclasses import dataclass, field, replace
-from fractions import Fraction
 
 import numpy as np
 import scipy.linalg
@@ -81,10 +80,9 @@ class Profile:
     agc_shift: int = 6
     agc_amplitude: int = 64
     baseline_shift: int = 8
-    acq_kp_shift: int = 6
-    acq_ki_shift: int = 10
-    acq_bits: int = 256
-    acq_span: int = 0
+    acq_kp_shift: int = 5
+    acq_ki_shift: int = 9
+    acq_bits: int = 128
     acq_detect: int = 100
     trk_kp_shift: int = 8
     trk_ki_shift: int = 14
@@ -697,16 +695,17 @@ MEASURE_ONE = 64
 MEASURE_MODULO = 4 * CODES_PER_BIT * MEASURE_ONE
 GAIN_ONE = 1024
 CODES_PER_RADIAN = 4 * CODES_PER_BIT / (2.0 * math.pi)
-# Coarse table of the start word's angle, indexed by the normalized larger size's bits below its
-# leading one and the smaller size's top bits, in whole codes
-COARSE_X_BITS = 4
-COARSE_Y_BITS = 5
+# Octant table of the first angle, indexed by the normalized larger and smaller component
+ANGLE_X_BITS = 6
+ANGLE_Y_BITS = 7
 NORMAL_MSB = 8
 # Rotation: sine and cosine in 1/256, reciprocal amplitude in 1/4096 codes per LSB
 TRIG_ONE = 256
 RECIP_ONE = 4096
 AMPLITUDE_MIN = 32
 AMPLITUDE_MAX = 511
+# Words past the start word before the fit state of the start word reaches the rotation
+ROTATION_FIRST = 4
 # Sine and cosine parts of the angle bias of a preamble word over its sampling error, in codes,
 # from preamble_bias_fit on the default plant, and the share of it that the table removes. The
 # fitted sine also holds some of the ADC rounding, which differs between words: removing all of
@@ -717,24 +716,20 @@ BIAS_SHARE = 0.6
 FREQ_MODULO = 1 << 18
 # Words from a fitted word to the word that its code moves
 FIT_AHEAD = ACQ_LATENCY + CODE_TO_WORD
-# Counts 0 to 4 enter the fit at once, as constant weights in 1/4096 on their phases: the start
-# word and the next three rotated by the start word's reference, the fifth by its own
-ROTATED_WORDS = 4
-BATCH_WORDS = 5
-WEIGHT_ONE = 4096
+# The first two fitted words place the target at the bit centre nearest to the code
+CHOOSE_COUNTS = 2
 
 
-def coarse_table():
-    """First-octant angle in whole codes at the centre of each normalized cell."""
-    table = np.zeros((1 << COARSE_X_BITS, 1 << COARSE_Y_BITS), dtype=np.int64)
-    x_shift = NORMAL_MSB - COARSE_X_BITS
-    y_shift = NORMAL_MSB + 1 - COARSE_Y_BITS
-    for x_index in range(1 << COARSE_X_BITS):
-        x = (1 << NORMAL_MSB) + (x_index << x_shift) + (1 << (x_shift - 1))
-        for y_index in range(1 << COARSE_Y_BITS):
-            y = (y_index << y_shift) + (1 << (y_shift - 1))
-            angle = round(math.atan2(y, x) * CODES_PER_RADIAN)
-            table[x_index, y_index] = min(angle, CODES_PER_BIT // 2)
+def octant_table():
+    """First-octant angle in 1/64 codes at the centre of each normalized cell."""
+    table = np.zeros((1 << ANGLE_X_BITS, 1 << ANGLE_Y_BITS), dtype=np.int64)
+    shift = NORMAL_MSB - ANGLE_X_BITS
+    for x_index in range(1 << ANGLE_X_BITS):
+        x = (1 << NORMAL_MSB) + (x_index << shift) + (1 << (shift - 1))
+        for y_index in range(1 << ANGLE_Y_BITS):
+            y = (y_index << shift) + (1 << (shift - 1))
+            angle = round(math.atan2(y, x) * CODES_PER_RADIAN * MEASURE_ONE)
+            table[x_index, y_index] = min(angle, CODES_PER_BIT // 2 * MEASURE_ONE)
     return table
 
 
@@ -784,7 +779,7 @@ def bias_table():
     return np.round(BIAS_SHARE * bias * MEASURE_ONE).astype(np.int64)
 
 
-COARSE = coarse_table()
+OCTANT = octant_table()
 COSINE, SINE = trig_table()
 RECIP = recip_table()
 BIAS = bias_table()
@@ -814,7 +809,7 @@ def ones_size(value):
 
 
 def table_angle(in_phase, quadrature):
-    """Angle of the pair in 1/64 codes, 512 codes a turn, from the coarse table in whole codes.
+    """Angle of the pair in 1/64 codes, 512 codes a turn, from the octant table.
 
     Both components are shifted up together until one of them has its first bit below the sign
     at NORMAL_MSB, and the octant fold then works on their sizes in ones' complement.
@@ -825,9 +820,10 @@ def table_angle(in_phase, quadrature):
     swap = y > x
     major = np.where(swap, y, x)
     minor = np.where(swap, x, y)
-    x_index = (major >> (NORMAL_MSB - COARSE_X_BITS)) & ((1 << COARSE_X_BITS) - 1)
-    y_index = np.minimum(minor >> (NORMAL_MSB + 1 - COARSE_Y_BITS), (1 << COARSE_Y_BITS) - 1)
-    octant = COARSE[x_index, y_index] * MEASURE_ONE
+    cut = NORMAL_MSB - ANGLE_X_BITS
+    x_index = (major >> cut) & ((1 << ANGLE_X_BITS) - 1)
+    y_index = np.minimum(minor >> cut, (1 << ANGLE_Y_BITS) - 1)
+    octant = OCTANT[x_index, y_index]
     quarter = CODES_PER_BIT * MEASURE_ONE
     first = np.where(swap, quarter - octant, octant)
     angle = np.where(in_phase >= 0, np.where(quadrature >= 0, first, 4 * quarter - first),
@@ -836,13 +832,12 @@ def table_angle(in_phase, quadrature):
 
 
 def amplitude_of(in_phase, quadrature):
-    """The larger of two segments, within -3% and +0.8% of the magnitude."""
+    """Larger component plus 3/8 of the smaller, within 7% of the magnitude."""
     x = np.abs(in_phase)
     y = np.abs(quadrature)
     large = np.maximum(x, y)
     small = np.minimum(x, y)
-    segment = large - (large >> 3) + (small >> 1)
-    return np.clip(np.maximum(large, segment), 0, AMPLITUDE_MAX)
+    return np.clip(large + ((3 * small) >> 3), 0, AMPLITUDE_MAX)
 
 
 def rotated_phase(in_phase, quadrature, reference, recip):
@@ -865,40 +860,10 @@ def table_offset(code_in_force):
 
 
 def table_phase(in_phase, quadrature, code_in_force):
-    """Media phase of a word from its table angle, in whole codes held in 1/64 codes."""
-    return (table_angle(in_phase, quadrature) - table_offset(code_in_force)) % MEASURE_MODULO
-
-
-def batch_weights(alpha, beta):
-    """Weights in 1/4096 of the phases of counts 0 to 4 and of f0 in the fit state.
-
-    The recursion p = p + f + alpha r, f = f + beta r with r = a - p - f, from p = a0 and f = f0,
-    is linear in the phases and f0. The phase weights of the prediction sum to one and those of
-    the target to minus one, so the phases can enter relative to a reference. Rows: the
-    prediction, drift and target after count 4; the reference p + 4 f after count 3; the
-    prediction, drift and target after count 3 and after count 2, for a fit that ends early.
-    """
-    phase = [Fraction(1)] + [Fraction(0)] * BATCH_WORDS
-    freq = [Fraction(0)] * BATCH_WORDS + [Fraction(1)]
-
-    def state():
-        return ([p + f for p, f in zip(phase, freq)], list(freq),
-                [-(p + FIT_AHEAD * f) for p, f in zip(phase, freq)])
-
-    for count in range(1, BATCH_WORDS):
-        gain_phase = Fraction(int(alpha[count]), GAIN_ONE)
-        gain_freq = Fraction(int(beta[count]), GAIN_ONE)
-        residual = [-p - f for p, f in zip(phase, freq)]
-        residual[count] += 1
-        phase = [p + f + gain_phase * r for p, f, r in zip(phase, freq, residual)]
-        freq = [f + gain_freq * r for f, r in zip(freq, residual)]
-        if count == ROTATED_WORDS - 2:
-            three = state()
-        if count == ROTATED_WORDS - 1:
-            reference = [p + 4 * f for p, f in zip(phase, freq)]
-            short = state()
-    rows = (*state(), reference, *short, *three)
-    return [np.array([round(w * WEIGHT_ONE) for w in row], dtype=np.int64) for row in rows]
+    """Media phase of a word from its table angle, less the bias at its sampling error."""
+    angle = table_angle(in_phase, quadrature)
+    sampled = (angle >> 6) - CODES_PER_BIT // 2
+    return (angle - table_offset(code_in_force) - BIAS[sampled % CODES_PER_BIT]) % MEASURE_MODULO
 
 
 def wrap_int(value, modulo):
@@ -908,14 +873,13 @@ def wrap_int(value, modulo):
 class Acquisition:
     """Preamble detection and the phase and frequency fit in fixed point, batched over runs.
 
-    The start word's angle comes from the coarse table and loads the first step at once, but it
-    never enters the fit as a measured phase. The start word and the next three are rotated back
-    by the reference that the table angle gives, the fifth by its own reference, and the small
-    angles left enter the fit together, as the state after count 4 written as constant weights.
-    Each later word is measured against the phase that the fit predicted for it four words
-    earlier. The state is the prediction of the next word's phase (phase plus drift), the drift
-    and the target, which is the extrapolation of both to the word that the resulting code
-    moves, so that the unit needs no multiply after the gains.
+    The start word's angle comes from the octant table and gives the first step at once. Each
+    later word is measured against the phase that the fit predicted for it four words earlier:
+    its pair is rotated by that phase and the rotated quadrature, scaled by the reciprocal of
+    the start word's amplitude, is the small angle left. The first words
+    after the start word come before that prediction and take their table angle. The fit is an
+    alpha-beta filter with the gains of fit_gain_table, and the target of the accumulator is
+    carried in the recursion so that the unit needs no multiply after the gains.
     """
 
     def __init__(self, profile, runs, zone_frequency=None, latency=ACQ_LATENCY):
@@ -929,19 +893,14 @@ class Acquisition:
         self.start = np.full(runs, -1, dtype=np.int64)
         self.hot_from = np.full(runs, np.iinfo(np.int64).max, dtype=np.int64)
         self.count = np.zeros(runs, dtype=np.int64)
-        self.predict_phase = np.zeros(runs, dtype=np.int64)
+        self.phase = np.zeros(runs, dtype=np.int64)
         self.frequency = self.zone_code.copy()
         self.target = (-FIT_AHEAD * self.zone_code) % PHASE_MODULO
-        self.reference = np.zeros(runs, dtype=np.int64)
         self.centre = np.zeros(runs, dtype=np.int64)
         self.recip = np.zeros(runs, dtype=np.int64)
         self.done = np.zeros(runs, dtype=bool)
         self.alpha, self.beta, self.gamma = gain_codes(self.known)
-        self.weights = batch_weights(self.alpha, self.beta)
         self.fallback = np.zeros(runs, dtype=bool)
-        self.deltas = [np.zeros(runs, dtype=np.int64) for _ in range(ROTATED_WORDS)]
-        self.early_reference = np.zeros(runs, dtype=np.int64)
-        self.pending = []
         self.pairs = {}
         self.predicted = {}
 
@@ -971,51 +930,43 @@ class Acquisition:
         self.fallback |= missed
         return missed
 
-    def predict(self, word):
+    def predict(self, word, code_in_force=None):
         """Reference code of `word` from the fit state as it stands one cycle before the word:
-        the prediction after word - 4, three words on. The word four on from the fourth fitted
-        word takes p + 4 f after count 3 from the weights instead, because the batch that
-        holds count 3 is only loaded with count 4."""
+        the state after word - 4, four words on. `code_in_force` is that of word - 3."""
         started = self.count >= 1
-        ahead = (self.predict_phase + 3 * self.frequency + PHASE_ONE // 2) >> 12
-        ahead = np.where(self.count == ROTATED_WORDS, self.early_reference, ahead)
+        ahead = (self.phase + ROTATION_FIRST * self.frequency + PHASE_ONE // 2) >> 12
+
+        # The start word is fitted in this cycle, so its own table phase gives the reference
+        start = word - ROTATION_FIRST + 1
+        if code_in_force is not None and start in self.pairs:
+            early = (self.count == 0) & (self.start == start) & (self.hot_from > start + HOT_GUARD_WORDS)
+            table = (table_phase(*self.pairs[start], code_in_force) << 6) + (
+                ROTATION_FIRST - 1) * self.zone_code
+            ahead = np.where(early, (table + PHASE_ONE // 2) >> 12, ahead)
+            started = started | early
         self.predicted[word] = (started, ahead % (4 * CODES_PER_BIT))
 
-    def small_angle(self, word, reference, code_in_force):
-        """Phase of `word` less the reference, in 1/64 codes, from its pair rotated back by the
-        reference's angle."""
+    def measure(self, word, code_in_force):
+        """Media phase of `word` in 1/64 codes modulo the turn."""
         in_phase, quadrature = self.pairs[word]
         force = np.asarray(code_in_force).astype(np.int64)
+        rotate, reference = self.predicted.pop(word, (np.zeros(self.runs, dtype=bool), 0))
         turned = rotated_phase(in_phase, quadrature, reference + force + CODES_PER_BIT // 2,
                                self.recip)
+        table = table_phase(in_phase, quadrature, force)
 
-        # The bias is looked up by the sampling error that the reference gives
+        # The bias is looked up by the sampling error, the reference's for a rotated word
         turned = turned - table_offset(force) - BIAS[(reference + force) % CODES_PER_BIT]
-        return wrap_int(turned - (reference % (4 * CODES_PER_BIT)) * MEASURE_ONE, MEASURE_MODULO)
-
-    def weighted(self, rows, words):
-        """Prediction, drift and target from weight rows on the held small angles of `words`
-        rotated words and on f0, each sum rounded once."""
-        sums = []
-        for row in rows:
-            total = self.zone_code * row[BATCH_WORDS] + PHASE_ONE // 2
-            for index in range(words):
-                total = total + ((self.deltas[index] * row[index]) << 6)
-            sums.append(total)
-        return sums
+        return np.where(rotate, turned % MEASURE_MODULO, table), in_phase, quadrature
 
     def fit(self, word, code_in_force, code):
-        """Fit `word` where it is clean; returns the runs whose state was loaded, their target in
-        codes and their integrator.
+        """Fit `word` where it is clean; returns the runs updated, their target in codes and their
+        integrator.
 
-        Count 0 (the start word) loads the state from its table phase with the zone frequency,
-        which issues the first step. Counts 1 to 3 only count, and count 3 holds the small angles
-        of the first four words against the start word's reference. Count 4 loads the state after
-        counts 0 to 4 from those and the fifth word's phase. A fit that ends at count 4 loads the
-        state after count 3 a cycle later, and one that ends at count 3 the state after count 2
-        two cycles later. The targets of the table load and of the count 4 loads are moved to the
-        bit centre nearest to `code`, the code in the cycle of the load, and the move is kept for
-        the rest of the read.
+        Counts 0 and 1 (the start word and the next) have gains 1 and 0, so they take the word's
+        phase as it is with the zone frequency. The targets of the first CHOOSE_COUNTS words are
+        moved to the bit centre nearest to `code`, the code in the cycle of the load, and the
+        move is kept for the rest of the read.
         """
         clean = self.hot_from > word + HOT_GUARD_WORDS
         inside = (self.start >= 0) & (word >= self.start) & (word <= self.start + ACQ_FIT_WORDS)
@@ -1027,120 +978,44 @@ class Acquisition:
             self.frequency = np.where(short, self.zone_code, self.frequency)
         self.done |= ended | ((self.start >= 0) & (word >= self.start + ACQ_FIT_WORDS))
         update = inside & clean & open_fit
+
+        measured, in_phase, quadrature = self.measure(word, code_in_force)
+        measured = measured << 6
+        self.recip = np.where(update & (self.count == 0), RECIP[amplitude_of(in_phase, quadrature)],
+                              self.recip)
+
         count = np.minimum(self.count, ACQ_FIT_WORDS)
-        force = np.asarray(code_in_force).astype(np.int64)
-        _, reference = self.predicted.pop(word, (np.zeros(self.runs, dtype=bool), 0))
-        base = self.reference * PHASE_ONE
+        residual = wrap_int(measured - self.phase - self.frequency, PHASE_MODULO) >> 6
+        phase = (self.phase + self.frequency + ((self.alpha[count] * residual + 8) >> 4)) % PHASE_MODULO
+        frequency = wrap_int(self.frequency + ((self.beta[count] * residual + 8) >> 4), FREQ_MODULO)
+        target = (self.target - self.frequency - ((self.gamma[count] * residual + 8) >> 4)) % PHASE_MODULO
 
-        # Count 0: the table phase loads the step and gives the reference of the first four words
-        first = update & (count == 0)
-        if first.any():
-            in_phase, quadrature = self.pairs[word]
-            table = table_phase(in_phase, quadrature, force) << 6
-            self.recip = np.where(first, RECIP[amplitude_of(in_phase, quadrature)], self.recip)
-            self.reference = np.where(
-                first, ((table + (ROTATED_WORDS - 1) * self.zone_code + PHASE_ONE // 2) >> 12)
-                % (4 * CODES_PER_BIT), self.reference)
-            base = self.reference * PHASE_ONE
-        else:
-            table = np.zeros(self.runs, dtype=np.int64)
-        predict_first = (table + self.frequency) % PHASE_MODULO
-        target_first = (self.target - table) % PHASE_MODULO
-
-        # Count 3: the four words rotated by the reference are held, and give the next reference
-        hold = inside & open_fit & (count == ROTATED_WORDS - 1)
-        if hold.any():
-            first_word = word - (ROTATED_WORDS - 1)
-            for index in range(ROTATED_WORDS):
-                angle = self.small_angle(first_word + index, self.reference, force)
-                self.deltas[index] = np.where(hold, angle, self.deltas[index])
-            total = self.zone_code * self.weights[3][BATCH_WORDS] + (1 << 23)
-            for index in range(ROTATED_WORDS):
-                total = total + ((self.deltas[index] * self.weights[3][index]) << 6)
-            self.early_reference = np.where(hold, self.reference + (total >> 24),
-                                            self.early_reference)
-
-        # The word on from count 4: its own rotated phase, in 1/64 codes
-        in_phase, quadrature = self.pairs[word]
-        measured = rotated_phase(in_phase, quadrature, reference + force + CODES_PER_BIT // 2,
-                                 self.recip)
-        measured = measured - table_offset(force) - BIAS[(reference + force) % CODES_PER_BIT]
-
-        # Count 4: the five words, each weighted sum rounded once
-        batch = update & (count == BATCH_WORDS - 1)
-        predict_batch = target_batch = frequency_batch = np.zeros(self.runs, dtype=np.int64)
-        if batch.any():
-            fifth = wrap_int(measured - self.reference * MEASURE_ONE, MEASURE_MODULO)
-            sums = self.weighted(self.weights[:3], ROTATED_WORDS)
-            sums = [(total + ((fifth * row[ROTATED_WORDS]) << 6)) >> 12
-                    for total, row in zip(sums, self.weights[:3])]
-            predict_batch = (base + sums[0]) % PHASE_MODULO
-            frequency_batch = wrap_int(sums[1], FREQ_MODULO)
-            target_batch = (sums[2] - base) % PHASE_MODULO
-
-        # A fit that ends at count 4 or 3 loads the state of the words it held, later
-        early_end = ended & ((count == BATCH_WORDS - 1) | (count == ROTATED_WORDS - 1))
-        if early_end.any():
-            words = np.where(count == BATCH_WORDS - 1, ROTATED_WORDS, ROTATED_WORDS - 1)
-            for kept, rows, delay, choose_kept in ((ROTATED_WORDS, self.weights[4:7], 1, True),
-                                                   (ROTATED_WORDS - 1, self.weights[7:10], 2, False)):
-                mask = early_end & (words == kept)
-                if mask.any():
-                    sums = [total >> 12 for total in self.weighted(rows, ROTATED_WORDS)]
-                    self.pending.append((word + delay, mask, (base + sums[0]) % PHASE_MODULO,
-                                         wrap_int(sums[1], FREQ_MODULO), (sums[2] - base) % PHASE_MODULO,
-                                         choose_kept))
-
-        # Count 5 on: the word rotated by its own prediction, each product rounded half up
-        later = update & (count >= BATCH_WORDS)
-        residual = wrap_int((measured << 6) - self.predict_phase, PHASE_MODULO) >> 6
-        predict_gain = self.alpha[count] + self.beta[count]
-        predict_later = (16 * (self.predict_phase + self.frequency) + predict_gain * residual + 8) >> 4
-        frequency_later = wrap_int((16 * self.frequency + self.beta[count] * residual + 8) >> 4,
-                                   FREQ_MODULO)
-        target_later = (16 * (self.target - self.frequency) - self.gamma[count] * residual + 7) >> 4
-
-        predict_phase = np.where(first, predict_first, np.where(batch, predict_batch, predict_later))
-        frequency = np.where(batch, frequency_batch, np.where(later, frequency_later, self.frequency))
-        target = np.where(first, target_first, np.where(batch, target_batch, target_later))
-        loaded = first | batch | later
-        choose = first | batch
-        for entry in [entry for entry in self.pending if entry[0] == word]:
-            _, mask, predict_kept, frequency_kept, target_kept, choose_kept = entry
-            predict_phase = np.where(mask, predict_kept, predict_phase)
-            frequency = np.where(mask, frequency_kept, frequency)
-            target = np.where(mask, target_kept, target)
-            loaded = loaded | mask
-            if choose_kept:
-                choose = choose | mask
-            self.pending.remove(entry)
-
-        # Bit centre, a multiple of a bit kept from the table load on
+        # Bit centre, a multiple of a bit kept from the first two words on
         placed = (target + self.centre) % PHASE_MODULO
         code_fixed = (np.asarray(code).astype(np.int64) % (4 * CODES_PER_BIT)) * PHASE_ONE
         chosen = (code_fixed + wrap_int(placed - code_fixed, CODES_PER_BIT * PHASE_ONE)) % PHASE_MODULO
+        choose = update & (count < CHOOSE_COUNTS)
         self.centre = np.where(choose, (self.centre + chosen - placed) % PHASE_MODULO, self.centre)
         placed = np.where(choose, chosen, placed)
 
-        self.predict_phase = np.where(loaded, predict_phase % PHASE_MODULO, self.predict_phase)
-        self.frequency = np.where(loaded, frequency, self.frequency)
-        self.target = np.where(loaded, target % PHASE_MODULO, self.target)
+        self.phase = np.where(update, phase, self.phase)
+        self.frequency = np.where(update, frequency, self.frequency)
+        self.target = np.where(update, target, self.target)
         self.count = self.count + update
-        self.pairs.pop(word - BATCH_WORDS, None)
-        return loaded, placed / PHASE_ONE, -self.frequency / PHASE_ONE
+        self.pairs.pop(word - 1, None)
+        return update, placed / PHASE_ONE, -self.frequency / PHASE_ONE
 
 
-def tracking_gear(words, fallback, pull_shifts, tracking_shifts, step_words, fallback_words,
-                  span_words=0):
+def tracking_gear(words, fallback, pull_shifts, tracking_shifts, step_words, fallback_words):
     """Loop shifts of the word `words` into tracking.
 
-    The pull-in shifts hold for `span_words` and then for `step_words` more, then the Kp shift rises by one and
+    The pull-in shifts hold for `step_words`, then the Kp shift rises by one and
     the Ki shift by two each time the count of used words doubles, as the gains
     of a least-squares line fit fall, until they reach the tracking shifts.
     After a fallback the pull-in Kp shift with the tracking Ki shift holds for
     `fallback_words`, and the tracking shifts follow.
     """
-    words = np.where(fallback, words - fallback_words, words - span_words)
+    words = np.where(fallback, words - fallback_words, words)
     steps = np.zeros(np.shape(words), dtype=np.int64)
     for step in range(1, 16):
         steps = np.where(words >= step_words * ((1 << step) - 1), step, steps)
@@ -1178,7 +1053,6 @@ def run_loop(sampler, profile, cycles=None, closed=True, device=None, zone_frequ
         tracking_shifts = (profile.trk_kp_shift, profile.trk_ki_shift)
     pull_shifts = (profile.acq_kp_shift, profile.acq_ki_shift)
     pull_words = profile.acq_bits // LANES
-    span_words = profile.acq_span // LANES
     fallback_words = profile.fallback_bits // LANES
 
     codes = np.zeros((runs, cycles), dtype=np.int64)
@@ -1255,7 +1129,7 @@ def run_loop(sampler, profile, cycles=None, closed=True, device=None, zone_frequ
             start_shifts = tuple(np.where(warm, track, pull)
                                  for pull, track in zip(pull_shifts, tracking_shifts))
             shifts = tracking_gear(used, acquisition.fallback, start_shifts, tracking_shifts,
-                                   pull_words, fallback_words, span_words)
+                                   pull_words, fallback_words)
             loop.form(cycle, mm, word, mm_delay, shifts, use=use)
             mm_used[:, word] = use
             used = used + use
@@ -1294,7 +1168,7 @@ def run_loop(sampler, profile, cycles=None, closed=True, device=None, zone_frequ
             loop.set_integrator(np.where(update, integrator, loop.integrator))
             short = acquisition.fallback & ~short
             loop.integrator = np.where(short, -acquisition.frequency_codes, loop.integrator)
-        acquisition.predict(cycle + 1)
+        acquisition.predict(cycle + 1, loop.code_in_force(cycle + 1 - ROTATION_FIRST + 1))
         loop.slew()
 
     stayed = ~acquisition.fallback & ~at_limit & ~monitor_lost

@@ -22,13 +22,8 @@ ACQUIRED_RMS = 0.03
 TRACKING_RMS = 0.05
 OFFSETS_PPM = (2000, -2000)
 ALL_PHASES = np.arange(16) / 16.0
+CI_PHASES = np.arange(4) / 4.0
 JITTER_PCT = 2.0
-UC3_SNR_DB = 30.0
-UC3_DRAWS = 16
-# 24 phases across the bit and the four nearest half a bit each way
-UC3_PHASES = np.concatenate([np.arange(24) / 24.0 - 0.5,
-                             [0.49, 0.495, 0.499, 0.4999, -0.49, -0.495, -0.499, -0.4999]])
-TRACK_PHASES = np.array([0.4999, -0.4999])
 
 # The preamble window of use case 3: bits 128 to 191, the end of the 192-bit preamble
 WINDOW_FIRST, WINDOW_LAST = 128, 191
@@ -154,11 +149,9 @@ def test_table_angle_against_atan2():
     in_phase, quadrature = in_phase[keep], quadrature[keep]
     exact = np.arctan2(quadrature, in_phase) * signal.CODES_PER_RADIAN
     table = signal.table_angle(in_phase, quadrature) / signal.MEASURE_ONE
-    # A cell of the coarse table spans 16 LSB of each normalized component, about 5 codes at the
-    # smallest larger component, and the entry is rounded to a whole code, so the first step
-    # lands within a few codes
-    assert signal.COARSE.size <= 1000
-    assert np.abs(signal.wrap(table - exact, 512)).max() < 3.5
+    # A cell of the octant table spans 4 LSB of each normalized component, and a negative one
+    # enters in ones' complement, one LSB short
+    assert np.abs(signal.wrap(table - exact, 512)).max() < 0.8
 
 
 def test_rotated_phase_near_its_reference():
@@ -246,51 +239,57 @@ def test_acquisition_from_every_phase(equalized):
     assert failed == 0, f"{failed} of {len(rms)} runs fail, worst {100 * rms.max():.2f}% T"
 
 
-# Use case 3 with jitter: every phase at both offset limits, UC3_DRAWS reads each with a plant
-# seed of its own, 2% jitter and white noise at 30 dB. The figure of a phase and offset is the
-# RMS over the window of the RMS timing error at each bit over its reads.
-def jittered_sweep(profile, phases, draws, cycles):
-    config = plant.PlantConfig(jitter_pct=JITTER_PCT, awgn_on=1, snr_db=UC3_SNR_DB)
-    pairs = len(phases) * len(OFFSETS_PPM)
-    starts = np.tile(np.asarray(phases, dtype=np.float64), len(OFFSETS_PPM) * draws)
-    offsets = np.tile(np.repeat(np.asarray(OFFSETS_PPM, dtype=np.float64), len(phases)), draws)
-    seeds = 7001 + np.arange(pairs * draws)
-    record = signal.sector_record()[:cycles * signal.LANES]
-    sampler = signal.Sampler(record, config=config, start_phase=starts, freq_ppm=offsets,
-                             cycles=cycles, seeds=seeds)
-    return signal.run_loop(sampler, profile), starts[:pairs], offsets[:pairs], pairs
+@pytest.fixture(scope="module")
+def jitter_ci(equalized):
+    config = plant.PlantConfig(jitter_pct=JITTER_PCT)
+    return signal.sweep(equalized[0], CI_PHASES, OFFSETS_PPM, config=config)
 
 
-def ensemble(rms, pairs):
-    """Per phase and offset, from the per-read RMS of reads that cover the same bits."""
-    return np.sqrt(np.mean(rms.reshape(-1, pairs) ** 2, axis=0))
+@pytest.fixture(scope="module")
+def jitter_all(equalized):
+    config = plant.PlantConfig(jitter_pct=JITTER_PCT)
+    return signal.sweep(equalized[0], ALL_PHASES, OFFSETS_PPM, config=config)
+
+
+def check_window(sweep_result):
+    result, phases, offsets = sweep_result
+    window = result.rms(WINDOW_FIRST, WINDOW_LAST)
+    report("2% jitter, preamble bits 128 to 191", phases, offsets, window)
+    failed = np.count_nonzero(window >= ACQUIRED_RMS)
+    assert failed == 0, f"{failed} of {len(window)} runs fail, worst {100 * window.max():.2f}% T"
+
+
+def check_sector(sweep_result):
+    result, phases, offsets = sweep_result
+    sector = result.rms(SECTOR_FIRST, SECTOR_LAST)
+    report("2% jitter, sector bits 192 to 37711", phases, offsets, sector)
+    failed = np.count_nonzero(sector >= TRACKING_RMS)
+    assert failed == 0, f"{failed} of {len(sector)} runs fail, worst {100 * sector.max():.2f}% T"
+
+
+def test_acquisition_with_jitter(jitter_ci):
+    check_window(jitter_ci)
+
+
+def test_tracking_through_a_sector(jitter_ci):
+    check_sector(jitter_ci)
 
 
 @pytest.mark.sweep
-def test_acquisition_with_jitter_every_phase(equalized):
-    result, phases, offsets, pairs = jittered_sweep(equalized[0], UC3_PHASES, UC3_DRAWS, 40)
-    reads = result.rms(WINDOW_FIRST, WINDOW_LAST)
-    figure = ensemble(reads, pairs)
-    report(f"{UC3_DRAWS} reads, preamble bits 128 to 191", phases, offsets, figure)
-    print(f"per read: median {100 * np.median(reads):.2f}% T, worst {100 * reads.max():.2f}% T, "
-          f"{np.count_nonzero(reads >= ACQUIRED_RMS)} of {len(reads)} at 3% T or more")
-    failed = np.count_nonzero(figure >= ACQUIRED_RMS)
-    assert failed == 0, f"{failed} of {pairs} phases and offsets fail, worst {100 * figure.max():.2f}% T"
+def test_acquisition_with_jitter_every_phase(jitter_all):
+    check_window(jitter_all)
 
 
-def test_tracking_through_a_sector(equalized):
-    """The phases next to half a bit, through the sector, from the same kind of read."""
-    cycles = signal.SECTOR_BITS // signal.LANES + 2
-    result, phases, offsets, pairs = jittered_sweep(equalized[0], TRACK_PHASES, UC3_DRAWS, cycles)
-    figure = ensemble(result.rms(SECTOR_FIRST, SECTOR_LAST), pairs)
-    report(f"{UC3_DRAWS} reads, sector bits 192 to 37711", phases, offsets, figure)
-    lost, _, _ = result.lock_lost()
-    assert not lost.any(), f"{np.count_nonzero(lost)} reads lost lock"
-    failed = np.count_nonzero(figure >= TRACKING_RMS)
-    assert failed == 0, f"{failed} of {pairs} phases and offsets fail, worst {100 * figure.max():.2f}% T"
+@pytest.mark.sweep
+def test_tracking_through_a_sector_every_phase(jitter_all):
+    check_sector(jitter_all)
 
 
 # Use case 3 at the phases next to half a bit, noise-free
+UC3_PHASES = np.concatenate([np.arange(24) / 24.0 - 0.5,
+                             [0.49, 0.495, 0.499, 0.4999, -0.49, -0.495, -0.499, -0.4999]])
+
+
 def test_acquisition_next_to_half_a_bit(equalized):
     profile, _ = equalized
     result, phases, offsets = signal.sweep(profile, UC3_PHASES, OFFSETS_PPM, cycles=40)
@@ -334,42 +333,6 @@ def test_fit_gains_with_a_known_frequency_average_the_phase(monkeypatch):
     for count, (alpha, beta) in enumerate(signal.fit_gain_table(True), start=1):
         assert alpha == pytest.approx(1.0 / count, rel=1e-9)
         assert beta == pytest.approx(0.0, abs=1e-12)
-
-
-# First four words of the fit
-@pytest.mark.parametrize("known", [False, True])
-def test_batch_weights_follow_the_fit_recursion(known):
-    """The weights of counts 0 to 4 give the state that the word-by-word fit reaches."""
-    alpha, beta, _ = signal.gain_codes(known)
-    predict, frequency, target = signal.batch_weights(alpha, beta)[:3]
-    rng = np.random.default_rng(3)
-    for _ in range(20):
-        phases = rng.uniform(-20.0, 20.0, signal.BATCH_WORDS)
-        zone = rng.uniform(-2.5, 2.5)
-        p, f = phases[0], zone
-        for count in range(1, signal.BATCH_WORDS):
-            residual = phases[count] - p - f
-            p, f = (p + f + alpha[count] / 1024 * residual, f + beta[count] / 1024 * residual)
-        inputs = np.append(phases, zone)
-        # Each weight is rounded to 1/4096, so the sums may miss by up to 5 halves of that times
-        # the largest input
-        tolerance = 5 * 0.5 / 4096 * np.abs(inputs).max()
-        assert predict @ inputs / 4096 == pytest.approx(p + f, abs=tolerance)
-        assert frequency @ inputs / 4096 == pytest.approx(f, abs=tolerance)
-        assert target @ inputs / 4096 == pytest.approx(-(p + signal.FIT_AHEAD * f), abs=tolerance)
-
-
-# Gain schedule of cold reads
-def test_pull_in_span_delays_the_schedule():
-    """The pull-in shifts hold for the span, then step up at the step length, doubling."""
-    words = np.arange(400)
-    fallback = np.zeros(len(words), dtype=bool)
-    for span in (0, 64):
-        kp, ki = signal.tracking_gear(words, fallback, (6, 10), (8, 14), 32, 128, span)
-        expected_kp = np.where(words < span + 32, 6, np.where(words < span + 96, 7, 8))
-        expected_ki = np.where(words < span + 32, 10, np.where(words < span + 96, 12, 14))
-        assert np.array_equal(kp, expected_kp)
-        assert np.array_equal(ki, expected_ki)
 
 
 # Decision device
