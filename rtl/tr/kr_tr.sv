@@ -583,12 +583,24 @@ module kr_tr
     end
   end
 
+  // The history starts from zero at each read. Words that arrive between the
+  // start and the read's first word belong to no read, and their samples
+  // depend on what the ADC saw before the gate, so they must not reach the
+  // first word's history.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       adapt_decision_q <= '0;
-      adapt_error_q    <= '0;
-    end else if (viterbi_valid) begin
+    end else if (seq_rx_start) begin
+      adapt_decision_q <= '0;
+    end else if (viterbi_valid && new_word) begin
       adapt_decision_q <= viterbi_decision;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      adapt_error_q <= '0;
+    end else if (viterbi_valid) begin
       for (int unsigned i = 0; i < HISTORY; i++) begin
         adapt_error_q[i] <= slicer_error(sample_line_q[VITERBI_LATENCY-1][i],
                                          target_ideal(adapt_target_q, adapt_pattern[i]));
