@@ -270,8 +270,9 @@ Edge     Step
 =======  ===============================================================
 0        Input select, valid bit
 1        Baseline subtract (``b``)
-2        AGC product, word sum ``S_b``, squares of ``b``
-3        AGC round and saturate (``a``), ``det``, sum of squares
+2        AGC product in two halves, word sum ``S_b``, squares of ``b``
+3        AGC halves joined, round and saturate (``a``), ``det``, sum of
+         squares
 4        FIR products, baseline update, preset accumulation, clipped
          square of ``a``
 5        FIR first adder level, AGC error ``E`` and its shifted step
@@ -308,6 +309,30 @@ multiplier or two adder levels. The loop steps are shifted a stage ahead, so eac
 loop update holds one wide add and its saturation. The preset runs once per sector in three registered steps
 (normalize, table and multiply, shift and clamp). The adder tree has the same depth
 for every ``FIR_TAPS``.
+
+The AGC product is split the same way: the sample times the gain's upper six
+bits and times its lower six bits are registered apart, and the rounding stage
+adds them before it rounds. The whole 8 by 12 product behind the baseline
+subtract missed the channel clock by 99 ps in a synthesis of ``kr_fe`` on its
+own, and the split leaves no failing path there (see Synthesis).
+
+Synthesis
+---------
+
+``kr_fe`` is synthesized on its own at the slow corner of ASAP7 with
+``syn/kr_fe.f`` and ``syn/kr_fe.sdc``: the channel clock of 2,046 ps, 40% of
+the cycle taken before the unit by the ADC word and the read gate and 20% by
+the other inputs and outputs, and no timing exception. The run goes through
+the synthesis script of ``tools/`` in the same way as ``make synth`` with
+``TOP=kr_fe RTL_LIST=syn/kr_fe.f SYN_SDC=syn/kr_fe.sdc``. Its report times
+ideal clocks with wires by fan-out:
+
+=============  ========  ==========  ==================  ===============================
+Version        Cells     Registers   Worst setup slack   Worst path
+=============  ========  ==========  ==================  ===============================
+Whole product  34,698    5,395       -99.1 ps            AGC product, 3 failing
+Split product  35,173    5,467       +72.3 ps            AGC preset energy, none failing
+=============  ========  ==========  ==================  ===============================
 
 Tests
 -----

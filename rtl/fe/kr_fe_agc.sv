@@ -28,6 +28,9 @@ module kr_fe_agc
   localparam int unsigned ACC_W = 24;
   localparam int unsigned ACC_EXTRA = ACC_W - GAIN_W;
   localparam int unsigned PRODUCT_W = IN_W + GAIN_W + 1;
+  localparam int unsigned GAIN_SPLIT = 6;
+  localparam int unsigned HIGH_W = IN_W + GAIN_W - GAIN_SPLIT + 1;
+  localparam int unsigned LOW_W = IN_W + GAIN_SPLIT + 1;
   localparam int unsigned OUT_W = ADC_W + 2;
   localparam int unsigned SQUARE_W = 2 * IN_W - 1;
   localparam int unsigned SQUARE_SUM_W = SQUARE_W + 3;
@@ -63,7 +66,8 @@ module kr_fe_agc
   logic [13:0] target_square_q;
   logic [GAIN_W-1:0] gain;
 
-  logic signed [LANES-1:0][PRODUCT_W-1:0] product_s2_q;
+  logic signed [LANES-1:0][HIGH_W-1:0] high_s2_q;
+  logic signed [LANES-1:0][LOW_W-1:0] low_s2_q;
   logic [LANES-1:0][SQUARE_W-1:0] square_s2_q;
   logic tag_s2_q;
   logic signed [LANES-1:0][OUT_W-1:0] sample_s3_q;
@@ -98,18 +102,26 @@ module kr_fe_agc
     end
   end
 
-  // Gain product and squares for the preset
+  // Gain product and squares for the preset. The product is formed by the
+  // upper and lower half of the gain, which the rounding stage joins,
+  // because the whole product does not fit the cycle after the baseline.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      product_s2_q <= '0;
-      square_s2_q  <= '0;
-      tag_s2_q     <= 1'b0;
+      high_s2_q   <= '0;
+      low_s2_q    <= '0;
+      square_s2_q <= '0;
+      tag_s2_q    <= 1'b0;
     end else begin
       for (int lane = 0; lane < LANES; lane++) begin
-        product_s2_q[lane] <= PRODUCT_W'($signed(
+        high_s2_q[lane] <= HIGH_W'($signed(
             base_agc_sample_s1[lane]
         )) * $signed(
-            PRODUCT_W'(gain)
+            HIGH_W'(gain[GAIN_W-1:GAIN_SPLIT])
+        );
+        low_s2_q[lane] <= LOW_W'($signed(
+            base_agc_sample_s1[lane]
+        )) * $signed(
+            LOW_W'(gain[GAIN_SPLIT-1:0])
         );
         square_s2_q[lane] <= $unsigned(
             SQUARE_W'($signed(
@@ -138,7 +150,12 @@ module kr_fe_agc
       tag_s3_q <= 1'b0;
     end else begin
       for (int lane = 0; lane < LANES; lane++) begin
-        sample_s3_q[lane] <= round_saturate(product_s2_q[lane]);
+        sample_s3_q[lane] <= round_saturate(
+            (PRODUCT_W'($signed(
+                high_s2_q[lane]
+            )) <<< GAIN_SPLIT) + PRODUCT_W'($signed(
+                low_s2_q[lane]))
+        );
       end
       square_sum_s3_q <= square_sum;
       tag_s3_q <= tag_s2_q && !start;

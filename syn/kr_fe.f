@@ -1,0 +1,3 @@
+rtl/pkg/kr_pkg.sv
+rtl/pkg/kr_code_pkg.sv
+-f rtl/fe/fe.f
