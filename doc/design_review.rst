@@ -199,6 +199,21 @@ the decoder's (7/8). A reviewer read the requirements and the revised plan.
 =====  ==============================================  ========  ==================================================  ==============================
 Id     Failing case                                    Severity  Fix                                                 Covered by
 =====  ==============================================  ========  ==================================================  ==============================
+W1     Use case 3 was read once without jitter and     High      Both figures from the same jittered reads (2% RMS,  None yet; the miss is listed
+       once with it, so the figure could pass under              white noise at 30 dB), at least 16 draws for each   as a known issue
+       whichever setting suited                                  starting phase and offset, the RMS taken over
+                                                                 those draws, with each read's own figure beside
+                                                                 it. Not yet in the tests: ``unit/tr_uc3`` and
+                                                                 ``make tr-uc3`` still judge each run on its own
+W2     A fifth cycle from raw word to code rests the   Medium    The path stays four cycles and is to be retimed. A  ``make synth`` (known issue)
+       window's first word on 5 fitted words instead             retimed rework missed the clock by more than the
+       of 6, which raises the noise-only figure over             present path in its own synthesis and was not
+       bits 128 to 191 from 2.15% to 2.75% of T                  taken, so the path still misses
+W3     The first word's table angle weighs -1.76 in a  High      The first word reaches the fit as its held pair     None yet
+       fit of words 0 to 5 extrapolated to word 16,              rotated by the table angle, off the step's path. A
+       so a 3-code table error adds about 2.3% of T              rework that did so with a 512-entry table lost
+       over the window                                           lock on a cold read that the present acquisition
+                                                                 keeps and was not taken, so the fix is not in
 W4     A model that rounds its check messages as the   Medium    One floating-point model for every build, with      ``pytest/...test_read_model``
        decoder does carries the rounding offset,                 the decoder's layers, schedule and factor of 7/8,   (scale test),
        which is four times larger at ``LLR_W`` 5 than            no offset and no rounding, the three points and     ``make operating-points``,
@@ -206,4 +221,10 @@ W4     A model that rounds its check messages as the   Medium    One floating-po
        and absorbs the loss that use case 1 bounds,              nearest in the decoder is not taken, because it     ``make engine-load``,
        and a moved 1% point leaves the engine loads              passes magnitudes 1 and 2 at full weight and the    ``make uc1``
        stale                                                     bit-exact chain then fails nearly every sector
+W5     With the zone frequency preloaded a lock loss   Medium    Use cases 1 and 4 run from reset at the frequency   ``make uc1``, ``make uc4``,
+       cannot show, and a zone stays cold after a                limit and count every lock loss as a block          ``make tr-lock`` (known
+       channel reset or a read that lost lock                    failure. Holding lock on cold reads is not met: on  issues)
+                                                                 the model no pull-in gain or span of it held into
+                                                                 the data brought cold reads near the lock rule, so
+                                                                 the span is not built
 =====  ==============================================  ========  ==================================================  ==============================
