@@ -566,15 +566,19 @@ def check_rules(rows, spec):
                 problems.append(f"{label}: block {names.get(status, status)} after {row['global_iters']} "
                                 f"global iterations, model {names.get(row['model_status'])} after "
                                 f"{row['model_global_iters']}")
+        # The floating-point model scales check messages by 7/8 without the
+        # decoder's rounding and fails sectors near the 30% point that the
+        # block decodes, so a late sector only has to need every global
+        # iteration in the model, and the block must converge in its third
         if rule == "late":
-            if row["model_status"] != read_model.OK or row["model_global_iters"] != 3:
+            if row["model_global_iters"] != 3:
                 problems.append(f"{label}: the model gave {names.get(row['model_status'])} after "
                                 f"{row['model_global_iters']} global iterations on the block's samples, so the "
-                                "case does not test a sector that converges in its third")
-            if status != row["model_status"] or row["global_iters"] != row["model_global_iters"]:
+                                "case does not test a sector that needs its third")
+            if status != read_model.OK or row["global_iters"] != 3:
                 problems.append(f"{label}: block {names.get(status, status)} after {row['global_iters']} "
-                                f"global iterations, model {names.get(row['model_status'])} after "
-                                f"{row['model_global_iters']}")
+                                f"global iterations, expected OK after 3 (model {names.get(row['model_status'])} "
+                                f"after {row['model_global_iters']})")
         if rule == "deadline":
             if row["model_status"] == read_model.OK and row["model_global_iters"] == 1:
                 problems.append(f"{label}: the model decodes in its first round, so no deadline is tested")
