@@ -316,10 +316,18 @@ target. Failing tests are listed with their reasons in
   landing before its error and parameter tests were added, against about 90.
   Its test step alone took 53 minutes, nearly all of it in the top-level
   tests in the simulator.
-- Every test of the coverage build now starts from random flop values, unit
-  tests included. `unit/hif` still fails at 7 of 60 seeds (not the seed of
-  its table) at the first channel edge, where the decoded core reset is low
-  from time zero and the reset checkers sample their start values.
+- The coverage build starts from random flop values only the top-level
+  tests marked `init=random`; the unit tests and the other top-level tests
+  start from zero. With every test started from random values, six
+  top-level coverage tests fail: `host_regs`, `host_reset_channel` and
+  `adapt_reset_replay` on the plant's slew check when the PI code falls from
+  its random start value at power-on reset, `mixed_reset_decode` on the
+  reset checker (the channel core left reset 15 cycles after the release),
+  `err_reset_decode` (one expected write event not seen) and `sys_deadline`
+  (one read's outcome differs). None has been traced yet, and any of them
+  may be a reset fault. Four unit benches that failed this way were fixed in
+  the benches, and `unit/hif` still fails at 7 of 60 seeds at the first
+  channel edge.
 - `top/host_random`, `top/host_queue_full` and `top/host_reset_phase` run
   past their time limits in the coverage build and are left out of it, so
   what they alone reach is not measured.
