@@ -128,13 +128,16 @@ it took 101 minutes (lint 398 s, test 3,167 s, elab 32 s, coverage 2,027 s,
 formal 172 s, mutants 199 s). The top level's coverage build took 19 minutes
 of the coverage step. The test step is nearly all simulation: its tests add
 up to 6,322 s on one core, 5,566 s of it in the 69 top-level tests, and the
-runner keeps both cores busy to its end. The tools are named in `tools/`.
+runner keeps both cores busy to its end. On 8 cores shared with other work,
+the steps of the landed tree took: lint 166 s, test 1,182 s (329 passed,
+9 known), elab 60 s and coverage about 900 s, run step by step on clean
+clones rather than as one `.ci/run`. The tools are named in `tools/`.
 
 ## Measured results
 
 Each figure names the command that measured it. `make test`, `make coverage`,
-`make formal` and `make mutants` figures come from the CI run of the landed
-tree. The use case runs, the model's figure runs, synthesis and layout run
+`make formal` and `make mutants` figures come from runs of those targets on
+clean clones of the landed tree. The use case runs, the model's figure runs, synthesis and layout run
 outside CI.
 
 | Figure | Target | Result | Measured by |
@@ -168,8 +171,8 @@ outside CI.
 | Hard sector among easy ones at full rate | three global iterations, slot and result buffer owned once | three, no ownership assertion fired | `make test` (`top/sys_hard_sector`, `top/sys_late_converge`) |
 | Formal proofs | proved at small sizes | all six unbounded: interleave bijection, bank maps of the detector, global and decoder accesses and the 24-lane media map (k-induction, depth 3); descriptor queue (k-induction, depth 4); asynchronous FIFO (PDR); slot ownership and the job records' bookkeeping over both decoders and both global pass contexts at 8 jobs (k-induction, depth 2); path-metric bound of the add-compare-select, forward and backward (induction step and base case) | `make formal` |
 | Mutants killed, 30 rows, 18 in control logic | all, at most 2 waived | 30 of 30 killed, none waived | `make mutants` |
-| Line and branch coverage of the design files, chosen unit and top-level tests | 90% | 97.7% of lines, 98.9% of branches with the listed exclusions, from 11 unit and 18 top-level tests; lowest unit timing recovery, 92.8% and 98.2% | `make coverage` |
-| Cover points of the test plan | hit or listed | 44 of 56 hit, the other 12 listed as known issues | `make coverage` |
+| Line and branch coverage of the design files, chosen unit and top-level tests | 90% | 97.7% of lines, 99.1% of branches with the listed exclusions, from 11 unit and 22 top-level tests; lowest unit timing recovery, 92.9% and 98.2% | `make coverage` |
+| Cover points of the test plan | hit or listed | 55 of 56 hit; the deadline while a job waits for an engine is listed, because the bank now takes every waiting job | `make coverage` |
 | Setup slack, whole design, slow corner, `clk_ch` at 2,046 ps | 0 or more | -145.5 ps on the tree before this landing's front-end and scheduler changes, 52 failing endpoints, all but one in timing recovery (acquisition fit -145.5, loop code -115.8, phase table -98.5 ps) and one in the front end's AGC product (-17.5 ps); not run again | `make synth` |
 | Setup slack, whole design, slow corner, `clk_host` at 4,167 ps | 0 or more | +1,018.0 ps on the same earlier tree | `make synth` |
 | Setup slack of the front end and the scheduler, each synthesized alone, slow corner, `clk_ch` at 2,046 ps | 0 or more | front end +72.3 ps (35,173 cells) with the AGC product split; scheduler +341.3 ps (33,159 cells) | `make synth TOP=kr_fe RTL_LIST=syn/kr_fe.f SYN_SDC=syn/kr_fe.sdc`; `make synth TOP=kr_sched RTL_LIST=syn/kr_sched.f SYN_SDC=syn/kr_sched.sdc` |
