@@ -130,7 +130,7 @@ of the coverage step. The test step is nearly all simulation: its tests add
 up to 6,322 s on one core, 5,566 s of it in the 69 top-level tests, and the
 runner keeps both cores busy to its end. On 8 cores shared with other work,
 the steps of the landed tree took: lint 166 s, test 1,182 s (329 passed,
-9 known), elab 60 s and coverage about 900 s, run step by step on clean
+9 known), elab 60 s, coverage about 900 s, formal 87 s and mutants 52 s, run step by step on clean
 clones rather than as one `.ci/run`. The tools are named in `tools/`.
 
 ## Measured results
