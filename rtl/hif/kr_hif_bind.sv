@@ -34,7 +34,10 @@ bind kr_hif kr_hif_checker u_checker (
 );
 
 bind kr_hif_reset kr_hif_reset_checker u_reset_checker (
+    .clk_host        (clk_host),
+    .rst_host_n      (rst_host_n),
     .clk_ch          (clk_ch),
+    .rst_ch_n        (rst_ch_n),
     .ch_port_rst_n   (ch_port_rst_n),
     .ch_core_rst_in_n(ch_core_rst_in_n),
     .ch_core_rst_n   (ch_core_rst_n)
