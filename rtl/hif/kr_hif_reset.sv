@@ -1,8 +1,9 @@
 // Reset qualification for the host interface. A raw channel reset, however
 // short, sets a request that is synchronized into the host clock; the host
 // side closes its ports, and only then is the channel core reset granted, so
-// no transfer is ever taken by channel logic in reset. The ports reopen once
-// the channel is back and both FIFOs are empty.
+// no transfer is ever taken by channel logic in reset. The write port is held
+// in reset from the raw reset until the core leaves reset. The ports reopen
+// once the channel is back and both FIFOs are empty.
 module kr_hif_reset (
     input  logic clk_host,
     input  logic rst_host_n,
@@ -186,10 +187,11 @@ module kr_hif_reset (
       .q    (ch_core_seen)
   );
 
-  kr_reset_sync u_ch_port_reset_sync (
-      .clk       (clk_ch),
-      .rst_n     (rst_ch_n),
-      .sync_rst_n(ch_port_rst_n)
-  );
+  // Write port reset. The request asserts it at once, even for a pulse
+  // shorter than a clk_ch cycle, and it is released with the core reset. The
+  // request clears only while the core is in reset, so the two terms never
+  // change together and the port never runs while a core reset can still
+  // clear the formatter flops in front of it.
+  assign ch_port_rst_n = !ch_reset_req_q && ch_core_rst_n;
 
 endmodule

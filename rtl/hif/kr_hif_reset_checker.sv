@@ -98,4 +98,20 @@ module kr_hif_reset_checker (
         BOUND
     );
 
+  // The write port is in reset from the fall of rst_ch_n until the core has
+  // been in reset, and all through the core reset, so it is released no
+  // earlier than the core
+  logic core_reset_seen_q;
+
+  always_ff @(posedge clk_ch or negedge rst_ch_n) begin
+    if (!rst_ch_n) core_reset_seen_q <= 1'b0;
+    else if (!ch_core_rst_n) core_reset_seen_q <= 1'b1;
+  end
+
+  assert property (@(posedge clk_ch) !core_reset_seen_q |-> !ch_port_rst_n)
+  else $error("write port out of reset before the channel core was reset");
+
+  assert property (@(posedge clk_ch) !ch_core_rst_n |-> !ch_port_rst_n)
+  else $error("write port out of reset while the channel core is in reset");
+
 endmodule

@@ -2,6 +2,7 @@
 bind kr_wrf kr_wrf_checker u_kr_wrf_checker (
     .clk               (clk),
     .rst_n             (rst_n),
+    .port_rst_n        (port_rst_n),
     .seq_wrf_hdr_valid (seq_wrf_hdr_valid),
     .seq_wrf_hdr_ready (seq_wrf_hdr_ready),
     .seq_wrf_hdr       (seq_wrf_hdr),
@@ -27,7 +28,9 @@ bind kr_wrf kr_wrf_checker u_kr_wrf_checker (
     .encode_buf        (encode_buf_q),
     .drop_pending      (drop_pending_q),
     .start_take        (start_take),
-    .out_valid         (out_valid)
+    .out_valid         (out_valid),
+    .write_nrz         (write_nrz),
+    .write_precomp     (write_precomp)
 );
 
 bind kr_wrf_encode kr_wrf_encode_checker #(

@@ -5,6 +5,7 @@ module kr_wrf_checker
 (
     input logic                        clk,
     input logic                        rst_n,
+    input logic                        port_rst_n,
     input logic                        seq_wrf_hdr_valid,
     input logic                        seq_wrf_hdr_ready,
     input wrf_hdr_t                    seq_wrf_hdr,
@@ -31,7 +32,9 @@ module kr_wrf_checker
     input logic                        encode_buf,
     input logic     [CMD_TAG_W:0]      drop_pending,
     input logic                        start_take,
-    input logic                        out_valid
+    input logic                        out_valid,
+    input logic     [        7:0]      write_nrz,
+    input logic     [        7:0][2:0] write_precomp
 );
 
   // Buffer state encoding of kr_wrf
@@ -127,9 +130,28 @@ module kr_wrf_checker
   assert property (wrf_seq_done_short |-> wrf_seq_done)
   else $error("short without done");
 
-  // Output timing
+  // Port reset. The port flops sample the flops above them, so the core reset
+  // must come only inside a port reset, or its clear would cross to them.
+  core_reset_in_port_reset :
+  assert property (disable iff (1'b0) !rst_n |-> !port_rst_n)
+  else $error("core reset outside a port reset");
+
+  port_release_with_core :
+  assert property (disable iff (1'b0) $rose(port_rst_n) |-> $rose(rst_n))
+  else $error("port reset released without the core reset");
+
+  // The outputs clear at once. We check them from the second edge of the
+  // reset, because at power-up the reset can be low with no falling edge.
+  port_reset_clear :
+  assert property (disable iff (1'b0)
+                   !port_rst_n ##1 !port_rst_n |-> write_nrz == '0 && write_precomp == '0)
+  else $error("write port not clear in its reset");
+
+  // Output timing. A sector cut by a port reset never resumes on the port,
+  // because the port is released only with the core reset.
   first_group :
-  assert property (start_take |-> !out_valid ##1 !out_valid [* 4] ##1 out_valid)
+  assert property (disable iff (!rst_n || !port_rst_n)
+                   start_take |-> !out_valid ##1 !out_valid [* 4] ##1 out_valid)
   else $error("first group not five edges after start");
 
   output_in_sector :
@@ -143,7 +165,8 @@ module kr_wrf_checker
   end
 
   full_sector_length :
-  assert property (wrf_seq_done && !wrf_seq_done_short |-> sector_cycles == SECTOR_CYCLES)
+  assert property (disable iff (!rst_n || !port_rst_n)
+                   wrf_seq_done && !wrf_seq_done_short |-> sector_cycles == SECTOR_CYCLES)
   else $error("full sector sent %0d cycles", sector_cycles);
 
 endmodule

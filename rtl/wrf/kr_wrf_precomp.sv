@@ -57,10 +57,11 @@ module kr_wrf_precomp
     end
   end
 
-  // The output flops clear on the port reset alone, which follows the raw
-  // channel reset at once, so the driver stops without waiting for the core
-  // reset. The core reset asserts only inside a port reset and holds every
-  // flop above at zero, so the outputs stay at zero until the core leaves reset.
+  // The output flops clear on the port reset, which the raw channel reset
+  // asserts at once, so the driver stops without waiting for the core reset.
+  // The port reset covers the whole core reset and is released with it, so
+  // the core reset never clears a flop above while these sample it, and the
+  // outputs stay at zero until the next sector starts.
   always_ff @(posedge clk or negedge port_rst_n) begin
     if (!port_rst_n) begin
       write_nrz     <= '0;
