@@ -1,6 +1,8 @@
-// Smoke testbench for kr_hif: host registers, one packet each way, channel
-// register accesses through a simple responder, a channel reset in the
-// middle of a packet in both directions, and a host reset
+// Testbench for kr_hif. The smoke test covers host registers, one packet each
+// way, channel register accesses through a simple responder, a channel reset
+// in the middle of a packet in both directions, and a host reset. The reset
+// tests (+test=host_stopped, +test=reset_order) take channel resets with
+// clk_host stopped, short and repeated, and with a host reset among them.
 module tb_kr_hif;
 
   import kr_pkg::*;
@@ -20,7 +22,15 @@ module tb_kr_hif;
   logic rst_host_n = 1'b1;
   logic rst_ch_n = 1'b1;
 
-  initial forever #(HOST_HALF_NS) clk_host = ~clk_host;
+  // The host clock stops low while host_clock_stopped is set
+  bit   host_clock_stopped = 1'b0;
+
+  initial begin
+    forever begin
+      #(HOST_HALF_NS);
+      if (!host_clock_stopped || clk_host) clk_host = ~clk_host;
+    end
+  end
   initial begin
     #0.37;
     forever #(CH_HALF_NS) clk_ch = ~clk_ch;
@@ -364,8 +374,8 @@ module tb_kr_hif;
     end
   end
 
-  // Test sequence
-  initial begin
+  // Smoke test
+  task automatic run_smoke();
     logic [APB_DATA_W-1:0] rdata;
     logic [AXIS_W:0] sent[$];
     logic [AXIS_W:0] packet_b[$];
@@ -373,17 +383,6 @@ module tb_kr_hif;
     bit slverr;
     int unsigned cycles;
     int unsigned accepted_before_close;
-
-    // Both resets fall after time zero and before the first clock edge, so
-    // every asynchronous reset sees an edge when the flops start random
-    #0.1;
-    rst_host_n = 1'b0;
-    rst_ch_n   = 1'b0;
-    #12.9;
-    rst_host_n = 1'b1;
-    #7;
-    rst_ch_n = 1'b1;
-    wait_host(20);
 
     // Host registers
     expect_read(REG_ID, BLOCK_ID, "ID");
@@ -600,10 +599,245 @@ module tb_kr_hif;
     ch_cmd_beats = {};
     send_cmd_packet(5, 2, sent);
     expect_cmd_packet(sent, "packet after the host reset");
+  endtask
+
+  // Write port reset order, watched through every test. The port must be in
+  // reset from each fall of rst_ch_n until the channel core has been in
+  // reset, and all through the core reset.
+  bit          core_reset_since_raw = 1'b1;
+  int unsigned port_order_faults = 0;
+  int unsigned core_reset_entries = 0;
+
+  // The first few faults are reported, and all are counted
+  function automatic void port_order_fault(input string what);
+    if (port_order_faults < 5) $error("%s", what);
+    port_order_faults++;
+  endfunction
+
+  always @(negedge rst_ch_n) begin
+    core_reset_since_raw = 1'b0;
+    #0.02;
+    if (ch_port_rst_n !== 1'b0)
+      port_order_fault("write port reset did not follow rst_ch_n at once");
+  end
+
+  // Host edges, and their count when the core last entered reset
+  int unsigned host_edges = 0;
+  int unsigned core_reset_host_edge = 0;
+
+  always @(posedge clk_host) host_edges++;
+
+  always @(negedge ch_core_rst_n) begin
+    core_reset_since_raw = 1'b1;
+    core_reset_entries++;
+    core_reset_host_edge = host_edges;
+  end
+
+  always @(negedge clk_ch) begin
+    if (ch_core_rst_n === 1'b0) core_reset_since_raw = 1'b1;
+    if (ch_port_rst_n !== 1'b0 && (rst_ch_n !== 1'b1 || ch_core_rst_n !== 1'b1)) begin
+      port_order_fault("write port out of reset during a channel reset");
+    end
+  end
+
+  always @(posedge ch_port_rst_n) begin
+    if (!core_reset_since_raw)
+      port_order_fault("write port released before the channel core was reset");
+  end
+
+  // Reset test helpers
+  task automatic pulse_channel_reset(input real width_ns);
+    @(posedge clk_ch);
+    #0.4;
+    rst_ch_n = 1'b0;
+    #(width_ns);
+    rst_ch_n = 1'b1;
+  endtask
+
+  task automatic wait_core_reset(input int unsigned entries, input int unsigned limit,
+                                 input string what);
+    int unsigned waited = 0;
+    while (core_reset_entries == entries && waited < limit) begin
+      @(posedge clk_ch);
+      waited++;
+    end
+    check(core_reset_entries > entries, $sformatf(
+          "%s: channel core reset within %0d channel cycles", what, limit));
+  endtask
+
+  // The ports reopen, CH_DOWN was raised, and a register access and a
+  // command packet reach the channel. A host reset can clear CH_DOWN or
+  // come before the host side has seen the channel reset.
+  task automatic expect_channel_back(input string what, input int unsigned packet,
+                                     input bit expect_down = 1'b1);
+    logic [APB_DATA_W-1:0] rdata;
+    logic [APB_DATA_W-1:0] key;
+    logic [AXIS_W:0] sent[$];
+    bit slverr;
+    int unsigned polls = 0;
+    wait_host(6);
+    do begin
+      apb_read(REG_HOST_STATUS, rdata, slverr);
+      polls++;
+    end while (rdata[0] && polls < 100);
+    check(!rdata[0], $sformatf("%s: ports reopen", what));
+    apb_read(REG_IRQ_STATUS, rdata, slverr);
+    if (expect_down) check(rdata[IRQ_CH_DOWN], $sformatf("%s: CH_DOWN raised", what));
+    apb_write(REG_IRQ_STATUS, 32'hFF, 4'b0001, slverr);
+    key = $urandom();
+    apb_write(REG_DRIVE_KEY_LO, key, 4'b1111, slverr);
+    check(!slverr, $sformatf("%s: channel register write", what));
+    expect_read(REG_DRIVE_KEY_LO, key, $sformatf("%s: channel register read back", what));
+    ch_cmd_beats = {};
+    send_cmd_packet(packet, 3, sent);
+    expect_cmd_packet(sent, $sformatf("%s: command packet", what));
+  endtask
+
+  task automatic stop_host_clock();
+    host_clock_stopped = 1'b1;
+    wait (!clk_host);
+    repeat (20) @(posedge clk_ch);
+  endtask
+
+  // A 50-cycle channel reset while clk_host is stopped. The core waits for
+  // the host side, the write port stays in reset, and the reset is taken
+  // once clk_host runs again.
+  task automatic run_host_stopped();
+    int unsigned entries;
+    int unsigned resumed_at;
+    bit          port_held = 1'b1;
+
+    expect_read(REG_HOST_STATUS, 32'h0, "channel up before the test");
+    entries = core_reset_entries;
+    stop_host_clock();
+    @(posedge clk_ch);
+    #0.6;
+    rst_ch_n = 1'b0;
+    repeat (50) @(posedge clk_ch);
+    #0.3;
+    rst_ch_n = 1'b1;
+    repeat (500) begin
+      @(negedge clk_ch);
+      if (ch_port_rst_n !== 1'b0) port_held = 1'b0;
+    end
+    check(port_held, "write port held in reset while clk_host is stopped");
+    check(core_reset_entries == entries && ch_core_rst_n === 1'b1,
+          "channel core waits for the host side");
+    resumed_at = host_edges;
+    host_clock_stopped = 1'b0;
+    wait_core_reset(entries, 64, "clk_host resumed");
+    check(core_reset_host_edge - resumed_at <= 4, $sformatf(
+          "core reset %0d host edges after clk_host resumed", core_reset_host_edge - resumed_at));
+    $display("core reset %0d host edges after clk_host resumed", core_reset_host_edge - resumed_at);
+    expect_channel_back("after a reset with clk_host stopped", 10);
+  endtask
+
+  // Port reset release order over the reset sequence's corner cases
+  task automatic run_reset_order();
+    int unsigned entries;
+    int unsigned resumed_at;
+
+    // A pulse shorter than a clk_ch cycle
+    entries = core_reset_entries;
+    pulse_channel_reset(0.3);
+    wait_core_reset(entries, 64, "short pulse");
+    expect_channel_back("after a short pulse", 20);
+
+    // A second raw reset before the first has reset the core
+    entries = core_reset_entries;
+    pulse_channel_reset(0.3);
+    wait_host(1);
+    pulse_channel_reset(0.5);
+    wait_core_reset(entries, 64, "two pulses");
+    expect_channel_back("after two pulses", 21);
+
+    // A raw reset while the core counts out its release hold, early and late
+    for (int unsigned delay = 2; delay <= 6; delay += 4) begin
+      entries = core_reset_entries;
+      pulse_channel_reset(0.3);
+      wait_core_reset(entries, 64, "pulse before the hold");
+      @(negedge u_dut.u_reset.ch_reset_req_q);
+      repeat (delay) @(posedge clk_ch);
+      pulse_channel_reset(0.4);
+      wait_host(40);
+      expect_channel_back($sformatf("after a pulse %0d cycles into the hold", delay), 22 + delay);
+    end
+
+    // A host reset while a channel reset is pending
+    entries = core_reset_entries;
+    pulse_channel_reset(0.3);
+    wait_host(1);
+    #0.7;
+    rst_host_n = 1'b0;
+    wait_host(3);
+    rst_host_n = 1'b1;
+    wait_core_reset(entries, 64, "host reset during a channel reset");
+    expect_channel_back("after a host reset during a channel reset", 30, 1'b0);
+
+    // A short pulse with clk_host stopped, and clk_host back much later
+    entries = core_reset_entries;
+    stop_host_clock();
+    pulse_channel_reset(0.05);
+    repeat (3000) @(posedge clk_ch);
+    check(core_reset_entries == entries, "channel core waits for the stopped host clock");
+    resumed_at = host_edges;
+    host_clock_stopped = 1'b0;
+    wait_core_reset(entries, 64, "clk_host resumed after a short pulse");
+    check(core_reset_host_edge - resumed_at <= 4, $sformatf(
+          "core reset %0d host edges after clk_host resumed", core_reset_host_edge - resumed_at));
+    expect_channel_back("after a short pulse with clk_host stopped", 31);
+
+    // A host reset with clk_host stopped resets the core at once
+    entries = core_reset_entries;
+    stop_host_clock();
+    pulse_channel_reset(0.3);
+    repeat (100) @(posedge clk_ch);
+    rst_host_n = 1'b0;
+    #0.1;
+    check(!ch_core_rst_n, "host reset with clk_host stopped resets the core at once");
+    repeat (100) @(posedge clk_ch);
+    rst_host_n = 1'b1;
+    repeat (20) @(posedge clk_ch);
+    host_clock_stopped = 1'b0;
+    wait_host(10);
+    check(core_reset_entries == entries + 1,
+          "one core reset for a host reset with clk_host stopped");
+    expect_channel_back("after a host reset with clk_host stopped", 32, 1'b0);
+  endtask
+
+  // Test sequence
+  initial begin
+    string test_name;
+
+    if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
+
+    // Both resets fall after time zero and before the first clock edge, so
+    // every asynchronous reset sees an edge when the flops start random
+    #0.1;
+    rst_host_n = 1'b0;
+    rst_ch_n   = 1'b0;
+    #12.9;
+    rst_host_n = 1'b1;
+    #7;
+    rst_ch_n = 1'b1;
+    wait_host(20);
+
+    case (test_name)
+      "smoke": run_smoke();
+      "host_stopped": run_host_stopped();
+      "reset_order": run_reset_order();
+      default: begin
+        $error("unknown test %s", test_name);
+        errors++;
+      end
+    endcase
 
     wait_host(20);
-    if (errors == 0) $display("PASS tb_kr_hif");
-    else $error("FAIL tb_kr_hif: %0d errors", errors);
+    check(port_order_faults == 0, $sformatf("write port reset order (%0d faults)", port_order_faults
+          ));
+    $display("%0d channel core resets", core_reset_entries);
+    if (errors == 0) $display("PASS tb_kr_hif %s", test_name);
+    else $error("FAIL tb_kr_hif %s: %0d errors", test_name, errors);
     $finish;
   end
 

@@ -40,6 +40,7 @@ module kr_wrf_tb;
   int unsigned last_beat_cycle;
   int unsigned last_gate_edge;
   string out_dir;
+  bit port_hold;
 
   // Sequencer stand-in for the write start
   logic gate_sampled;
@@ -259,6 +260,7 @@ module kr_wrf_tb;
     int unsigned ready_cycles;
     int unsigned mark;
     if (!$value$plusargs("out=%s", out_dir)) out_dir = ".";
+    port_hold = $test$plusargs("port_hold");
     for (int i = 0; i < int'(PRECOMP_ENTRIES); i++) precomp_table[i] = PRECOMP_W'(i * 5 + 3);
     for (int i = 0; i < int'(SECTORS); i++) make_sector(i);
     // Sectors 2, 3 and 16 repeat sector 0 for the early gate falls
@@ -394,6 +396,42 @@ module kr_wrf_tb;
     wait_ready(3000);
     dump_sector_input(23, "s23");
     write_sector("s23", SECTOR_CYCLES + 10);
+
+    // Port reset held through the rest of a sector while the core runs, as
+    // during a channel reset with clk_host stopped. The sector runs out behind
+    // the port, and the port stays at zero until the core reset and after it.
+    if (port_hold) begin
+      int unsigned done_before;
+      int unsigned held_faults;
+      send_sector(14);
+      wait_ready(3000);
+      done_before = done_count;
+      held_faults = 0;
+      write_gate <= 1'b1;
+      wait_cycles(300);
+      port_rst_n <= 1'b0;
+      #1;
+      if (write_nrz != 0 || write_precomp != 0) fail("port reset did not clear the output at once");
+      while (done_count == done_before && cycle < WATCHDOG) begin
+        @(negedge clk);
+        if (write_nrz != 0 || write_precomp != 0) held_faults++;
+      end
+      if (done_short) fail("sector behind the held port ended short");
+      wait_cycles(20);
+      rst_n <= 1'b0;
+      write_gate <= 1'b0;
+      wait_cycles(8);
+      port_rst_n <= 1'b1;
+      rst_n <= 1'b1;
+      repeat (200) begin
+        @(negedge clk);
+        if (write_nrz != 0 || write_precomp != 0) held_faults++;
+      end
+      if (held_faults != 0)
+        fail($sformatf("%0d output groups while the port was held", held_faults));
+      if (busy || cw_ready) fail("state left after the held port's reset");
+      $display("port held through a sector");
+    end
 
     // Reset in the middle of a sector, then a header in the first cycle after it
     send_sector(14);
