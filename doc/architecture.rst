@@ -59,9 +59,17 @@ synchronized into ``clk_host`` first, the ports close from registers, and only
 then is the channel logic allowed into reset (``ch_core_rst_n``). The external
 master and the packet tracker therefore always agree on which beats were
 taken. A low pulse of ``rst_ch_n`` of any length is remembered until the
-channel logic has been in reset, so it is always a full channel reset. The
-write driver outputs are the one exception: they are cleared by the raw reset
-through their own reset synchronizer, so NRZ stops at once.
+channel logic has been in reset, so it is always a full channel reset. With
+``clk_host`` stopped the host side cannot close its ports, so the channel
+logic runs on and enters reset only once ``clk_host`` runs again.
+
+The write driver outputs do not wait for the host side. Their reset
+(``ch_port_rst_n``) is asserted by the raw reset at once, so NRZ stops at
+once, and it is released on the same edge as ``ch_core_rst_n``. The
+formatter may run on behind the port until the core reset comes, and the
+held port keeps its bits off the write driver. The core reset therefore
+always asserts inside the port reset, so its asynchronous clear never reaches
+a formatter flop while an output flop that samples it is running.
 
 Sequencer
 ---------

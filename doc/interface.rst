@@ -515,14 +515,20 @@ and APB accesses to channel registers complete with ``apb_pslverr`` after one
 wait state, like a host register.
 The channel logic is held out of reset until the host side has closed its
 ports (or while the host domain is itself in reset), so no transfer is taken
-by logic in reset. The write driver outputs are cleared asynchronously by
-``rst_ch_n`` itself, so the NRZ stops at once. While ``clk_host`` runs, the
-channel logic enters reset within 4 ``clk_host`` cycles of ``rst_ch_n``
-falling. ``pi_code`` returns to 0 as the channel logic enters reset. The
-channel logic leaves reset exactly 8 ``clk_ch`` edges after the release
-reaches its reset synchronizer (the PI's latency of 6 cycles plus two), so
-the short cycle that the PI takes after the code jump always falls inside the
-reset.
+by logic in reset. While ``clk_host`` runs, the channel logic enters reset
+within 4 ``clk_host`` cycles of ``rst_ch_n`` falling. While ``clk_host`` is
+stopped, the channel logic keeps running, and it enters reset within 4
+``clk_host`` cycles of the clock starting again. ``pi_code`` returns to 0 as
+the channel logic enters reset. The channel logic leaves reset exactly 8
+``clk_ch`` edges after the release reaches its reset synchronizer (the PI's
+latency of 6 cycles plus two), so the short cycle that the PI takes after the
+code jump always falls inside the reset.
+
+The write driver outputs are cleared asynchronously by ``rst_ch_n`` itself,
+so the NRZ stops at once. ``write_nrz`` and ``write_precomp`` then stay at
+zero until the channel logic leaves reset, and after that until the next
+write starts. The sector that was on the port never resumes, even where the
+channel logic runs on while ``clk_host`` is stopped.
 
 After a channel reset:
 
