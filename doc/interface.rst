@@ -163,7 +163,7 @@ Gates and the sector pulse
 --------------------------
 
 A rising edge of ``write_gate`` starts the oldest command that has not
-started, if it is a WRITE. If that WRITE's codeword is not yet encoded, the
+started, if it is a WRITE. If that WRITE's codeword is not yet ready, the
 gate is not ignored: the command completes WRITE_UNDERRUN. The first NRZ bit of the sector leaves on
 ``write_nrz[0]`` exactly 6 cycles after the first clock edge that samples
 ``write_gate`` high (``WRITE_LATENCY``). The sector then runs for 4,714 cycles
@@ -175,15 +175,30 @@ same latency, and the command completes with WRITE_SHORT. A gate held longer
 than the sector sends zeros after it. A gate held high for 4,714 cycles,
 counted from the first edge that samples it high, writes the whole sector. A
 gate that is high when the channel leaves reset is taken as rising in the
-first cycle after the reset. After an early fall the gate must stay
-low for at least 8 cycles before it rises again. Precompensation is defined
+first cycle after the reset. Precompensation is defined
 in the sector format specification, and at an early fall the last bit sent
 keeps the code computed with the real next bit of the sector.
 
-A WRITE's codeword is ready about 220 cycles after its last data beat has
-reached the channel. While another sector is being written, the next codeword
-finishes about 4,130 cycles after that write started, which leaves about 500
-cycles of margin before the next write gate at full rate.
+A codeword is ready once it is encoded and its first group is staged for the
+output. With no other sector being written and a free codeword buffer, a
+WRITE's codeword is ready for a write gate first sampled high at least 228
+``clk_ch`` cycles after the ``clk_host`` edge that takes the WRITE's last data
+beat. It is ready from the 227th ``clk_ch`` edge after that edge, and the
+extra cycle allows for a synchronizer that resolves late. While
+another sector is being written, the next codeword, if it is encoded, is ready
+for a gate first sampled high 4,228 cycles or more after that sector's own,
+which leaves 508 cycles before the next write gate at full rate (4,736
+cycles).
+
+An early fall also stops the staging of the sector's next group, and the
+formatter then stages the next codeword's first group again. The next
+codeword is then ready for a write gate first sampled high at least 107 edges
+after the first edge that samples the fall, and a gate that comes sooner
+completes the head WRITE with WRITE_UNDERRUN. A fall first sampled 4,122
+edges or more after the sector's own gate edge, which includes every fall in
+the last group, leaves the staging alone, and the 4,228 cycles above apply.
+The full-rate sector spacing always meets these rules, because an earlier
+fall leaves more than 600 cycles before the next gate.
 
 A rising edge of ``read_gate`` starts the oldest queued command if it is a
 READ and a slot and a result buffer are free (see the architecture). The read
@@ -205,8 +220,13 @@ the start pulse to the formatter or receiver leaves a flop one edge later. The
 block expects the controller to keep these timing rules, which any real sector
 spacing meets:
 
-* A command must reach the channel at least 3 cycles before the gate that is
-  meant to start it, or the gate sees an empty queue.
+* The last beat of a command packet must be taken on ``cmd_axis`` at least 7
+  ``clk_ch`` cycles before the edge that first samples the gate meant to start
+  it high, or the gate can find the queue empty. The command is at the head
+  from the sixth ``clk_ch`` edge after the ``clk_host`` edge that takes that
+  beat (two synchronizer stages, the FIFO's empty flag, the parser and two
+  seed stages), and the seventh allows for a synchronizer that resolves late.
+  A command taken 5 cycles or less before the gate edge is never seen by it.
 * Gates must be at least 24 cycles apart, and a gate must come at least 24
   cycles after a QUEUE_RESTART or the end of a host reset. The queue passes
   completed entries at one per cycle, so within that window a gate can find
