@@ -289,7 +289,8 @@ about ten ``clk_host`` cycles. An access to an unmapped address, or with
 ``apb_paddr[1:0]`` not zero, completes with ``apb_pslverr``. A write to a
 read-only register is ignored without error. ``apb_pstrb`` masks writes byte
 by byte, also for write-one-to-clear bits. Only one APB access is in flight at
-a time, as APB4 requires.
+a time, as APB4 requires. In every register, including the profile words and
+the adaptation registers, bits outside the listed fields read as zero.
 
 Host domain
 ~~~~~~~~~~~
@@ -301,20 +302,30 @@ Address     Name                 Type  Reset          Fields
 0x004       HOST_STATUS          RO    0              [0] channel down, [1] dropping input to ``tlast``
 0x008       IRQ_STATUS           W1C   0              Interrupt events, bits below
 0x00C       IRQ_ENABLE           RW    0              Enables for IRQ_STATUS bits
-0x010       CNT_CMD              RO    0              Command packets passed to the channel
-0x014       CNT_CPL              RO    0              Completion packets delivered
-0x018       CNT_IN_DROP          RO    0              Input beats dropped after a channel reset
+0x010       CNT_CMD              RO    0              Command packets, each counted when its ``tlast``
+                                                      beat is passed to the channel. A packet cut by
+                                                      a channel reset is not counted.
+0x014       CNT_CPL              RO    0              Completion packets whose status beat the host
+                                                      has taken, including one closed with a
+                                                      ``tuser`` beat
+0x018       CNT_IN_DROP          RO    0              Beats of a packet cut by a channel reset that
+                                                      the host side drops after the ports reopen.
+                                                      Beats taken before the ports closed are lost
+                                                      with the command FIFO and are not counted.
 0x01C       CNT_OUT_CUT          RO    0              Completion packets cut by a channel reset
 ==========  ===================  ====  =============  =================================================
 
-Bits outside the listed fields read as zero. Counters are 32 bits and wrap. ``irq`` is the OR of ``IRQ_STATUS`` and
-``IRQ_ENABLE``, bit by bit, from a flop.
+Counters are 32 bits and wrap. ``irq`` is driven from a flop and is high while
+any ``IRQ_STATUS`` bit is set whose ``IRQ_ENABLE`` bit is also set.
 
 ====  ===========  =============================================================
 Bit   Name         Set when
 ====  ===========  =============================================================
 0     CPL          A completion's status beat is taken by the host
-1     CH_ERROR     The channel sets a bit in ERR_STATUS
+1     CH_ERROR     An ERR_STATUS bit goes from 0 to 1. An event whose bit is
+                   still set raises no interrupt, so software must clear the
+                   ERR_STATUS bits it has handled, BAD_COMMAND above all, or
+                   it misses a repeated error.
 2     CH_DOWN      A channel reset is seen
 3     OUT_CUT      A completion packet is cut by a channel reset
 4     IN_DROP      Input beats are dropped after a channel reset
@@ -355,7 +366,8 @@ Bit   Name             Set when
 4     BAD_COMMAND      A packet is refused
 5     WRITE_UNDERRUN   A write completes WRITE_UNDERRUN
 6     WRITE_SHORT      A write completes WRITE_SHORT
-7     HALTED           The queue halts
+7     HALTED           The queue goes from running to halted. A packet refused
+                       while the queue is already halted sets BAD_COMMAND alone.
 ====  ===============  ==============================================================
 
 Zone frequencies
