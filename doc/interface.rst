@@ -423,12 +423,27 @@ The FIR taps reset to a nominal equalizer, the Wiener taps from the AGC
 output to the reset target on the nominal channel (PW50/T 2.5, white noise at
 24 dB), one set for each ``FIR_TAPS``. They are the package constant
 ``FIR_NOMINAL_TAPS``, which ``scripts/gen_fir_taps.py`` computes, and their
-largest tap sits at index ``FIR_TAPS/2``, so the signal has the same delay as
-through a single unit tap there. For 12 taps they are (tap 0 first) -1, -1,
--2, -1, -47, 31, 148, 32, -47, -1, -1, -2. The target
-resets to (16, 32, 0, -32, -16), the shape 1, 2, 0, -2, -1. A longitudinal
-read-back signal has no DC content, so a target with DC gain could not be
-reached by any equalizer.
+largest tap sits at index ``FIR_TAPS/2``, rounded down, so the signal has the
+same delay as through a single unit tap there. Taps at or above ``FIR_TAPS``
+reset to 0.
+
+==========  ================================================================
+FIR_TAPS    Reset values, tap 0 first
+==========  ================================================================
+8           -2, 0, -47, 32, 149, 32, -45, -2
+9           -3, 0, -47, 33, 148, 33, -47, 0, -3
+10          -2, -1, -1, -46, 32, 148, 33, -47, 0, -3
+11          -2, -1, -2, -46, 31, 148, 32, -47, -1, -1, -2
+12          -1, -1, -2, -1, -47, 31, 148, 32, -47, -1, -1, -2
+13          -1, -1, -2, -1, -47, 32, 148, 32, -47, -1, -2, -1, -1
+14          -1, 0, -2, -2, -2, -47, 31, 148, 32, -47, -1, -2, -1, -1
+15          -1, 0, -2, -2, -2, -47, 31, 148, 31, -47, -2, -2, -2, 0, -1
+16          -1, -1, -1, -2, -2, -2, -47, 31, 148, 31, -47, -2, -2, -2, 0, -1
+==========  ================================================================
+
+The target resets to (16, 32, 0, -32, -16), the shape 1, 2, 0, -2, -1. A
+longitudinal read-back signal has no DC content, so a target with DC gain
+could not be reached by any equalizer.
 
 The TIMING_ACQ shifts are the tracking loop's pull-in gains, and its length
 sets the step of the gain schedule (see Gain schedule in Timing recovery).
