@@ -537,6 +537,16 @@ APB write to a zone's ZONE_FREQ and the write-back of  Both are stored
  a read of another zone in the same cycle
 Command packet and completion on the same entry        Order is free, the entry is freed only after its
                                                        completion has entered the completion FIFO
+Read gate judged in the cycle in which the sector      The gate is judged first. It is ignored with
+ pulse would start a REDECODE at the head              GATE_EMPTY, the queue halts, and the halt flushes
+                                                       the REDECODE
+Read gate judged in the cycle after the one in         The gate sees the queue without the started
+ which the sector pulse starts a REDECODE              REDECODE. With nothing else queued it is ignored
+                                                       with GATE_EMPTY and the queue halts, while the
+                                                       REDECODE runs
+Read gate judged from the second cycle after the       Ignored with GATE_CONFLICT, and the queue halts
+ one in which the sector pulse starts a REDECODE,
+ until the replay ends
 =====================================================  ======================================================
 
 The seed of a command is derived when its descriptor is accepted, from the
