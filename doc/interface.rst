@@ -601,12 +601,16 @@ both stream ports closed. The channel sees the host reset through a
 synchronizer and then drops every queued command that has not started, resets
 its packet parser and advances its epoch. Commands already started (a write
 under its gate, a read being received or decoded) run to their end, but their
-completions are discarded in the channel and counted in CNT_EPOCH_DROP.
-Commands that never started are dropped without a completion and without a
-count, including ones already completed (FLUSHED or BAD_COMMAND) and not yet
-sent. The channel keeps its registers, including the profiles and the drive key. New
-commands after the host reset complete normally, even if they reuse command
-IDs.
+completions are discarded in the channel and counted in CNT_EPOCH_DROP. A
+completion whose status beat has left the queue before the channel sees the
+host reset, for example one already in the completion FIFO, is lost with the
+FIFO and is not counted. Commands that never started are dropped without a
+completion and without a count, including ones already completed (FLUSHED or
+BAD_COMMAND) and not yet sent. The channel keeps its registers, including the
+profiles and the drive key. Commands sent after the host reset complete
+normally, even if they reuse command IDs. A halt survives the host reset,
+however, so while the queue is halted they complete FLUSHED until software
+writes QUEUE_RESTART.
 
 After ``rst_host_n`` rises, the host side does not yet know whether the
 channel is up, and the channel learns only some cycles later that the host is
