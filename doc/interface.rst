@@ -621,3 +621,13 @@ only if the channel is really down. The same hold applies at power-up and
 after a channel reset once the channel logic has left reset. The ports reopen
 only after the channel logic itself is out of reset, so no access is taken
 while its release is held back.
+
+Stopped host clock
+~~~~~~~~~~~~~~~~~~
+
+``clk_host`` may stop while ``clk_ch`` runs. Transfers between the two
+domains then wait, and the channel goes on with the sectors it has. A channel
+reset taken meanwhile is applied to the channel logic once ``clk_host`` runs
+again, because the host side must close its ports first. The write driver
+outputs are cleared when ``rst_ch_n`` falls and stay cleared while the channel
+logic waits for its reset.
