@@ -43,6 +43,9 @@ layout, the host formats, the register map and the seed and scrambler
 functions. ``kr_code_pkg`` is generated and holds the base matrix, the
 interleave skew table and the two sync marks. RAMs, synchronizers, the
 asynchronous FIFO and the clock gate sit behind wrappers in ``rtl/common``.
+The clock gate, ``kr_clock_gate``, is latch based: ``enable`` or
+``test_enable`` is latched while ``clk`` is low, and ``clk_gated`` is ``clk``
+AND the latch.
 
 Host interface
 --------------
