@@ -180,23 +180,24 @@ in the sector format specification, and at an early fall the last bit sent
 keeps the code computed with the real next bit of the sector.
 
 A codeword is ready once it is encoded and its first group is staged for the
-output. With no other sector being written and a free codeword buffer, a
-WRITE's codeword is ready for a write gate first sampled high at least 228
-``clk_ch`` cycles after the ``clk_host`` edge that takes the WRITE's last data
-beat. It is ready from the 227th ``clk_ch`` edge after that edge, and the
-extra cycle allows for a synchronizer that resolves late. While
-another sector is being written, the next codeword, if it is encoded, is ready
-for a gate first sampled high 4,228 cycles or more after that sector's own,
-which leaves 508 cycles before the next write gate at full rate (4,736
-cycles).
+output. With the formatter otherwise idle (no sector being written and no
+older codeword waiting), a WRITE's codeword is ready for a write gate first
+sampled high at least 228 ``clk_ch`` cycles after the ``clk_host`` edge that
+takes the WRITE's last data beat. It is ready from the 227th ``clk_ch`` edge
+after that edge, and the extra cycle allows for a synchronizer that resolves
+late. While another sector is being written, the next codeword, if it is
+encoded, is ready for a gate first sampled high 4,228 edges or more after the
+first edge that samples that sector's gate high. This leaves 508 cycles before
+the next write gate at full rate (4,736 cycles).
 
 An early fall also stops the staging of the sector's next group, and the
 formatter then stages the next codeword's first group again. The next
 codeword is then ready for a write gate first sampled high at least 107 edges
 after the first edge that samples the fall, and a gate that comes sooner
 completes the head WRITE with WRITE_UNDERRUN. A fall first sampled 4,122
-edges or more after the sector's own gate edge, which includes every fall in
-the last group, leaves the staging alone, and the 4,228 cycles above apply.
+edges or more after the first edge that samples the sector's gate high, which
+includes every fall in the last group, leaves the staging alone, and the 4,228
+edges above apply.
 The full-rate sector spacing always meets these rules, because an earlier
 fall leaves more than 600 cycles before the next gate.
 
@@ -224,9 +225,8 @@ spacing meets:
   ``clk_ch`` cycles before the edge that first samples the gate meant to start
   it high, or the gate can find the queue empty. The command is at the head
   from the sixth ``clk_ch`` edge after the ``clk_host`` edge that takes that
-  beat (two synchronizer stages, the FIFO's empty flag, the parser and two
-  seed stages), and the seventh allows for a synchronizer that resolves late.
-  A command taken 5 cycles or less before the gate edge is never seen by it.
+  beat, and the seventh allows for a synchronizer that resolves late. A
+  command taken 5 cycles or less before the gate edge is never seen by it.
 * Gates must be at least 24 cycles apart, and a gate must come at least 24
   cycles after a QUEUE_RESTART or the end of a host reset. The queue passes
   completed entries at one per cycle, so within that window a gate can find
