@@ -192,14 +192,14 @@ the next write gate at full rate (4,736 cycles).
 
 An early fall also stops the staging of the sector's next group, and the
 formatter then stages the next codeword's first group again. The next
-codeword is then ready for a write gate first sampled high at least 107 edges
-after the first edge that samples the fall, and a gate that comes sooner
-completes the head WRITE with WRITE_UNDERRUN. A fall first sampled 4,122
-edges or more after the first edge that samples the sector's gate high, which
-includes every fall in the last group, leaves the staging alone, and the 4,228
-edges above apply.
-The full-rate sector spacing always meets these rules, because an earlier
-fall leaves more than 600 cycles before the next gate.
+codeword, if it is encoded, is then ready for a write gate first sampled high
+at least 107 edges after the first edge that samples the fall, and a gate that
+comes sooner completes the head WRITE with WRITE_UNDERRUN. A fall first
+sampled 4,122 edges or more after the first edge that samples the sector's
+gate high, which includes every fall in the last group, leaves the staging
+alone, and the 4,228 edges above apply. The full-rate sector spacing always
+meets these rules, because an earlier fall leaves more than 600 cycles before
+the next gate.
 
 A rising edge of ``read_gate`` starts the oldest queued command if it is a
 READ and a slot and a result buffer are free (see the architecture). The read
