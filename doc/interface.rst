@@ -590,8 +590,8 @@ channel logic runs on while ``clk_host`` is stopped.
 After a channel reset:
 
 * A command packet cut by the reset is dropped on the host side up to and
-  including its ``tlast`` beat, and the beats are counted in CNT_IN_DROP. The
-  next packet goes to the channel.
+  including its ``tlast`` beat, and the beats dropped after the ports reopen
+  are counted in CNT_IN_DROP. The next packet goes to the channel.
 * A completion packet cut by the reset is closed by the host side with one
   extra beat that has ``tlast`` and ``tuser`` set and all-zero data. Software
   discards a packet whose last beat has ``tuser`` set. The cut is counted in
@@ -633,7 +633,4 @@ Stopped host clock
 
 ``clk_host`` may stop while ``clk_ch`` runs. Transfers between the two
 domains then wait, and the channel goes on with the sectors it has. A channel
-reset taken meanwhile is applied to the channel logic once ``clk_host`` runs
-again, because the host side must close its ports first. The write driver
-outputs are cleared when ``rst_ch_n`` falls and stay cleared while the channel
-logic waits for its reset.
+reset in that time is applied as Channel reset alone describes.
