@@ -145,6 +145,10 @@ module kr_tb;
   int ch_phase;
   int host_phase;
 
+  // While set, clk_host stays low and its edges are skipped, so that it
+  // resumes on its own grid without a short pulse
+  bit host_clock_stop;
+
   task automatic run_clocks();
     fork
       begin
@@ -159,7 +163,7 @@ module kr_tb;
       begin
         #(host_phase);
         forever begin
-          clk_host = 1'b1;
+          if (!host_clock_stop) clk_host = 1'b1;
           #(HOST_PERIOD / 2 + 1);
           clk_host = 1'b0;
           #(HOST_PERIOD / 2);
