@@ -18,7 +18,8 @@ function automatic bit host_test_exists(input string name);
   case (name)
     "host_regs", "host_bad_cmd", "host_write_gate", "host_queue_full", "host_queue_depth",
         "host_reset_host",
-        "host_reset_channel", "host_reset_phase", "host_cut_output", "host_random":
+        "host_reset_channel", "host_reset_phase", "host_cut_output", "host_random",
+        "host_reset_short", "host_stop_write", "host_stop_idle", "host_reset_gate":
     return 1'b1;
     default: return 1'b0;
   endcase
@@ -36,6 +37,10 @@ task automatic run_host_test(input string name);
     "host_reset_phase": test_host_reset_phase();
     "host_cut_output": test_host_cut_output();
     "host_random": test_host_random();
+    "host_reset_short": test_host_reset_short();
+    "host_stop_write": test_host_stop_write();
+    "host_stop_idle": test_host_stop_idle();
+    "host_reset_gate": test_host_reset_gate();
     default: $fatal(1, "no host test named %s", name);
   endcase
   pass();
@@ -1686,4 +1691,405 @@ task automatic test_host_random();
   $display("random: %0d commands, %0d gates ignored", sb_count, ignored);
   foreach (sb_tally[status])
     $display("random: %0d completed %s", sb_tally[status], status_name(4'(status)));
+endtask
+
+//----------------------------------------------------------------------------
+// Channel resets shorter than a clk_ch cycle, and with clk_host stopped
+//----------------------------------------------------------------------------
+
+localparam int READ_RECORD = 4724;
+localparam int RECORD_TAIL = 16;
+localparam int OPEN_TRIES = 400;
+localparam int STOPPED_EDGES = 3000;
+localparam int STOPPED_IDLE_EDGES = 2000;
+localparam logic [31:0] DRIVE_KEY_SET_LO = 32'h3C5A_9617;
+localparam logic [31:0] DRIVE_KEY_SET_HI = 32'h0F1E_2D4B;
+localparam logic [31:0] TARGET_SET = 32'h0908_0706;
+localparam logic [31:0] ZONE_FREQ_SET = 32'h8000_1234;
+localparam logic [31:0] ERR_GATE_HALT = (32'h1 << ERR_GATE_EMPTY) | (32'h1 << ERR_HALTED);
+
+logic [47:0] write_queued_lba;
+logic [127:0] write_queued_user[USER_BEATS];
+
+// The write port must read zero on every clk_ch cycle from a fall of
+// rst_ch_n until the test lets the next write through
+bit port_watch;
+string port_watch_label;
+int port_watch_edges;
+int port_watch_bad;
+int port_watch_first_bad;
+
+// verilator lint_off BLKSEQ
+always @(negedge clk_ch) begin
+  if (port_watch) begin
+    if (write_nrz !== '0 || write_precomp !== '0) begin
+      if (port_watch_bad == 0) port_watch_first_bad = port_watch_edges;
+      if (port_watch_bad < 8)
+        tb_error($sformatf(
+                 "write port nrz=%h precomp=%h in cycle %0d after the channel reset, expected zero",
+                 write_nrz,
+                 write_precomp,
+                 port_watch_edges
+                 ));
+      port_watch_bad++;
+    end
+    port_watch_edges++;
+  end
+end
+// verilator lint_on BLKSEQ
+
+function automatic void port_watch_start();
+  port_watch = 1'b1;
+  port_watch_edges = 0;
+  port_watch_bad = 0;
+  port_watch_first_bad = 0;
+endfunction
+
+task automatic port_watch_stop();
+  string what;
+  if (!port_watch) return;
+  what = port_watch_label;
+  port_watch = 1'b0;
+  if (port_watch_bad != 0)
+    tb_error($sformatf(
+             "%s: write port not zero on %0d of %0d cycles between the channel reset and the next write, first in cycle %0d",
+             what,
+             port_watch_bad,
+             port_watch_edges,
+             port_watch_first_bad
+             ));
+  else $display("kr_tb: %s: write port zero for %0d cycles", what, port_watch_edges);
+endtask
+
+// verilator lint_off ZERODLY
+
+// Low pulse of rst_ch_n of width ps, starting offset ps after a clk_ch edge
+task automatic reset_channel_ps(input int offset, input int width);
+  longint unsigned edge_number;
+  @(posedge clk_ch);
+  edge_number = ch_cycle;
+  #(offset);
+  rst_ch_n = 1'b0;
+  port_watch_start();
+  ch_reset_falls++;
+  ch_reset_fall_cycle.push_back(ch_cycle);
+  #(width);
+  rst_ch_n = 1'b1;
+  ch_reset_rises++;
+  ch_reset_rise_cycle.push_back(ch_cycle);
+  $display("kr_tb: rst_ch_n low for %0d ps from %0d ps after clk_ch edge %0d", width, offset,
+           edge_number);
+endtask
+
+// verilator lint_on ZERODLY
+
+// Low for a whole number of clk_ch cycles, at a random phase
+task automatic reset_channel_cycles(input int cycles);
+  reset_channel_ps($urandom_range(CH_PERIOD - 2, 1), cycles * CH_PERIOD);
+endtask
+
+task automatic host_clock_halt();
+  @(negedge clk_host);
+  host_clock_stop = 1'b1;
+  $display("kr_tb: clk_host stopped at clk_ch cycle %0d", ch_cycle);
+endtask
+
+function automatic void host_clock_resume();
+  host_clock_stop = 1'b0;
+  $display("kr_tb: clk_host resumes at clk_ch cycle %0d", ch_cycle);
+endfunction
+
+// Channel state that a reset must clear
+task automatic set_channel_state();
+  reg_write(REG_DRIVE_KEY_LO, DRIVE_KEY_SET_LO);
+  reg_write(REG_DRIVE_KEY_HI, DRIVE_KEY_SET_HI);
+  reg_write(PROFILE_BASE + 12'(PRF_TARGET), TARGET_SET);
+  reg_write(REG_ZONE_FREQ, ZONE_FREQ_SET);
+  repeat (2) sector_pulse();
+  reg_expect(REG_CNT_SECTORS, 2, "CNT_SECTORS before the reset");
+  reg_write_strb(REG_IRQ_STATUS, 32'h1F, 4'h1);
+endtask
+
+// Channel reads back to back from now on. Each completes with the value
+// before the reset, is refused while the ports are closed, or shows the reset
+// value, in that order, and the reads end at the first reset value.
+task automatic read_through_reset(input string what);
+  logic [31:0] data;
+  logic err;
+  int phase;
+  int reads;
+  int refused;
+  apb_gap_max = 0;
+  phase = 0;
+  reads = 0;
+  refused = 0;
+  while (phase < 2 && reads < OPEN_TRIES) begin
+    apb_read(REG_DRIVE_KEY_LO, data, err);
+    reads++;
+    if (err === 1'b1) begin
+      phase = 1;
+      refused++;
+    end else if (err === 1'b0 && data === 32'h0) begin
+      phase = 2;
+    end else if (err !== 1'b0 || data !== DRIVE_KEY_SET_LO || phase == 1) begin
+      tb_error($sformatf(
+               "%s: DRIVE_KEY_LO read 0x%08h PSLVERR=%b after %0d refused reads", what, data, err,
+               refused));
+    end
+  end
+  apb_gap_max = 3;
+  if (phase != 2)
+    tb_error($sformatf("%s: DRIVE_KEY_LO not back at reset after %0d reads", what, reads));
+  $display("kr_tb: %s: %0d reads, %0d refused, reset value at the last", what, reads, refused);
+endtask
+
+// Channel registers at reset, host registers kept, the interrupted WRITE lost
+task automatic expect_after_reset(input bit gate_high, input int queued, input logic [31:0] cnt_cpl,
+                                  input string what);
+  reg_expect(REG_HOST_STATUS, 0, {what, ": HOST_STATUS"});
+  reg_expect_mask(REG_IRQ_STATUS, 32'h1 << IRQ_CH_DOWN, 32'h1F & ~(32'h1 << IRQ_CH_ERROR),
+                  {what, ": IRQ_STATUS"});
+  reg_expect_mask(REG_IRQ_STATUS, gate_high ? (32'h1 << IRQ_CH_ERROR) : 32'h0,
+                  32'h1 << IRQ_CH_ERROR, {what, ": IRQ_STATUS.CH_ERROR for the gate error"});
+  reg_expect(REG_CNT_OUT_CUT, 0, {what, ": CNT_OUT_CUT"});
+  reg_expect(REG_CNT_IN_DROP, 0, {what, ": CNT_IN_DROP"});
+  reg_expect(REG_CNT_CPL, cnt_cpl, {what, ": CNT_CPL"});
+  reg_expect(REG_DRIVE_KEY_LO, 0, {what, ": DRIVE_KEY_LO"});
+  reg_expect(REG_DRIVE_KEY_HI, 0, {what, ": DRIVE_KEY_HI"});
+  reg_expect(PROFILE_BASE + 12'(PRF_TARGET), profile_reset('h40), {what, ": PROFILE0 TARGET"});
+  reg_expect(REG_ZONE_FREQ, 0, {what, ": ZONE_FREQ0"});
+  reg_expect(REG_CNT_SECTORS, 0, {what, ": CNT_SECTORS"});
+  reg_expect(REG_CNT_FLUSHED, 0, {what, ": CNT_FLUSHED"});
+  reg_expect(REG_CNT_EPOCH_DROP, 0, {what, ": CNT_EPOCH_DROP"});
+
+  // A write gate still high when the channel leaves reset rises on an empty queue
+  reg_expect(REG_ERR_STATUS, gate_high ? ERR_GATE_HALT : 32'h0, {what, ": ERR_STATUS"});
+  reg_expect(REG_CNT_GATE_IGNORED, gate_high ? 1 : 0, {what, ": CNT_GATE_IGNORED"});
+  reg_expect(REG_CH_STATUS, (gate_high ? 32'h1 : 32'h0) | 32'(queued << 4), {what, ": CH_STATUS"});
+  expect_no_completion(300, {what, ": interrupted WRITE"});
+  if (gate_high) recover();
+  reg_write_strb(REG_IRQ_STATUS, 32'h1F, 4'h1);
+endtask
+
+// A WRITE, its NRZ taken into the plant, and a READ of it that must return
+// the same user data
+task automatic write_then_read(input logic [15:0] id, input bit queued, input string what);
+  logic [127:0] user[USER_BEATS];
+  logic [47:0] lba;
+  cpl_pkt_t p;
+  int wrong;
+  lba = random_lba();
+  if (!queued) begin
+    cmd_push_desc(OP_WRITE, 1'b0, 3'h0, id, lba);
+    foreach (user[i]) begin
+      user[i] = random_beat();
+      cmd_push(user[i], i == USER_BEATS - 1);
+    end
+  end else begin
+    lba = write_queued_lba;
+    user = write_queued_user;
+  end
+  wait_write_ready();
+  sector_pulse();
+  port_watch_stop();
+  plant.clear_write();
+  fork
+    write_gate_for(SECTOR);
+    begin
+      do @(negedge clk_ch); while (wcap_gate_q !== 1'b1);
+      for (int line = 0; line < WRITE_LATENCY + SECTOR + RECORD_TAIL; line++) begin
+        if (line >= WRITE_LATENCY) plant.push_cycle(write_nrz, write_precomp);
+        @(negedge clk_ch);
+      end
+    end
+  join
+  expect_status(id, OP_WRITE, ST_OK, lba, {what, ": WRITE"});
+
+  cmd_push_desc(OP_READ, 1'b0, 3'h0, id + 16'h1, lba);
+  cmd_idle();
+  wait_ch(100);
+  sector_pulse();
+  read_gate_for(READ_RECORD);
+  cpl_get(p, CPL_TIMEOUT);
+  if (p.beats.size() != 1 + USER_BEATS || p.tuser_last) begin
+    tb_error($sformatf("%s: READ completion of %0d beats, tuser %b, expected %0d beats", what,
+                       p.beats.size(), p.tuser_last, 1 + USER_BEATS));
+    return;
+  end
+  if (p.beats[0][15:0] !== id + 16'h1 || p.beats[0][19:16] !== OP_READ ||
+      p.beats[0][23:20] !== ST_OK || p.beats[0][111:64] !== lba)
+    tb_error($sformatf("%s: READ status beat %h, expected id 0x%04h OK lba 0x%012h", what,
+                       p.beats[0], id + 16'h1, lba));
+  wrong = 0;
+  foreach (user[i]) if (p.beats[1+i] !== user[i]) wrong++;
+  if (wrong != 0) tb_error($sformatf("%s: %0d of %0d read data beats differ", what, wrong, USER_BEATS));
+  reg_expect(REG_ERR_STATUS, 0, {what, ": ERR_STATUS at the end"});
+  reg_expect(REG_CNT_IN_DROP, 0, {what, ": CNT_IN_DROP at the end"});
+  reg_expect(REG_CNT_OUT_CUT, 0, {what, ": CNT_OUT_CUT at the end"});
+endtask
+
+function automatic void push_write_kept(input logic [15:0] id);
+  write_queued_lba = random_lba();
+  cmd_push_desc(OP_WRITE, 1'b0, 3'h0, id, write_queued_lba);
+  foreach (write_queued_user[i]) begin
+    write_queued_user[i] = random_beat();
+    cmd_push(write_queued_user[i], i == USER_BEATS - 1);
+  end
+endfunction
+
+task automatic wait_ports_open(input string what);
+  logic [31:0] status;
+  logic err;
+  int tries;
+  tries = 0;
+  do begin
+    apb_read(REG_HOST_STATUS, status, err);
+    tries++;
+  end while (status[0] !== 1'b0 && tries < OPEN_TRIES);
+  if (status[0] !== 1'b0 || err !== 1'b0)
+    tb_error($sformatf("%s: HOST_STATUS 0x%08h PSLVERR=%b after %0d reads", what, status, err, tries));
+endtask
+
+// Pulses shorter than a clk_ch cycle under a write gate held high, at three
+// points of the sector and three phases of the clock
+task automatic test_host_reset_short();
+  int at[3] = '{200, 1500, 3800};
+  int offset[3] = '{700, CH_PERIOD - 150, 800};
+  int width[3] = '{50, 300, 550};
+  logic [31:0] cnt_cpl;
+
+  write_sector_ok(16'h0700, random_lba(), "write before the resets");
+  for (int k = 0; k < 3; k++) begin
+    string what;
+    what = $sformatf("%0d ps pulse %0d cycles into a write", width[k], at[k]);
+    set_channel_state();
+    reg_read(REG_CNT_CPL, cnt_cpl);
+    push_write(16'h0710 + 16'(k), random_lba(), 3'($urandom()));
+    wait_write_ready();
+    sector_pulse();
+    port_watch_stop();
+    fork
+      write_gate_for(SECTOR);
+      begin
+        wait_ch(at[k]);
+        port_watch_label = what;
+        reset_channel_ps(offset[k], width[k]);
+        read_through_reset(what);
+      end
+    join
+    wait_ports_open(what);
+    expect_after_reset(1'b1, 0, cnt_cpl, what);
+  end
+  write_then_read(16'h0720, 1'b0, "after the short pulses");
+endtask
+
+// clk_host held low while rst_ch_n falls and rises under a write gate; the
+// reset is taken once clk_host runs again
+task automatic test_host_stop_write();
+  int cycles[2] = '{1, 50};
+  logic [31:0] cnt_cpl;
+
+  for (int k = 0; k < 2; k++) begin
+    string what;
+    what = $sformatf("%0d-cycle reset with clk_host stopped in a write", cycles[k]);
+    set_channel_state();
+    reg_read(REG_CNT_CPL, cnt_cpl);
+    push_write(16'h0730 + 16'(k), random_lba(), 3'($urandom()));
+    wait_write_ready();
+    sector_pulse();
+    port_watch_stop();
+    fork
+      write_gate_for(SECTOR);
+      begin
+        wait_ch(300 + 150 * k);
+        host_clock_halt();
+        wait_ch(20);
+        port_watch_label = what;
+        reset_channel_cycles(cycles[k]);
+        wait_ch(STOPPED_EDGES);
+        host_clock_resume();
+      end
+    join
+    wait_ports_open(what);
+    expect_after_reset(1'b1, 0, cnt_cpl, what);
+  end
+  write_then_read(16'h0740, 1'b0, "after the resets with clk_host stopped");
+endtask
+
+// No traffic: clk_host stopped through a 50-cycle reset, then a WRITE waits
+// at the port and channel reads run back to back as clk_host resumes
+task automatic test_host_stop_idle();
+  logic [31:0] cnt_cpl;
+  logic [31:0] cnt_cmd;
+  logic [31:0] irq_status;
+  logic err;
+  int tries;
+  string what;
+  what = "50-cycle reset with clk_host stopped";
+
+  reg_write(REG_IRQ_ENABLE, 32'h1 << IRQ_CH_DOWN);
+  set_channel_state();
+  reg_read(REG_CNT_CPL, cnt_cpl);
+  reg_read(REG_CNT_CMD, cnt_cmd);
+  host_clock_halt();
+  wait_ch(20);
+  port_watch_label = what;
+  reset_channel_cycles(50);
+  wait_ch(STOPPED_IDLE_EDGES);
+  host_clock_resume();
+
+  // CH_DOWN is raised as the host side sees the reset and closes its ports
+  apb_gap_max = 0;
+  tries = 0;
+  do begin
+    apb_read(REG_IRQ_STATUS, irq_status, err);
+    tries++;
+  end while (irq_status[IRQ_CH_DOWN] !== 1'b1 && tries < 40);
+  apb_gap_max = 3;
+  if (irq_status[IRQ_CH_DOWN] !== 1'b1)
+    tb_error($sformatf("%s: no CH_DOWN in %0d reads after clk_host resumed", what, tries));
+  cmd_gap_pct = 0;
+  push_write_kept(16'h0750);
+  read_through_reset(what);
+  cmd_gap_pct = 20;
+  if (irq !== 1'b1) tb_error("irq low with CH_DOWN pending and enabled");
+  cmd_idle();
+  wait_host(20);
+  reg_expect(REG_CNT_CMD, cnt_cmd + 1, {what, ": CNT_CMD with the WRITE taken"});
+  expect_after_reset(1'b0, 1, cnt_cpl, what);
+  write_then_read(16'h0750, 1'b1, what);
+  reg_expect(REG_CNT_CMD, cnt_cmd + 2, {what, ": CNT_CMD at the end"});
+endtask
+
+// The same write gate held high through resets of 4 and 24 clk_host cycles
+task automatic test_host_reset_gate();
+  logic [31:0] cnt_cpl;
+  for (int k = 0; k < 2; k++) begin
+    string what;
+    what = $sformatf("%0d-cycle reset under a write gate", 4 + 20 * k);
+    set_channel_state();
+    reg_read(REG_CNT_CPL, cnt_cpl);
+    push_write(16'h0760 + 16'(k), random_lba(), 3'($urandom()));
+    wait_write_ready();
+    sector_pulse();
+    port_watch_stop();
+    fork
+      write_gate_for(SECTOR);
+      begin
+        wait_ch(300);
+        port_watch_label = what;
+        fork
+          reset_channel(4 + 20 * k);
+          begin
+            wait (rst_ch_n === 1'b0);
+            port_watch_start();
+          end
+        join
+        read_through_reset(what);
+      end
+    join
+    wait_ports_open(what);
+    expect_after_reset(1'b1, 0, cnt_cpl, what);
+  end
+  write_then_read(16'h0770, 1'b0, "after the resets under a write gate");
 endtask
