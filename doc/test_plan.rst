@@ -131,6 +131,29 @@ Test                    What it checks                                          
                         predicts every completion and its status, and at quiet
                         points CNT_FLUSHED, CNT_GATE_IGNORED, ERR_STATUS and the
                         halt. This is the long test of the set.
+``host_reset_short``    Pulses of ``rst_ch_n`` of 50, 300 and 550 ps, 200, 1,500    Interface: Channel reset
+                        and 3,800 cycles into a WRITE with its gate held high, at   alone, Gates and the sector
+                        three phases of ``clk_ch``. The write port reads zero on    pulse
+                        every ``clk_ch`` cycle from the fall to the next write.
+                        Channel reads from the pulse on see the old value,
+                        PSLVERR and the reset value, in that order. The WRITE is
+                        lost without a completion, CH_DOWN and CH_ERROR are set,
+                        CNT_OUT_CUT and CNT_IN_DROP stay zero, the channel
+                        registers are at reset, and the gate still high as the
+                        channel leaves reset halts the queue with GATE_EMPTY.
+                        Then a WRITE, and a READ that returns its data.
+``host_stop_write``     ``clk_host`` held low from before a reset of 1 and of 50    Interface: Channel reset
+                        ``clk_ch`` cycles under a write gate until 3,000 cycles     alone
+                        after the release. The checks of ``host_reset_short``,
+                        with the reset taken once ``clk_host`` runs again.
+``host_stop_idle``      ``clk_host`` held low through a 50-cycle reset with no      Interface: Channel reset
+                        traffic and resumed 2,000 cycles after the release. Once    alone, Host reset alone
+                        CH_DOWN is set, a WRITE is offered at the port and
+                        channel reads run back to back. The first read not
+                        refused sees the reset value, the WRITE is taken whole
+                        when the ports reopen, and it and a READ of it complete.
+``host_reset_gate``     The gate of ``host_reset_short`` through resets of 4 and    Interface: Channel reset
+                        24 ``clk_host`` cycles, with the same checks.               alone
 ======================  ==========================================================  ==============================
 
 Readings of the specification
@@ -148,6 +171,16 @@ leaves a choice.
   start, because one behind a queued WRITE holds that WRITE until the next
   QUEUE_RESTART. The reset tests drain such a queue by restarting it, as
   software would on the BAD_COMMAND error bit.
+* A WRITE under its gate when ``rst_ch_n`` falls is a sector in flight. It
+  is lost without a completion, and CNT_OUT_CUT does not count it, because no
+  completion packet was cut.
+* The write port stays at zero from the fall of ``rst_ch_n`` until a new write
+  starts, also after ``rst_ch_n`` has risen and before the channel logic has
+  been in reset.
+* With ``clk_host`` stopped, the channel logic enters reset once ``clk_host``
+  runs again. Until then the port stays at zero, and no assertion fires.
+* An error bit that the channel sets in the first cycle after a reset, such as
+  GATE_EMPTY for a write gate still high, sets CH_ERROR like any other.
 
 Write path
 ----------
