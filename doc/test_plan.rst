@@ -137,11 +137,11 @@ Test                    What it checks                                          
                         every ``clk_ch`` cycle from the fall to the next write.
                         Channel reads from the pulse on see the old value,
                         PSLVERR and the reset value, in that order. The WRITE is
-                        lost without a completion, CH_DOWN and CH_ERROR are set,
-                        CNT_OUT_CUT and CNT_IN_DROP stay zero, the channel
-                        registers are at reset, and the gate still high as the
-                        channel leaves reset halts the queue with GATE_EMPTY.
-                        Then a WRITE, and a READ that returns its data.
+                        lost without a completion, CH_DOWN is set, CNT_OUT_CUT
+                        and CNT_IN_DROP stay zero, the channel registers are at
+                        reset, and the gate still high as the channel leaves
+                        reset halts the queue with GATE_EMPTY. Then a WRITE,
+                        and a READ that returns its data.
 ``host_stop_write``     ``clk_host`` held low from before a reset of 1 and of 50    Interface: Channel reset
                         ``clk_ch`` cycles under a write gate until 3,000 cycles     alone
                         after the release. The checks of ``host_reset_short``,
@@ -154,6 +154,11 @@ Test                    What it checks                                          
                         when the ports reopen, and it and a READ of it complete.
 ``host_reset_gate``     The gate of ``host_reset_short`` through resets of 4 and    Interface: Channel reset
                         24 ``clk_host`` cycles, with the same checks.               alone
+``host_reset_irq``      A write gate high through eight resets of 2 to 40           Interface: Channel reset
+                        ``clk_host`` cycles at random phases, its first error       alone, Registers
+                        cleared before each. GATE_EMPTY as the channel leaves
+                        reset sets CH_ERROR, with the checks of
+                        ``host_reset_short``.
 ======================  ==========================================================  ==============================
 
 Readings of the specification
@@ -180,7 +185,9 @@ leaves a choice.
 * With ``clk_host`` stopped, the channel logic enters reset once ``clk_host``
   runs again. Until then the port stays at zero, and no assertion fires.
 * An error bit that the channel sets in the first cycle after a reset, such as
-  GATE_EMPTY for a write gate still high, sets CH_ERROR like any other.
+  GATE_EMPTY for a write gate still high, sets CH_ERROR like any other. Only
+  ``host_reset_irq`` and ``host_stop_idle`` check CH_ERROR after a reset, so
+  that a lost event does not hide the other results.
 
 Write path
 ----------

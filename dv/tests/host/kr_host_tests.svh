@@ -19,7 +19,8 @@ function automatic bit host_test_exists(input string name);
     "host_regs", "host_bad_cmd", "host_write_gate", "host_queue_full", "host_queue_depth",
         "host_reset_host",
         "host_reset_channel", "host_reset_phase", "host_cut_output", "host_random",
-        "host_reset_short", "host_stop_write", "host_stop_idle", "host_reset_gate":
+        "host_reset_short", "host_stop_write", "host_stop_idle", "host_reset_gate",
+        "host_reset_irq":
     return 1'b1;
     default: return 1'b0;
   endcase
@@ -41,6 +42,7 @@ task automatic run_host_test(input string name);
     "host_stop_write": test_host_stop_write();
     "host_stop_idle": test_host_stop_idle();
     "host_reset_gate": test_host_reset_gate();
+    "host_reset_irq": test_host_reset_irq();
     default: $fatal(1, "no host test named %s", name);
   endcase
   pass();
@@ -1844,13 +1846,16 @@ task automatic read_through_reset(input string what);
 endtask
 
 // Channel registers at reset, host registers kept, the interrupted WRITE lost
+// CH_ERROR for a gate error as the channel leaves reset is left to
+// host_reset_irq, which tries it at many phases.
 task automatic expect_after_reset(input bit gate_high, input int queued, input logic [31:0] cnt_cpl,
-                                  input string what);
+                                  input bit check_ch_error, input string what);
   reg_expect(REG_HOST_STATUS, 0, {what, ": HOST_STATUS"});
   reg_expect_mask(REG_IRQ_STATUS, 32'h1 << IRQ_CH_DOWN, 32'h1F & ~(32'h1 << IRQ_CH_ERROR),
                   {what, ": IRQ_STATUS"});
-  reg_expect_mask(REG_IRQ_STATUS, gate_high ? (32'h1 << IRQ_CH_ERROR) : 32'h0,
-                  32'h1 << IRQ_CH_ERROR, {what, ": IRQ_STATUS.CH_ERROR for the gate error"});
+  if (check_ch_error || !gate_high)
+    reg_expect_mask(REG_IRQ_STATUS, gate_high ? (32'h1 << IRQ_CH_ERROR) : 32'h0,
+                    32'h1 << IRQ_CH_ERROR, {what, ": IRQ_STATUS.CH_ERROR for the gate error"});
   reg_expect(REG_CNT_OUT_CUT, 0, {what, ": CNT_OUT_CUT"});
   reg_expect(REG_CNT_IN_DROP, 0, {what, ": CNT_IN_DROP"});
   reg_expect(REG_CNT_CPL, cnt_cpl, {what, ": CNT_CPL"});
@@ -1978,7 +1983,7 @@ task automatic test_host_reset_short();
       end
     join
     wait_ports_open(what);
-    expect_after_reset(1'b1, 0, cnt_cpl, what);
+    expect_after_reset(1'b1, 0, cnt_cpl, 1'b0, what);
   end
   write_then_read(16'h0720, 1'b0, "after the short pulses");
 endtask
@@ -2011,7 +2016,7 @@ task automatic test_host_stop_write();
       end
     join
     wait_ports_open(what);
-    expect_after_reset(1'b1, 0, cnt_cpl, what);
+    expect_after_reset(1'b1, 0, cnt_cpl, 1'b0, what);
   end
   write_then_read(16'h0740, 1'b0, "after the resets with clk_host stopped");
 endtask
@@ -2056,12 +2061,13 @@ task automatic test_host_stop_idle();
   cmd_idle();
   wait_host(20);
   reg_expect(REG_CNT_CMD, cnt_cmd + 1, {what, ": CNT_CMD with the WRITE taken"});
-  expect_after_reset(1'b0, 1, cnt_cpl, what);
+  expect_after_reset(1'b0, 1, cnt_cpl, 1'b1, what);
   write_then_read(16'h0750, 1'b1, what);
   reg_expect(REG_CNT_CMD, cnt_cmd + 2, {what, ": CNT_CMD at the end"});
 endtask
 
-// The same write gate held high through resets of 4 and 24 clk_host cycles
+// The gate of host_reset_short held high through resets of 4 and 24 clk_host
+// cycles
 task automatic test_host_reset_gate();
   logic [31:0] cnt_cpl;
   for (int k = 0; k < 2; k++) begin
@@ -2089,7 +2095,45 @@ task automatic test_host_reset_gate();
       end
     join
     wait_ports_open(what);
-    expect_after_reset(1'b1, 0, cnt_cpl, what);
+    expect_after_reset(1'b1, 0, cnt_cpl, 1'b0, what);
   end
   write_then_read(16'h0770, 1'b0, "after the resets under a write gate");
+endtask
+
+// A write gate that is high as the channel leaves reset is taken as rising on
+// the emptied queue, so GATE_EMPTY must raise CH_ERROR. The gate first rises
+// on an empty queue, and its error is cleared and the queue restarted before
+// the reset, at a new length and phase each time.
+task automatic test_host_reset_irq();
+  logic [31:0] cnt_cpl;
+  for (int k = 0; k < 8; k++) begin
+    string what;
+    int host_cycles;
+    host_cycles = $urandom_range(40, 2);
+    what = $sformatf("%0d-cycle reset under a write gate on an empty queue", host_cycles);
+    set_channel_state();
+    reg_read(REG_CNT_CPL, cnt_cpl);
+    fork
+      write_gate_for(1500);
+      begin
+        wait_ch(100);
+        reg_expect(REG_ERR_STATUS, ERR_GATE_HALT, {what, ": ERR_STATUS before the reset"});
+        recover();
+        reg_write_strb(REG_IRQ_STATUS, 32'h1F, 4'h1);
+        reg_expect(REG_IRQ_STATUS, 0, {what, ": IRQ_STATUS before the reset"});
+        wait_ch($urandom_range(200, 0));
+        port_watch_label = what;
+        fork
+          reset_channel(host_cycles);
+          begin
+            wait (rst_ch_n === 1'b0);
+            port_watch_start();
+          end
+        join
+      end
+    join
+    wait_ports_open(what);
+    expect_after_reset(1'b1, 0, cnt_cpl, 1'b1, what);
+    port_watch_stop();
+  end
 endtask
