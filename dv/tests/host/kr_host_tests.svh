@@ -1835,8 +1835,12 @@ task automatic read_through_reset(input string what);
       phase = 2;
     end else if (err !== 1'b0 || data !== DRIVE_KEY_SET_LO || phase == 1) begin
       tb_error($sformatf(
-               "%s: DRIVE_KEY_LO read 0x%08h PSLVERR=%b after %0d refused reads", what, data, err,
-               refused));
+               "%s: DRIVE_KEY_LO read 0x%08h PSLVERR=%b after %0d refused reads",
+               what,
+               data,
+               err,
+               refused
+               ));
     end
   end
   apb_gap_max = 3;
@@ -1851,8 +1855,8 @@ endtask
 task automatic expect_after_reset(input bit gate_high, input int queued, input logic [31:0] cnt_cpl,
                                   input bit check_ch_error, input string what);
   reg_expect(REG_HOST_STATUS, 0, {what, ": HOST_STATUS"});
-  reg_expect_mask(REG_IRQ_STATUS, 32'h1 << IRQ_CH_DOWN, 32'h1F & ~(32'h1 << IRQ_CH_ERROR),
-                  {what, ": IRQ_STATUS"});
+  reg_expect_mask(REG_IRQ_STATUS, 32'h1 << IRQ_CH_DOWN, 32'h1F & ~(32'h1 << IRQ_CH_ERROR), {
+                  what, ": IRQ_STATUS"});
   if (check_ch_error || !gate_high)
     reg_expect_mask(REG_IRQ_STATUS, gate_high ? (32'h1 << IRQ_CH_ERROR) : 32'h0,
                     32'h1 << IRQ_CH_ERROR, {what, ": IRQ_STATUS.CH_ERROR for the gate error"});
@@ -1891,7 +1895,7 @@ task automatic write_then_read(input logic [15:0] id, input bit queued, input st
       cmd_push(user[i], i == USER_BEATS - 1);
     end
   end else begin
-    lba = write_queued_lba;
+    lba  = write_queued_lba;
     user = write_queued_user;
   end
   wait_write_ready();
@@ -1917,17 +1921,28 @@ task automatic write_then_read(input logic [15:0] id, input bit queued, input st
   read_gate_for(READ_RECORD);
   cpl_get(p, CPL_TIMEOUT);
   if (p.beats.size() != 1 + USER_BEATS || p.tuser_last) begin
-    tb_error($sformatf("%s: READ completion of %0d beats, tuser %b, expected %0d beats", what,
-                       p.beats.size(), p.tuser_last, 1 + USER_BEATS));
+    tb_error($sformatf(
+             "%s: READ completion of %0d beats, tuser %b, expected %0d beats",
+             what,
+             p.beats.size(),
+             p.tuser_last,
+             1 + USER_BEATS
+             ));
     return;
   end
   if (p.beats[0][15:0] !== id + 16'h1 || p.beats[0][19:16] !== OP_READ ||
       p.beats[0][23:20] !== ST_OK || p.beats[0][111:64] !== lba)
-    tb_error($sformatf("%s: READ status beat %h, expected id 0x%04h OK lba 0x%012h", what,
-                       p.beats[0], id + 16'h1, lba));
+    tb_error($sformatf(
+             "%s: READ status beat %h, expected id 0x%04h OK lba 0x%012h",
+             what,
+             p.beats[0],
+             id + 16'h1,
+             lba
+             ));
   wrong = 0;
   foreach (user[i]) if (p.beats[1+i] !== user[i]) wrong++;
-  if (wrong != 0) tb_error($sformatf("%s: %0d of %0d read data beats differ", what, wrong, USER_BEATS));
+  if (wrong != 0)
+    tb_error($sformatf("%s: %0d of %0d read data beats differ", what, wrong, USER_BEATS));
   reg_expect(REG_ERR_STATUS, 0, {what, ": ERR_STATUS at the end"});
   reg_expect(REG_CNT_IN_DROP, 0, {what, ": CNT_IN_DROP at the end"});
   reg_expect(REG_CNT_OUT_CUT, 0, {what, ": CNT_OUT_CUT at the end"});
@@ -1952,7 +1967,8 @@ task automatic wait_ports_open(input string what);
     tries++;
   end while (status[0] !== 1'b0 && tries < OPEN_TRIES);
   if (status[0] !== 1'b0 || err !== 1'b0)
-    tb_error($sformatf("%s: HOST_STATUS 0x%08h PSLVERR=%b after %0d reads", what, status, err, tries));
+    tb_error($sformatf("%s: HOST_STATUS 0x%08h PSLVERR=%b after %0d reads", what, status, err, tries
+             ));
 endtask
 
 // Pulses shorter than a clk_ch cycle under a write gate held high, at three
