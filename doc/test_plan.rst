@@ -28,6 +28,8 @@ Part                     What it does
 =======================  ==============================================================
 Clocks and resets        ``clk_ch`` 2,083 ps and ``clk_host`` 4,167 ps with a seed-dependent
                          offset. Each reset is asserted and released at a random phase.
+                         A test can hold ``clk_host`` low, and it resumes on its own
+                         grid.
 APB master               One access at a time, random idle cycles before it, random
                          ``PPROT``. Counts the wait states of each access.
 Command master           Sends queued beats in order with random gaps
@@ -45,7 +47,9 @@ Port monitors            A stalled completion beat stays offered and unchanged. 
                          from the fourth host cycle of a channel reset on, and no new
                          completion beat starts then. Both stream ports are closed
                          during a host reset. The write outputs are zero 1 ps after
-                         ``rst_ch_n`` falls.
+                         ``rst_ch_n`` falls. The reset tests also check them in the
+                         middle of every ``clk_ch`` cycle from the fall to the next
+                         write.
 Watchdog                 ``+max_cycles`` channel cycles, then an error.
 =======================  ==============================================================
 
