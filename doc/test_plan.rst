@@ -149,7 +149,8 @@ Test                    What it checks                                          
 ``host_stop_write``     ``clk_host`` held low from before a reset of 1 and of 50    Interface: Channel reset
                         ``clk_ch`` cycles under a write gate until 3,000 cycles     alone
                         after the release. The checks of ``host_reset_short``,
-                        with the reset taken once ``clk_host`` runs again.
+                        with the reset taken once ``clk_host`` runs again and
+                        the channel reads starting as it resumes.
 ``host_stop_idle``      ``clk_host`` held low through a 50-cycle reset with no      Interface: Channel reset
                         traffic and resumed 2,000 cycles after the release. Once    alone, Host reset alone
                         CH_DOWN is set, a WRITE is offered at the port and

@@ -2029,6 +2029,7 @@ task automatic test_host_stop_write();
         reset_channel_cycles(cycles[k]);
         wait_ch(STOPPED_EDGES);
         host_clock_resume();
+        read_through_reset(what);
       end
     join
     wait_ports_open(what);
