@@ -184,11 +184,6 @@ leaves a choice.
 * A WRITE under its gate when ``rst_ch_n`` falls is a sector in flight. It
   is lost without a completion, and CNT_OUT_CUT does not count it, because no
   completion packet was cut.
-* The write port stays at zero from the fall of ``rst_ch_n`` until a new write
-  starts, also after ``rst_ch_n`` has risen and before the channel logic has
-  been in reset.
-* With ``clk_host`` stopped, the channel logic enters reset once ``clk_host``
-  runs again. Until then the port stays at zero, and no assertion fires.
 * An error bit that the channel sets in the first cycle after a reset, such as
   GATE_EMPTY for a write gate still high, sets CH_ERROR like any other. Only
   ``host_reset_irq`` and ``host_stop_idle`` check CH_ERROR after a reset, so
