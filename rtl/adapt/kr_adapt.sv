@@ -33,6 +33,7 @@ module kr_adapt
     // equalizer and target adaptation
     input  logic     [       LANES-1:0][     ADC_W+1:0] fe_adapt_sample,
     input  logic                                        fe_eq_valid,
+    input  logic                                        fe_eq_first,
     input  logic     [       LANES-1:0][      EQ_W-1:0] fe_eq_sample,
     input  logic                                        fe_ta_flag,
     input  logic                                        tr_adapt_valid,

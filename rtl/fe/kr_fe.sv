@@ -13,6 +13,7 @@ module kr_fe
     input  logic     [       LANES-1:0][     ADC_W-1:0] adc_sample,
     input  logic                                        read_gate,
     input  logic                                        seq_rx_start,
+    input  logic                                        seq_rx_replay,
     // verilator lint_off UNUSEDSIGNAL
     // the profile also carries the fields of other units
     input  profile_t                                    seq_rx_profile,
@@ -22,6 +23,7 @@ module kr_fe
     input  logic                                        adapt_fe_tap_valid,
     input  logic     [FIR_TAPS_MAX-1:0][FIR_COEF_W-1:0] adapt_fe_tap,
     output logic                                        fe_eq_valid,
+    output logic                                        fe_eq_first,
     output logic     [       LANES-1:0][      EQ_W-1:0] fe_eq_sample,
     output logic     [       LANES-1:0]                 fe_eq_erasure,
     output logic                                        fe_ta_flag,
@@ -123,6 +125,48 @@ module kr_fe
     end
   end
 
+  // Record start marks. A READ's record begins with the word taken in the
+  // first cycle of its gate and a REDECODE's with its first replay word. A
+  // read starts two cycles after its first word, so the mark travels with
+  // the word and is claimed at the output by the start that owns it, and the
+  // words of an earlier gate still in flight never open the new record.
+  logic gate_q;
+  logic replay_q;
+  logic [LATENCY-1:0] gate_first_q;
+  logic [LATENCY-1:0] replay_first_q;
+  logic first_armed_q;
+  logic first_replay_q;
+  logic first_take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gate_q         <= 1'b0;
+      replay_q       <= 1'b0;
+      gate_first_q   <= '0;
+      replay_first_q <= '0;
+    end else begin
+      gate_q         <= read_gate;
+      replay_q       <= adapt_fe_replay_valid;
+      gate_first_q   <= {gate_first_q[LATENCY-2:0], read_gate && !gate_q};
+      replay_first_q <= {replay_first_q[LATENCY-2:0], adapt_fe_replay_valid && !replay_q};
+    end
+  end
+
+  assign first_take = valid_q[LATENCY-1] && first_armed_q &&
+      (first_replay_q ? replay_first_q[LATENCY-1] : gate_first_q[LATENCY-1]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_armed_q  <= 1'b0;
+      first_replay_q <= 1'b0;
+    end else if (seq_rx_start) begin
+      first_armed_q  <= 1'b1;
+      first_replay_q <= seq_rx_replay;
+    end else if (first_take) begin
+      first_armed_q <= 1'b0;
+    end
+  end
+
   // Baseline
   logic [LANES-1:0][ADC_W:0] base_agc_sample_s1;
   logic [ADC_W+3:0] base_ta_sum_s2;
@@ -202,15 +246,18 @@ module kr_fe
 
   // Output flops
   logic out_valid_q;
+  logic out_first_q;
   logic out_flag_q;
   logic [LANES-1:0][EQ_W-1:0] out_sample_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid_q <= 1'b0;
+      out_first_q <= 1'b0;
       out_flag_q  <= 1'b0;
     end else begin
       out_valid_q <= valid_q[LATENCY-1];
+      out_first_q <= first_take;
       out_flag_q  <= valid_q[LATENCY-1] && ta_out_flag;
     end
   end
@@ -220,6 +267,7 @@ module kr_fe
   end
 
   assign fe_eq_valid = out_valid_q;
+  assign fe_eq_first = out_first_q;
   assign fe_eq_sample = out_sample_q;
   assign fe_eq_erasure = {LANES{out_flag_q}};
   assign fe_ta_flag = out_flag_q;

@@ -26,6 +26,7 @@ module kr_ilv
     output logic  [ GLOBAL_PASSES-1:0]                                        ilv_sched_gdet_done,
     // equalized samples from the front end
     input  logic                                                              fe_eq_valid,
+    input  logic                                                              fe_eq_first,
     input  logic  [         LANES-1:0][   EQ_W-1:0]                           fe_eq_sample,
     input  logic  [         LANES-1:0]                                        fe_eq_erasure,
     // inline detector bank

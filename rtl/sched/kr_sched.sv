@@ -37,6 +37,7 @@ module kr_sched
     // verilator lint_on UNUSEDSIGNAL
     // front end
     input  logic                                                      fe_eq_valid,
+    input  logic                                                      fe_eq_first,
     input  logic     [        LANES-1:0]                              fe_eq_erasure,
     // receive path
     input  logic                                                      sync_sched_done,

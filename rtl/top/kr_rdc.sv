@@ -119,6 +119,7 @@ module kr_rdc
 
   // Front end, timing and adaptation
   logic fe_eq_valid;
+  logic fe_eq_first;
   logic [LANES-1:0][EQ_W-1:0] fe_eq_sample;
   logic [LANES-1:0] fe_eq_erasure;
   logic fe_ta_flag;
@@ -342,12 +343,14 @@ module kr_rdc
       .adc_sample            (adc_sample),
       .read_gate             (read_gate),
       .seq_rx_start          (seq_rx_start),
+      .seq_rx_replay         (seq_rx_cmd.replay),
       .seq_rx_profile        (seq_rx_profile),
       .adapt_fe_replay_valid (adapt_fe_replay_valid),
       .adapt_fe_replay_sample(adapt_fe_replay_sample),
       .adapt_fe_tap_valid    (adapt_fe_tap_valid),
       .adapt_fe_tap          (adapt_fe_tap),
       .fe_eq_valid           (fe_eq_valid),
+      .fe_eq_first           (fe_eq_first),
       .fe_eq_sample          (fe_eq_sample),
       .fe_eq_erasure         (fe_eq_erasure),
       .fe_ta_flag            (fe_ta_flag),
@@ -373,6 +376,7 @@ module kr_rdc
       .seq_rx_freq      (seq_rx_freq),
       .seq_rx_freq_known(seq_rx_freq_known),
       .fe_eq_valid      (fe_eq_valid),
+      .fe_eq_first      (fe_eq_first),
       .fe_eq_sample     (fe_eq_sample),
       .fe_ta_flag       (fe_ta_flag),
       .pi_code          (pi_code),
@@ -461,6 +465,7 @@ module kr_rdc
       .ilv_sched_gdet_ready (ilv_sched_gdet_ready),
       .ilv_sched_gdet_done  (ilv_sched_gdet_done),
       .fe_eq_valid          (fe_eq_valid),
+      .fe_eq_first          (fe_eq_first),
       .fe_eq_sample         (fe_eq_sample),
       .fe_eq_erasure        (fe_eq_erasure),
       .ilv_idet_valid       (ilv_idet_valid),
@@ -548,6 +553,7 @@ module kr_rdc
       .sched_seq_data_last   (sched_seq_data_last),
       .seq_sched_epoch       (seq_sched_epoch),
       .fe_eq_valid           (fe_eq_valid),
+      .fe_eq_first           (fe_eq_first),
       .fe_eq_erasure         (fe_eq_erasure),
       .sync_sched_done       (sync_sched_done),
       .sync_sched_mark       (sync_sched_mark),
@@ -599,6 +605,7 @@ module kr_rdc
       .adapt_fe_replay_sample(adapt_fe_replay_sample),
       .fe_adapt_sample       (fe_adapt_sample),
       .fe_eq_valid           (fe_eq_valid),
+      .fe_eq_first           (fe_eq_first),
       .fe_eq_sample          (fe_eq_sample),
       .fe_ta_flag            (fe_ta_flag),
       .tr_adapt_valid        (tr_adapt_valid),

@@ -26,6 +26,7 @@ module kr_tr
     input  logic     [ZONE_FREQ_W-1:0]            seq_rx_freq,
     input  logic                                  seq_rx_freq_known,
     input  logic                                  fe_eq_valid,
+    input  logic                                  fe_eq_first,
     input  logic     [      LANES-1:0][ EQ_W-1:0] fe_eq_sample,
     input  logic                                  fe_ta_flag,
     output logic     [       PI_W-1:0]            pi_code,
