@@ -109,6 +109,7 @@ module kr_ilv
   llr_word_t [SLOTS-1:0][LLR_BANKS-1:0] slot_llr_wdata;
   llr_word_t [SLOTS-1:0][LLR_BANKS-1:0] slot_llr_rdata;
   logic [SAMPLE_WORD_W-1:0] writer_word_q;
+  logic [SAMPLE_WORD_W-1:0] write_word;
   logic [SAMPLE_PAIR_W-1:0] reader_pair_q;
   logic [SAMPLE_WORD_W-1:0] gdet_sample_word;
   logic [SAMPLE_WORD_W-1:0] map_read_word;
@@ -119,7 +120,7 @@ module kr_ilv
     ) u_slot (
         .clk                 (clk),
         .sample_write_en     (slot_sample_write_en[s]),
-        .sample_write_word   (writer_word_q),
+        .sample_write_word   (write_word),
         .sample_write_sample (fe_eq_sample),
         .sample_write_erasure(fe_eq_erasure),
         .sample_read_en      (slot_sample_read_en[s]),
@@ -147,11 +148,9 @@ module kr_ilv
   logic [RX_ENTRIES-1:0][STREAM_W-1:0] rx_data_start_q;
   logic [SLOTS-1:0][STREAM_W-1:0] slot_data_start_q;
   rx_pointer_t push_q, writer_q, reader_q, decide_q, frame_q, llr_q;
-  logic [SLOT_W-1:0] writer_slot;
   logic [SLOT_W-1:0] reader_slot;
   logic [SLOT_W-1:0] frame_slot;
   logic [SLOT_W-1:0] llr_slot;
-  logic writer_active;
   logic reader_active;
   logic frame_decided;
   logic frame_lost;
@@ -160,11 +159,9 @@ module kr_ilv
   logic llr_lost;
   logic frame_take;
 
-  assign writer_slot = rx_slot_q[writer_q[RX_INDEX_W-1:0]];
   assign reader_slot = rx_slot_q[reader_q[RX_INDEX_W-1:0]];
   assign frame_slot = rx_slot_q[frame_q[RX_INDEX_W-1:0]];
   assign llr_slot = rx_slot_q[llr_q[RX_INDEX_W-1:0]];
-  assign writer_active = (writer_q != push_q);
   assign reader_active = (reader_q != push_q);
   assign llr_active = (llr_q != push_q);
   assign llr_decided = llr_active && (llr_q != decide_q);
@@ -195,21 +192,35 @@ module kr_ilv
     end
   end
 
-  // Sample writer
+  // Sample writer. A record begins at the front end's first-word mark, in
+  // word 0 of the newest reception, so the words of an earlier gate that are
+  // still in flight at a start are never written. A mark that finds the last
+  // record unfinished, after a read gate shorter than the record, leaves the
+  // rest of that record unwritten.
   logic write_en;
+  logic writer_open_q;
+  rx_pointer_t write_entry;
+  logic [SLOT_W-1:0] write_slot;
 
-  assign write_en = fe_eq_valid && writer_active;
+  assign write_en = fe_eq_valid && (fe_eq_first || writer_open_q);
+  assign write_entry = fe_eq_first ? push_q - 1'b1 : writer_q;
+  assign write_word = fe_eq_first ? '0 : writer_word_q;
+  assign write_slot = rx_slot_q[write_entry[RX_INDEX_W-1:0]];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       writer_word_q <= '0;
       writer_q      <= '0;
+      writer_open_q <= 1'b0;
     end else if (write_en) begin
-      if (writer_word_q == SAMPLE_WORD_W'(SAMPLE_WORDS - 1)) begin
+      if (write_word == SAMPLE_WORD_W'(SAMPLE_WORDS - 1)) begin
         writer_word_q <= '0;
-        writer_q      <= writer_q + 1'b1;
+        writer_q      <= write_entry + 1'b1;
+        writer_open_q <= 1'b0;
       end else begin
-        writer_word_q <= writer_word_q + 1'b1;
+        writer_word_q <= write_word + 1'b1;
+        writer_q      <= write_entry;
+        writer_open_q <= 1'b1;
       end
     end
   end
@@ -229,8 +240,8 @@ module kr_ilv
 
   assign reader_available = (reader_q != writer_q) ||
       (writer_word_q >= {reader_pair_q, 1'b1} + 1'b1);
-  assign reader_conflict = write_en && (writer_slot == reader_slot) &&
-      (writer_word_q[1] == reader_pair_q[0]);
+  assign reader_conflict = write_en && (write_slot == reader_slot) &&
+      (write_word[1] == reader_pair_q[0]);
   assign reader_issue = reader_active && reader_available && !reader_conflict &&
       ((read_count_q + READ_COUNT_W'(reader_issue_q)) < READ_COUNT_W'(READ_FIFO_DEPTH));
   assign read_pop = ilv_idet_valid && ilv_idet_ready;
@@ -572,7 +583,7 @@ module kr_ilv
   // on different bank pairs, and a global pass reads a slot with neither.
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      slot_sample_write_en[s] = write_en && (writer_slot == SLOT_W'(s));
+      slot_sample_write_en[s] = write_en && (write_slot == SLOT_W'(s));
       slot_sample_read_en[s] = reader_issue && (reader_slot == SLOT_W'(s));
       slot_wide_read_en[s] = gdet_sample_req && (gdet_slot_q == SLOT_W'(s));
       slot_map_read_en[s] = framed_take && (frame_slot == SLOT_W'(s));

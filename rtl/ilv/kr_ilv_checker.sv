@@ -31,6 +31,10 @@ module kr_ilv_checker
     input logic [   RX_ENTRIES-1:0][         SLOT_W-1:0]                      rx_slot,
     input logic [     RX_INDEX_W:0]                                           rx_first,
     input logic [     RX_INDEX_W:0]                                           rx_next,
+    input logic                                                               fe_eq_valid,
+    input logic                                                               fe_eq_first,
+    input logic [SAMPLE_WORD_W-1:0]                                           write_word,
+    input logic [       SLOT_W-1:0]                                           write_slot,
     input logic                                                               writer_bank_pair,
     input logic                                                               reader_issue,
     input logic                                                               reader_same_slot,
@@ -235,6 +239,51 @@ module kr_ilv_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         ilv_ldpc_load_valid[d] |-> (load_beats_q < (CIRC_W + 1)'(LOAD_BEATS)));
   end
+
+  // Records. A record is the SAMPLE_WORDS valid words from the front end's
+  // mark, written from word 0 on into the slot of the newest start.
+  logic [SAMPLE_WORD_W-1:0] record_left_q;
+  logic [SLOT_W-1:0] start_slot_q;
+  logic [SLOT_W-1:0] record_slot_q;
+  logic record_word;
+  logic [SAMPLE_WORD_W-1:0] record_index;
+
+  assign record_word  = fe_eq_valid && (fe_eq_first || (record_left_q != '0));
+  assign record_index = fe_eq_first ? '0 : SAMPLE_WORD_W'(SAMPLE_WORDS - record_left_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_left_q <= '0;
+      start_slot_q  <= '0;
+      record_slot_q <= '0;
+    end else begin
+      if (sched_ilv_rx_start) begin
+        start_slot_q <= sched_ilv_rx_slot;
+      end
+      if (fe_eq_first) begin
+        record_left_q <= SAMPLE_WORD_W'(SAMPLE_WORDS - 1);
+        record_slot_q <= start_slot_q;
+      end else if (fe_eq_valid && (record_left_q != '0)) begin
+        record_left_q <= record_left_q - 1'b1;
+      end
+    end
+  end
+
+  first_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_eq_first |-> fe_eq_valid && (rx_next != rx_first));
+
+  record_written :
+  assert property (@(posedge clk) disable iff (!rst_n) record_word |-> writer_en);
+
+  only_record_written :
+  assert property (@(posedge clk) disable iff (!rst_n) writer_en |-> record_word);
+
+  record_place :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      writer_en |-> (write_word == record_index) &&
+      (write_slot == (fe_eq_first ? start_slot_q : record_slot_q)))
+  else $error("record word written to another word or slot");
 
   rx_done_open :
   assert property (@(posedge clk) disable iff (!rst_n) ilv_sched_rx_done |-> (rx_owned != '0));

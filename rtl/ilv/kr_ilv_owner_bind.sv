@@ -4,7 +4,7 @@ bind kr_rdc kr_ilv_owner_checker u_ilv_owner_checker (
     .rst_n            (ch_core_rst_n),
     .slot_owner       (u_sched.u_jobs.slot_owner_q),
     .sample_write     (u_ilv.write_en),
-    .sample_write_slot(u_ilv.writer_slot),
+    .sample_write_slot(u_ilv.write_slot),
     .inline_read      (u_ilv.reader_issue),
     .inline_read_slot (u_ilv.reader_slot),
     .map_read         (u_ilv.framed_take),

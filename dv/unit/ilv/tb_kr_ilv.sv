@@ -43,6 +43,7 @@ module tb_kr_ilv
   logic ilv_sched_gdet_ready;
   logic [GLOBAL_PASSES-1:0] ilv_sched_gdet_done;
   logic fe_eq_valid = 1'b0;
+  logic fe_eq_first = 1'b0;
   logic [LANES-1:0][EQ_W-1:0] fe_eq_sample = '0;
   logic [LANES-1:0] fe_eq_erasure = '0;
   logic ilv_idet_valid, ilv_idet_start;
@@ -153,24 +154,68 @@ module tb_kr_ilv
   int expect_llr  [SLOTS][CODE_CIRCS][CIRC_BITS];
   bit expect_known[SLOTS][CODE_CIRCS][CIRC_BITS];
 
-  // Front end: one word per cycle, never stalls. Every port gets one
-  // nonblocking write per time step, because Verilator keeps only the first
-  // of several from one process.
+  // Front end: one word per cycle, never stalls, with the record's first
+  // word marked. Words past the record (w >= WORDS) are the rest of a gate
+  // held longer than the record. Every port gets one nonblocking write per
+  // time step, because Verilator keeps only the first of several from one
+  // process.
+  task automatic drive_word(input bit valid, input int w);
+    logic [LANES-1:0][EQ_W-1:0] word;
+    logic [LANES-1:0] flags;
+    for (int i = 0; i < LANES; i++) begin
+      word[i]  = sample_of(8 * w + i);
+      flags[i] = erased(8 * w + i);
+    end
+    fe_eq_valid   <= valid;
+    fe_eq_first   <= valid && (w == 0);
+    fe_eq_sample  <= word;
+    fe_eq_erasure <= flags;
+  endtask
+
   task automatic send_samples();
     for (int w = 0; w < WORDS; w++) begin
-      logic [LANES-1:0][EQ_W-1:0] word;
-      logic [LANES-1:0] flags;
-      for (int i = 0; i < LANES; i++) begin
-        word[i]  = sample_of(8 * w + i);
-        flags[i] = erased(8 * w + i);
-      end
       @(posedge clk);
-      fe_eq_valid   <= 1'b1;
-      fe_eq_sample  <= word;
-      fe_eq_erasure <= flags;
+      drive_word(1'b1, w);
     end
     @(posedge clk);
-    fe_eq_valid <= 1'b0;
+    drive_word(1'b0, 0);
+  endtask
+
+  // Read gates in a row as the front end delivers them. Record k is followed
+  // by tails[k] words of its gate and gaps[k] cycles with the gate low, and
+  // its start comes FIRST_LEAD cycles before its first word, so the words of
+  // the gate before are still arriving at the start.
+  localparam int FIRST_LEAD = 11;
+
+  task automatic send_gates(input int slots[], input int tails[], input int gaps[]);
+    int first_cycle[$];
+    int total;
+    total = 0;
+    foreach (slots[k]) begin
+      first_cycle.push_back(total);
+      total += WORDS + tails[k] + gaps[k];
+    end
+    for (int c = -FIRST_LEAD; c < total; c++) begin
+      int k;
+      int w;
+      bit start;
+      k = 0;
+      while ((k + 1 < slots.size()) && (c >= first_cycle[k+1])) k++;
+      w = c - first_cycle[k];
+      @(posedge clk);
+      start = 1'b0;
+      foreach (slots[r]) begin
+        if (c + FIRST_LEAD == first_cycle[r]) begin
+          start = 1'b1;
+          sched_ilv_rx_slot <= SLOT_W'(slots[r]);
+        end
+      end
+      sched_ilv_rx_start <= start;
+      drive_word((c >= 0) && (w < WORDS + tails[k]), w);
+    end
+    @(posedge clk);
+    sched_ilv_rx_start <= 1'b0;
+    drive_word(1'b0, 0);
   endtask
 
   // Inline bank: checks the samples in stream order
@@ -834,6 +879,45 @@ module tb_kr_ilv
         load_and_check("first pass beside an aborted second", 0, 0);
         load_and_check("second pass aborted while fed", 1, 1);
       join
+    end
+
+    // Four read gates in a row. The first is held for exactly the record and
+    // the next start comes before its record ends. The others are held 11,
+    // 10 and 9 words past the record with low times of 1, 2 and 3 cycles, at
+    // full rate, so each later start comes while those words still arrive.
+    // Every record must start at its marked word.
+    begin
+      int gate_slots[] = '{2, 3, 0, 1};
+      int gate_tails[] = '{0, 11, 10, 9};
+      int gate_gaps[] = '{1, 1, 2, 3};
+      int done_count;
+      int beats_before;
+      done_count   = 0;
+      beats_before = idet_beats;
+      fork
+        send_gates(gate_slots, gate_tails, gate_gaps);
+        begin
+          repeat (600) @(posedge clk);
+          foreach (gate_slots[k]) send_framed(1'(k % 2), 1'b1);
+        end
+        begin
+          while (done_count < gate_slots.size()) begin
+            @(posedge clk);
+            if (ilv_sched_rx_done) begin
+              done_count++;
+            end
+          end
+        end
+      join
+      if (idet_beats - beats_before != gate_slots.size() * PAIRS) begin
+        $error("gates in a row: inline bank got %0d beats, expected %0d",
+               idet_beats - beats_before, gate_slots.size() * PAIRS);
+        errors++;
+      end
+      foreach (gate_slots[k]) begin
+        expect_framed(gate_slots[k], 1'(k % 2));
+        load_and_check($sformatf("gate %0d in a row", k), k % 2, gate_slots[k]);
+      end
     end
 
     if (errors == 0) begin
