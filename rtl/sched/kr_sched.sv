@@ -120,6 +120,7 @@ module kr_sched
       .seq_sched_cpl_ready   (seq_sched_cpl_ready),
       .sched_seq_cpl         (sched_seq_cpl),
       .fe_eq_valid           (fe_eq_valid),
+      .fe_eq_first           (fe_eq_first),
       .fe_eq_erasure         (fe_eq_erasure),
       .sync_sched_done       (sync_sched_done),
       .sync_sched_mark       (sync_sched_mark),

@@ -13,6 +13,11 @@ module kr_sched_checker
     // verilator lint_off UNUSEDSIGNAL
     input rx_cmd_t                                     seq_rx_cmd,
     // verilator lint_on UNUSEDSIGNAL
+    input logic    [         JOB_W-1:0]                alloc_job,
+    input logic                                        fe_eq_valid,
+    input logic                                        fe_eq_first,
+    input logic                                        erasure_end,
+    input logic    [         JOB_W-1:0]                erasure_job,
     input logic                                        sched_seq_cpl_valid,
     input logic                                        seq_sched_cpl_ready,
     input rd_cpl_t                                     sched_seq_cpl,
@@ -390,6 +395,46 @@ module kr_sched_checker
   a_data_req_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_sched_data_req |-> rbuf_state[seq_sched_data_rbuf] == BUF_HELD);
+
+  // Erasure counts. A record is the RECORD_WORDS valid words from the front
+  // end's mark, and its count ends on its last word for the job of the start
+  // that the mark follows.
+  localparam int unsigned RECORD_LEFT_W = $clog2(RECORD_WORDS);
+
+  logic [RECORD_LEFT_W-1:0] record_left_q;
+  logic [JOB_W-1:0] start_job_q;
+  logic [JOB_W-1:0] record_job_q;
+  logic record_last;
+
+  assign record_last = fe_eq_valid && !fe_eq_first && (record_left_q == RECORD_LEFT_W'(1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_left_q <= '0;
+      start_job_q   <= '0;
+      record_job_q  <= '0;
+    end else begin
+      if (seq_rx_start) begin
+        start_job_q <= alloc_job;
+      end
+      if (fe_eq_first) begin
+        record_left_q <= RECORD_LEFT_W'(RECORD_WORDS - 1);
+        record_job_q  <= start_job_q;
+      end else if (fe_eq_valid && (record_left_q != '0)) begin
+        record_left_q <= record_left_q - 1'b1;
+      end
+    end
+  end
+
+  a_first_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_eq_first |-> fe_eq_valid);
+
+  a_erasure_end :
+  assert property (@(posedge clk) disable iff (!rst_n) erasure_end == record_last)
+  else $error("erasure count not ended on the record's last word");
+
+  a_erasure_job :
+  assert property (@(posedge clk) disable iff (!rst_n) erasure_end |-> erasure_job == record_job_q);
 
   // Streams hold while stalled
   a_cpl_stable :

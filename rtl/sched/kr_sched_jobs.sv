@@ -27,6 +27,7 @@ module kr_sched_jobs
     output rd_cpl_t                                               sched_seq_cpl,
     // receive path
     input  logic                                                  fe_eq_valid,
+    input  logic                                                  fe_eq_first,
     input  logic     [                   LANES-1:0]               fe_eq_erasure,
     input  logic                                                  sync_sched_done,
     input  mark_e                                                 sync_sched_mark,
@@ -185,6 +186,7 @@ module kr_sched_jobs
       .sync_sched_done  (sync_sched_done),
       .ilv_sched_rx_done(ilv_sched_rx_done),
       .fe_eq_valid      (fe_eq_valid),
+      .fe_eq_first      (fe_eq_first),
       .fe_eq_erasure    (fe_eq_erasure),
       .decide_event     (decide_event),
       .decide_job       (decide_job),

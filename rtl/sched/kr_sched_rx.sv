@@ -1,7 +1,8 @@
 // Reception tracking for the job records. Receptions end in the order they
 // started, so the framer's decisions and the buffer's receive ends are matched
 // to the oldest open reception through a short queue of job numbers. The
-// erased samples of the sector being written are counted over its read record.
+// erased samples of each sector are counted over its read record, which
+// begins at the front end's first-word mark.
 module kr_sched_rx
   import kr_pkg::*;
 #(
@@ -15,6 +16,7 @@ module kr_sched_rx
     input  logic             sync_sched_done,
     input  logic             ilv_sched_rx_done,
     input  logic             fe_eq_valid,
+    input  logic             fe_eq_first,
     input  logic [LANES-1:0] fe_eq_erasure,
     output logic             decide_event,
     output logic [JOB_W-1:0] decide_job,
@@ -59,11 +61,14 @@ module kr_sched_rx
     end
   end
 
-  // Erased samples of the sector being written
+  // Erased samples of the record being written. A start comes up to a dozen
+  // cycles before its record's mark, while the previous record may still be
+  // counted, so the new job waits in erasure_next_job_q until the mark.
   logic erasure_active_q;
   logic [WORD_COUNT_W-1:0] erasure_words_q;
   logic [15:0] erasure_sum_q;
   logic [JOB_W-1:0] erasure_job_q;
+  logic [JOB_W-1:0] erasure_next_job_q;
   logic [3:0] erasure_word;
 
   always_comb begin
@@ -73,10 +78,18 @@ module kr_sched_rx
     end
   end
 
-  assign erasure_end = erasure_active_q && fe_eq_valid &&
+  assign erasure_end = erasure_active_q && fe_eq_valid && !fe_eq_first &&
       (erasure_words_q == WORD_COUNT_W'(RECORD_WORDS - 1));
   assign erasure_job = erasure_job_q;
   assign erasure_total = erasure_sum_q + 16'(erasure_word);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      erasure_next_job_q <= '0;
+    end else if (seq_rx_start) begin
+      erasure_next_job_q <= alloc_job;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -84,11 +97,11 @@ module kr_sched_rx
       erasure_words_q  <= '0;
       erasure_sum_q    <= '0;
       erasure_job_q    <= '0;
-    end else if (seq_rx_start) begin
+    end else if (fe_eq_first) begin
       erasure_active_q <= 1'b1;
-      erasure_words_q  <= '0;
-      erasure_sum_q    <= '0;
-      erasure_job_q    <= alloc_job;
+      erasure_words_q  <= WORD_COUNT_W'(1);
+      erasure_sum_q    <= 16'(erasure_word);
+      erasure_job_q    <= erasure_next_job_q;
     end else if (erasure_active_q && fe_eq_valid) begin
       erasure_words_q <= erasure_words_q + WORD_COUNT_W'(1);
       erasure_sum_q   <= erasure_sum_q + 16'(erasure_word);

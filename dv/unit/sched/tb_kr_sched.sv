@@ -39,6 +39,7 @@ module tb_kr_sched
   logic [AXIS_W-1:0] sched_seq_data;
   logic sched_seq_data_last;
   logic fe_eq_valid;
+  logic fe_eq_first;
   logic [LANES-1:0] fe_eq_erasure;
   logic sync_sched_done;
   mark_e sync_sched_mark;
@@ -91,6 +92,7 @@ module tb_kr_sched
       .sched_seq_data_last   (sched_seq_data_last),
       .seq_sched_epoch       (2'd0),
       .fe_eq_valid           (fe_eq_valid),
+      .fe_eq_first           (fe_eq_first),
       .fe_eq_erasure         (fe_eq_erasure),
       .sync_sched_done       (sync_sched_done),
       .sync_sched_mark       (sync_sched_mark),
@@ -167,6 +169,7 @@ module tb_kr_sched
   logic [7:0] payload[TAGS][PAYLOAD_BYTES];
   logic [CIRC_BITS*(PAYLOAD_CIRCS+1)-1:0] codeword[TAGS];
   int expect_erasures[TAGS];
+  int erasure_checks;
   bit done_tag[TAGS];
   status_e seen_status[TAGS];
   int rounds_run[TAGS];
@@ -279,29 +282,49 @@ module tb_kr_sched
     end
   end
 
-  // Front-end words with erasure flags, counted per reception
-  int erasure_words;
+  // Front-end stand-in. A record is RECORD_WORDS words, one a cycle, from a
+  // marked first word that comes FIRST_DELAY_MIN to FIRST_DELAY_MAX cycles
+  // after its start, so at full rate the next start can come before the
+  // record ends. Outside the records words come at random with many
+  // erasures, as the rest of a gate held past its record does, and are never
+  // counted.
+  localparam int FIRST_DELAY_MIN = 11;
+  localparam int FIRST_DELAY_MAX = 22;
+  localparam int OUTSIDE_ERASURE_PERCENT = 60;
+  int first_cycle;
+  int first_tag;
+  int erasure_left;
   int erasure_tag;
   int erasure_count;
 
   always @(posedge clk) begin
     logic [LANES-1:0] flags;
+    bit first;
     int percent;
-    percent = (erasure_tag >= 0) ? plan[erasure_tag].erasure_percent : 5;
+    first = (first_cycle >= 0) && (int'(cycle) >= first_cycle);
+    percent = first ? plan[first_tag].erasure_percent :
+        (erasure_left > 0) ? plan[erasure_tag].erasure_percent : OUTSIDE_ERASURE_PERCENT;
     for (int i = 0; i < LANES; i++) begin
       flags[i] = ($urandom_range(99) < percent);
     end
-    fe_eq_valid   <= ($urandom_range(9) != 0);
+    fe_eq_valid   <= first || (erasure_left > 0) || ($urandom_range(1) == 0);
+    fe_eq_first   <= first;
     fe_eq_erasure <= flags;
     if (seq_rx_start) begin
-      erasure_words <= 0;
-      erasure_count <= 0;
-      erasure_tag   <= seq_rx_cmd.tag;
-    end else if (fe_eq_valid && erasure_words < int'(RECORD_WORDS)) begin
-      erasure_words <= erasure_words + 1;
-      erasure_count <= erasure_count + $countones(fe_eq_erasure);
-      if (erasure_words == int'(RECORD_WORDS) - 1) begin
-        expect_erasures[erasure_tag] <= erasure_count + $countones(fe_eq_erasure);
+      first_cycle <= int'(cycle) + $urandom_range(FIRST_DELAY_MAX, FIRST_DELAY_MIN);
+      first_tag   <= seq_rx_cmd.tag;
+    end else if (first) begin
+      first_cycle <= -1;
+    end
+    if (first) begin
+      erasure_left  <= int'(RECORD_WORDS) - 1;
+      erasure_tag   <= first_tag;
+      erasure_count <= $countones(flags);
+    end else if (erasure_left > 0) begin
+      erasure_left  <= erasure_left - 1;
+      erasure_count <= erasure_count + $countones(flags);
+      if (erasure_left == 1) begin
+        expect_erasures[erasure_tag] <= erasure_count + $countones(flags);
       end
     end
   end
@@ -592,13 +615,14 @@ module tb_kr_sched
                sched_seq_cpl.erasures,
                expect_erasures[tag]
                ));
+        else if (expect_erasures[tag] != 0) erasure_checks++;
         if (sched_seq_cpl.status == ST_OK) begin
           data_queue_tag.push_back(tag);
           data_queue_rbuf.push_back(sched_seq_cpl.rbuf);
         end
-        $display("%0d: completion tag %0d %s global %0d local %0d", cycle, tag,
+        $display("%0d: completion tag %0d %s global %0d local %0d erasures %0d", cycle, tag,
                  sched_seq_cpl.status.name(), sched_seq_cpl.global_iters,
-                 sched_seq_cpl.local_iters);
+                 sched_seq_cpl.local_iters, sched_seq_cpl.erasures);
       end
       if (!data_active && data_queue_tag.size() != 0 && $urandom_range(7) == 0) begin
         seq_sched_data_req  <= 1'b1;
@@ -935,6 +959,9 @@ module tb_kr_sched
            ));
     if (completions != admitted)
       fail($sformatf("%0d completions for %0d reads", completions, admitted));
+    if (erasure_checks != completions)
+      fail($sformatf(
+           "%0d of %0d completions checked a non-zero erasure count", erasure_checks, completions));
     if (errors == 0) begin
       $display("PASS tb_kr_sched spacing %0d: %0d reads, %0d aborts, %0d cycles", period, admitted,
                det_aborts + dec_aborts, cycle);
@@ -1028,6 +1055,9 @@ module tb_kr_sched
 
     if (completions != admitted)
       fail($sformatf("%0d completions for %0d reads", completions, admitted));
+    if (erasure_checks != completions)
+      fail($sformatf(
+           "%0d of %0d completions checked a non-zero erasure count", erasure_checks, completions));
     if (order_checks < admitted) fail($sformatf("only %0d engine picks checked", order_checks));
     if (errors == 0) begin
       $display("PASS tb_kr_sched bank: %0d reads, %0d aborts, %0d cycles", admitted,
@@ -1170,7 +1200,11 @@ module tb_kr_sched
     seq_rx_start = 1'b0;
     seq_rx_cmd = '0;
     seq_rx_profile = '0;
-    erasure_tag = -1;
+    erasure_tag = 0;
+    erasure_checks = 0;
+    erasure_left = 0;
+    first_cycle = -1;
+    first_tag = 0;
     foreach (det_left[p]) det_left[p] = 0;
     det_feed_left = 0;
     det_next = 0;
@@ -1321,6 +1355,9 @@ module tb_kr_sched
     if (det_overlap_cycles == 0) fail("no two global passes were ever in flight");
     if (completions != admitted)
       fail($sformatf("%0d completions for %0d reads", completions, admitted));
+    if (erasure_checks != completions)
+      fail($sformatf(
+           "%0d of %0d completions checked a non-zero erasure count", erasure_checks, completions));
     if (order_checks < admitted) fail($sformatf("only %0d engine picks checked", order_checks));
     if (errors == 0) begin
       $display("PASS tb_kr_sched: %0d reads, %0d completions, %0d refused, %0d aborts, %0d cycles",
