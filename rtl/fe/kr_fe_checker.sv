@@ -7,9 +7,11 @@ module kr_fe_checker #(
 
     input logic                     read_gate,
     input logic                     seq_rx_start,
+    input logic                     seq_rx_replay,
     input logic                     adapt_fe_replay_valid,
     input logic                     adapt_fe_tap_valid,
     input logic                     fe_eq_valid,
+    input logic                     fe_eq_first,
     input logic [kr_pkg::LANES-1:0] fe_eq_erasure,
     input logic                     fe_ta_flag,
 
@@ -39,7 +41,7 @@ module kr_fe_checker #(
 
   a_known_outputs :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {fe_eq_valid, fe_eq_erasure, fe_ta_flag}
+      {fe_eq_valid, fe_eq_first, fe_eq_erasure, fe_ta_flag}
   ))
   else $error("front-end control output unknown");
 
@@ -54,6 +56,60 @@ module kr_fe_checker #(
   a_flag_valid :
   assert property (@(posedge clk) disable iff (!rst_n) fe_ta_flag |-> fe_eq_valid)
   else $error("asperity flag on an invalid word");
+
+  // Record marks. Each start gets exactly one mark, on the word taken in the
+  // first cycle of its read gate or on its first replay word, and a read's
+  // mark comes within the latency of its start.
+  logic [LATENCY:0] gate_rise_q;
+  logic [LATENCY:0] replay_rise_q;
+  logic gate_q;
+  logic replay_q;
+  logic record_replay_q;
+  logic mark_owed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gate_q          <= 1'b0;
+      replay_q        <= 1'b0;
+      gate_rise_q     <= '0;
+      replay_rise_q   <= '0;
+      record_replay_q <= 1'b0;
+      mark_owed_q     <= 1'b0;
+    end else begin
+      gate_q        <= read_gate;
+      replay_q      <= adapt_fe_replay_valid;
+      gate_rise_q   <= {gate_rise_q[LATENCY-1:0], read_gate && !gate_q};
+      replay_rise_q <= {replay_rise_q[LATENCY-1:0], adapt_fe_replay_valid && !replay_q};
+      if (seq_rx_start) begin
+        record_replay_q <= seq_rx_replay;
+        mark_owed_q     <= 1'b1;
+      end else if (fe_eq_first) begin
+        mark_owed_q <= 1'b0;
+      end
+    end
+  end
+
+  a_first_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_eq_first |-> fe_eq_valid)
+  else $error("record mark on an invalid word");
+
+  a_first_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_eq_first |-> mark_owed_q && !seq_rx_start)
+  else $error("record mark with no start waiting for it");
+
+  a_start_marked :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_rx_start |-> !mark_owed_q)
+  else $error("start before the previous start's record mark");
+
+  a_first_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fe_eq_first |-> (record_replay_q ? replay_rise_q[LATENCY] : gate_rise_q[LATENCY]))
+  else $error("record mark not on the first word of the gate or the replay");
+
+  a_read_marked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_rx_start && !seq_rx_replay |-> ##[1:LATENCY] fe_eq_first)
+  else $error("read start without its record mark");
 
   a_baseline_hold :
   assert property (@(posedge clk) disable iff (!rst_n) !seq_rx_start && !loop_update_s3 |=> $stable(

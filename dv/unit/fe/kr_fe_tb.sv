@@ -20,6 +20,7 @@ module kr_fe_tb;
   logic rst_n;
   logic read_gate;
   logic seq_rx_start;
+  logic rx_replay;
   profile_t profile;
   logic replay_valid;
   logic [LANES-1:0][ADC_W-1:0] replay_sample;
@@ -31,6 +32,7 @@ module kr_fe_tb;
   logic [LANES-1:0][ADC_W-1:0] adc_sample;
 
   logic [DUTS-1:0] eq_valid;
+  logic [DUTS-1:0] eq_first;
   logic [DUTS-1:0][LANES-1:0][EQ_W-1:0] eq_sample;
   logic [DUTS-1:0][LANES-1:0] eq_erasure;
   logic [DUTS-1:0] ta_flag;
@@ -53,12 +55,14 @@ module kr_fe_tb;
         .adc_sample            (adc_sample),
         .read_gate             (read_gate),
         .seq_rx_start          (seq_rx_start),
+        .seq_rx_replay         (rx_replay),
         .seq_rx_profile        (profile),
         .adapt_fe_replay_valid (replay_valid),
         .adapt_fe_replay_sample(replay_sample),
         .adapt_fe_tap_valid    (tap_valid),
         .adapt_fe_tap          (tap_new),
         .fe_eq_valid           (eq_valid[d]),
+        .fe_eq_first           (eq_first[d]),
         .fe_eq_sample          (eq_sample[d]),
         .fe_eq_erasure         (eq_erasure[d]),
         .fe_ta_flag            (ta_flag[d])
@@ -93,6 +97,9 @@ module kr_fe_tb;
   bit flag_word[MAX_WORDS];
   int gate_edge;
   int start_edge;
+  // Words that must carry the record mark, set by the stimulus
+  bit first_word[MAX_WORDS];
+  int starts;
 
   always @(posedge clk) begin
     if (edge_count < MAX_WORDS) begin
@@ -127,6 +134,7 @@ module kr_fe_tb;
   //--------------------------------------------------------------------------
 
   int checked_words[DUTS];
+  int marks_seen[DUTS];
 
   for (genvar d = 0; d < DUTS; d++) begin : g_ref
     int taps[FIR_TAPS_MAX];
@@ -206,6 +214,16 @@ module kr_fe_tb;
                word_valid[word]
                ));
         end
+        if (eq_first[d] !== first_word[word]) begin
+          fail($sformatf(
+               "FIR_TAPS %0d word %0d: fe_eq_first %b, expected %b",
+               TAPS[d],
+               word,
+               eq_first[d],
+               first_word[word]
+               ));
+        end
+        marks_seen[d] += int'(eq_first[d] === 1'b1);
         if (eq_sample[d] !== expected[word]) begin
           fail($sformatf(
                "FIR_TAPS %0d word %0d: fe_eq_sample %h, expected %h",
@@ -250,6 +268,7 @@ module kr_fe_tb;
     rst_n = 1'b0;
     read_gate = 1'b0;
     seq_rx_start = 1'b0;
+    rx_replay = 1'b0;
     replay_valid = 1'b0;
     replay_sample = '0;
     tap_valid = 1'b0;
@@ -279,9 +298,11 @@ module kr_fe_tb;
     read_gate = 1'b1;
     @(posedge clk);
     gate_edge = edge_count;
+    first_word[gate_edge] = 1'b1;
     @(negedge clk);
     @(negedge clk);
     seq_rx_start = 1'b1;
+    starts++;
     @(posedge clk);
     start_edge = edge_count;
     @(negedge clk);
@@ -674,8 +695,11 @@ module kr_fe_tb;
 
       // Replay of the same record, words from the fourth edge after the start
       seq_rx_start = 1'b1;
+      rx_replay = 1'b1;
+      starts++;
       @(negedge clk);
       seq_rx_start = 1'b0;
+      rx_replay = 1'b0;
       tick(3);
       replay_valid = 1'b1;
       foreach (record[word]) begin
@@ -683,6 +707,7 @@ module kr_fe_tb;
         if (word == 0) begin
           @(posedge clk);
           replay_first = edge_count;
+          first_word[replay_first] = 1'b1;
           @(negedge clk);
         end else begin
           tick(1);
@@ -779,9 +804,12 @@ module kr_fe_tb;
 
     // The same sector cut by a reset while the asperity is flagged
     read_gate  = 1'b1;
+    @(posedge clk);
+    first_word[edge_count] = 1'b1;
     @(negedge clk);
     @(negedge clk);
     seq_rx_start = 1'b1;
+    starts++;
     @(negedge clk);
     seq_rx_start = 1'b0;
     tick(RESET_AT);
@@ -865,12 +893,95 @@ module kr_fe_tb;
   endtask
 
   //--------------------------------------------------------------------------
+  // first: record marks of back-to-back reads with every low time from 1 to
+  // 12 cycles, of gates that start nothing, and of replays, with words of
+  // the other kind of record still in flight at each start
+  //--------------------------------------------------------------------------
+
+  // Read gate sampled high for `high` edges, then low for `low` edges. A
+  // start comes two edges after the gate is first sampled, as the sequencer
+  // gives it, and the word of that first edge must carry the mark.
+  task automatic gate_for(input int high, input int low, input bit start);
+    read_gate = 1'b1;
+    @(posedge clk);
+    if (start) first_word[edge_count] = 1'b1;
+    @(negedge clk);
+    for (int k = 1; k < high; k++) begin
+      seq_rx_start = start && (k == 2);
+      starts += int'(start && (k == 2));
+      tick(1);
+    end
+    seq_rx_start = 1'b0;
+    read_gate = 1'b0;
+    tick(low);
+  endtask
+
+  // Replay of random words that starts `delay` edges after its start. A read
+  // gate that the sequencer ignores rises `gate_at` words into the replay.
+  task automatic replay_for(input int words, input int delay, input int gate_at);
+    seq_rx_start = 1'b1;
+    rx_replay = 1'b1;
+    starts++;
+    tick(1);
+    seq_rx_start = 1'b0;
+    rx_replay = 1'b0;
+    tick(delay);
+    replay_valid = 1'b1;
+    for (int word = 0; word < words; word++) begin
+      for (int lane = 0; lane < LANES; lane++) replay_sample[lane] = 7'($urandom);
+      read_gate = (word >= gate_at) && (word < gate_at + 30);
+      if (word == 0) begin
+        @(posedge clk);
+        first_word[edge_count] = 1'b1;
+        @(negedge clk);
+      end else begin
+        tick(1);
+      end
+    end
+    replay_valid = 1'b0;
+    replay_sample = '0;
+    read_gate = 1'b0;
+  endtask
+
+  task automatic test_first();
+    profile = default_profile();
+    check_input_is_agc = 1'b0;
+    plant.awgn_on = 1'b1;
+    plant.snr_db = 20.0;
+    write_sector(4000);
+
+    // A gate that starts nothing
+    gate_for(60, 5, 1'b0);
+
+    // Back-to-back reads at every low time, the earlier gate's last words
+    // still in the pipeline at each start
+    for (int low = 1; low <= 12; low++) begin
+      gate_for($urandom_range(120, 30), low, 1'b1);
+    end
+    gate_for(40, 3, 1'b0);
+    gate_for(50, LATENCY + 4, 1'b1);
+
+    // Replay right behind a read's words, a read right behind the replay's
+    // words, and a replay with an ignored read gate inside it
+    gate_for(80, 1, 1'b1);
+    replay_for(200, 3, 1000);
+    gate_for(60, 2, 1'b1);
+    replay_for(150, 5, 40);
+    tick(1);
+    gate_for(70, LATENCY + 4, 1'b1);
+
+    plant.awgn_on = 1'b0;
+    $display("first: %0d starts, %0d marks from each size", starts, marks_seen[0]);
+  endtask
+
+  //--------------------------------------------------------------------------
   // Main
   //--------------------------------------------------------------------------
 
   initial begin
     int seed;
     errors = 0;
+    starts = 0;
     edge_count = 0;
     profile = default_profile();
     check_input_is_agc = 1'b0;
@@ -883,6 +994,7 @@ module kr_fe_tb;
       "baseline": test_baseline();
       "reset_mid": test_reset_mid();
       "preset": test_preset();
+      "first": test_first();
       "asperity": begin
         test_asperity(0.0, 100);
         test_asperity(1500.0, 80);
@@ -891,6 +1003,9 @@ module kr_fe_tb;
     endcase
     for (int d = 0; d < DUTS; d++) begin
       if (checked_words[d] == 0) fail("no output word was compared");
+      if (marks_seen[d] != starts)
+        fail($sformatf(
+             "FIR_TAPS %0d: %0d record marks for %0d starts", TAPS[d], marks_seen[d], starts));
     end
     if (errors == 0) $display("PASS");
     else $display("FAIL: %0d errors", errors);
