@@ -33,12 +33,14 @@ Port                         Dir  Width        Description
 ``adc_sample``               in   8 x 7        ADC samples, two's complement
 ``read_gate``                in   1            Servo read gate
 ``seq_rx_start``             in   1            One-cycle pulse, a read or a replay starts
+``seq_rx_replay``            in   1            The start is a replay, valid with ``seq_rx_start``
 ``seq_rx_profile``           in   profile      Read-active zone profile, stable between starts
 ``adapt_fe_replay_valid``    in   1            The replay word is valid
 ``adapt_fe_replay_sample``   in   8 x 7        Replayed ADC samples
 ``adapt_fe_tap_valid``       in   1            One-cycle pulse, load ``adapt_fe_tap``
 ``adapt_fe_tap``             in   16 x 10      New FIR taps, same format as the profile
 ``fe_eq_valid``              out  1            The output word is valid
+``fe_eq_first``              out  1            The output word is the first of the latest start's record
 ``fe_eq_sample``             out  8 x 8        Equalized samples, two's complement
 ``fe_eq_erasure``            out  8            Erasure flag per sample
 ``fe_ta_flag``               out  1            OR of ``fe_eq_erasure``
@@ -70,7 +72,28 @@ high comes out 12 edges later with ``fe_eq_valid`` high.
 
 Below, ``n`` counts samples and ``w`` counts words, so sample ``n`` is lane
 ``n mod 8`` of word ``n div 8``. A start is the edge that samples
-``seq_rx_start`` high, and word 0 of a sector is the word taken at that edge.
+``seq_rx_start`` high.
+
+Record mark
+-----------
+
+``fe_eq_first`` marks the first word of the record that the latest start
+began, so that the units that store or count a record begin it there. For a
+read it is the word taken at the first edge that samples ``read_gate`` high,
+and for a replay (``seq_rx_replay`` high with the start) the first word with
+``adapt_fe_replay_valid`` high. A read starts two edges after its first word,
+so every word that opens a gate or a replay carries a mark through the
+pipeline, and the output passes the first mark of the started kind that
+reaches it after the start. ``fe_eq_first`` comes exactly once for each
+start, always after it and with ``fe_eq_valid`` high.
+
+Words past the record still leave with ``fe_eq_valid`` high, so with a gate
+held longer than the record and a short low time the next start comes while
+the last words of the earlier gate are in the pipeline. For example, when a
+gate is held 10 words past its record and low for 2 cycles, the last 8 of
+those words reach the other units after the next start and before its mark.
+A gate that starts nothing, such as a read gate ignored during a replay,
+gives no mark.
 
 Data path
 ---------
@@ -341,8 +364,10 @@ The unit testbench ``dv/unit/fe`` instantiates the unit with ``FIR_TAPS`` 8,
 12 and 16 side by side on the same inputs, with the plant of the testbench
 behind the ADC port and ``pi_code`` held at 0. In every test, each output
 sample of each size is compared with a direct convolution computed in the
-testbench from the AGC output and the taps the testbench loaded, and every
-``fe_eq_valid`` with the input valid bit 12 cycles earlier.
+testbench from the AGC output and the taps the testbench loaded, every
+``fe_eq_valid`` with the input valid bit 12 cycles earlier, and every
+``fe_eq_first`` with the words that the stimulus gives as the first of a
+started read or replay.
 
 ================  ===============================================================
 Test              What it checks
@@ -369,6 +394,11 @@ Test              What it checks
                   against the table arithmetic above computed in the testbench
                   from ``b``, and the same restored words and gain in the read
                   and the replay
+``fe_first``      Back-to-back reads at every low time from 1 to 12 cycles,
+                  gates that start nothing, a replay right behind a read's
+                  words, a read right behind a replay's words and a replay with
+                  an ignored read gate inside it: one mark per start, on the
+                  gate's or the replay's first word
 ``fe_reset_mid``  A reset inside a flagged asperity, then the same sector from
                   the first cycle after the reset, with the ADC quiet up to its
                   gate as before the fresh read: every output, flag, ``b``,

@@ -73,6 +73,7 @@ Port                        Dir  Width                    Description
 ``sched_ilv_gdet_abort``    in   2                        New. One-cycle pulse per pass context, its pass gives up its slot
 ``ilv_sched_gdet_done``     out  2                        One-cycle pulse per pass context, its pass has ended
 ``fe_eq_valid``             in   1                        Front-end word valid
+``fe_eq_first``             in   1                        First word of the newest reception's record, with ``fe_eq_valid``
 ``fe_eq_sample``            in   8 x 8                    Equalized samples
 ``fe_eq_erasure``           in   8                        Erasure flags
 ``ilv_idet_valid``          out  1                        Inline bank input beat valid
@@ -116,13 +117,17 @@ Scheduler contract
 ------------------
 
 ``sched_ilv_rx_start`` is given in the same cycle as the framer's
-``seq_rx_start`` and no later than the front end's first word of the sector.
-From then on the next 4,724 words with ``fe_eq_valid`` high are the record's
-samples. Words that arrive while no reception is open are dropped. The slot
-must be free, and at most two receptions may be open at once (one whose
-samples are still arriving and one whose LLRs are still arriving), which full
-rate never exceeds because a reception ends 545 to 682 cycles after the next
-read gate at 10 cores (section Latencies and rates).
+``seq_rx_start``, before the front end marks the first word of the sector
+with ``fe_eq_first``. The record's samples are the 4,724 words with
+``fe_eq_valid`` high from that mark on, and they are written from word 0 into
+the slot of the newest start. Every other word is dropped, including the last
+words of an earlier read gate that still arrive after the start. A mark that
+comes before the previous record is complete, after a read gate shorter than
+the record, ends that record, and the rest of its samples keep the slot's old
+contents. The slot must be free, and at most two receptions may be open at
+once (one whose samples are still arriving and one whose LLRs are still
+arriving), which full rate never exceeds because a reception ends 545 to 682
+cycles after the next read gate at 10 cores (section Latencies and rates).
 
 Receptions end in the order they started. ``ilv_sched_rx_done`` pulses once
 for every start:
@@ -526,7 +531,10 @@ different slots, that the word
 side of each transposer never uses a bank that the media side holds, that
 the framed beats arrive in index order, that the inline reader never meets
 the writer in a bank, and that a load sends no more than ``196 / DEC_CPC``
-beats. The read-before-overwrite order has no assertion of its own yet.
+beats. It counts each record's words from ``fe_eq_first`` itself and asserts
+that the mark comes with ``fe_eq_valid`` while a reception is open, that every
+record word and no other word is written, and that each goes to its own word
+in the slot of the newest start. The read-before-overwrite order has no assertion of its own yet.
 
 Testbench
 ---------
@@ -549,7 +557,7 @@ that follows must see only the decoder's export. Then two receptions run
 at full rate, and the second sector's framed beats must follow the first sector's
 last beat within 8 cycles, with each slot loaded by its own decoder.
 
-Last, pairs of passes run on those two slots, each second pass started as
+Pairs of passes then run on those two slots, each second pass started as
 soon as the buffer is ready. The bank model checks every beat against the
 pass it belongs to, and the done bits must come one at a time, in start
 order, on the context of the oldest pass and only after its last output
@@ -560,6 +568,14 @@ abort: of the first pass while it drains (its slot goes to a decoder that
 exports into it at once) and of the second while it is fed and the first
 still drains. Each slot is then loaded and checked, so the other pass's
 LLRs and the decoder's export are both seen.
+
+Last, four read gates run in a row, with each start 11 cycles before its
+marked first word, as the front end gives it. The first gate is held for
+exactly the record and the next start comes before the record ends. The
+other three are held 11, 10 and 9 words past the record, with low times of
+1, 2 and 3 cycles, so at full rate each following start comes while those
+words still arrive. Every record must reach the inline bank from its own
+first word, and each slot is loaded and checked.
 
 The bench runs with ``DEC_CPC = 2`` and ``LLR_W = 6`` (``unit/ilv``), with
 ``DEC_CPC = 1`` and ``LLR_W = 5`` (``unit/ilv_w5_c1``) and with ``DEC_CPC = 2``

@@ -206,9 +206,12 @@ open reception, respectively. ``rx_seq_busy`` is high while any reception is
 open.
 
 The erased-sample count of a sector is the number of set ``fe_eq_erasure``
-flags in the 4,724 front-end words of its read record, with ``fe_eq_valid``
-from the cycle after its receive start, the same words that the interleave
-buffer writes into the slot.
+flags in the 4,724 front-end words of its read record, the words with
+``fe_eq_valid`` from the one that ``fe_eq_first`` marks after its receive
+start. These are the words that the interleave buffer writes into the slot.
+A start comes before its mark, and words of the previous gate can still
+arrive between the two, so the count of the previous record goes on to its
+last word while the new job waits for its mark.
 
 Deadline
 --------
@@ -384,6 +387,7 @@ Port                        Dir  Width               Description
 ``sched_seq_data_last``     out  1                   Beat 256
 ``seq_sched_epoch``         in   2                   Unused
 ``fe_eq_valid``             in   1                   Front-end word valid
+``fe_eq_first``             in   1                   First word of the newest start's record
 ``fe_eq_erasure``           in   8                   Erasure flags of the word
 ``sync_sched_done``         in   1                   Framing of the oldest undecided reception
 ``sync_sched_mark``         in   ``mark_e``          Mark used
@@ -510,7 +514,10 @@ The checker bound to ``kr_sched`` asserts:
 * data is asked only of a buffer that holds an OK sector;
 * the engines are started only when idle, and a last round never exports;
 * every record that leaves its last state does so through exactly one
-  completion, and the completion and data streams hold while stalled.
+  completion, and the completion and data streams hold while stalled;
+* ``fe_eq_first`` comes with ``fe_eq_valid``, and the erasure count ends
+  exactly on the 4,724th word from the mark, for the job of the start
+  that the mark follows.
 
 The slot, binding and buffer-budget properties are also written as single
 clocked expressions (the ``f_`` assertions) for a proof. With the plusarg
@@ -537,6 +544,10 @@ covers:
 
 * good sectors, a corrupted CRC, a wrong tag, a lost sector and a sector
   framed on SM2 with many erasures, at full rate;
+* in every run, records of 4,724 words from a mark 11 to 22 cycles after
+  the start, so that at full rate the next start can come before a record
+  ends, and random words with many erasures outside the records, with
+  every completion's erasure count checked;
 * two hard sectors with passes of about a sector period, expecting the bank
   order A, B, A, B and both sectors to end DEADLINE;
 * a deadline abort of a global pass while the next sectors stream, a
