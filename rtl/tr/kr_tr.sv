@@ -42,8 +42,6 @@ module kr_tr
   localparam int unsigned BLOCK_COUNT_W = BLOCK_WORDS_W + LANE_COUNT_W;
   localparam int unsigned LOCK_LIMIT = 32;
   localparam int unsigned KICK_LIMIT = 24;
-  localparam int unsigned TARGET_QUIET = VITERBI_STAGES - 3;
-  localparam int unsigned QUIET_W = $clog2(TARGET_QUIET + 1);
   localparam int unsigned KICK_ERROR_CODES = 8;
   localparam int unsigned USED_W = 13;
   localparam int unsigned THRESHOLD_W = USED_W + 1;
@@ -59,7 +57,6 @@ module kr_tr
   localparam int unsigned KICK_WAIT = TRK_DELAY + 1;
   localparam int unsigned KICK_WAIT_W = $clog2(KICK_WAIT + 1);
   localparam int unsigned HISTORY = TARGET_TAPS - 1;
-  localparam int unsigned START_DEPTH = FE_LATENCY + VITERBI_LATENCY + 1;
 
   typedef struct packed {
     logic [3:0]  acq_kp_shift;
@@ -100,13 +97,12 @@ module kr_tr
   logic receiving;
   logic [3:0] kp_shift;
   logic [3:0] ki_shift;
-  logic target_pending_q;
   logic [TARGET_TAPS-1:0][TARGET_W-1:0] target_q;
-  logic [QUIET_W-1:0] quiet_q;
-  logic viterbi_load;
-  logic [VITERBI_LATENCY-1:0] ideal_load_q;
+  logic target_load_q;
   logic [VITERBI_LATENCY-1:0][LANES-1:0][EQ_W-1:0] sample_line_q;
   logic [VITERBI_LATENCY-1:0] flag_line_q;
+  logic [VITERBI_LATENCY-1:0] first_line_q;
+  logic first_out;
   logic viterbi_valid;
   logic [LANES-1:0] viterbi_decision;
   logic [TARGET_TAPS-2:0] viterbi_history;
@@ -117,7 +113,6 @@ module kr_tr
   logic [LANES-1:0] word_decision;
   // verilator lint_on UNUSEDSIGNAL
   logic [LANES-1:0][EQ_W-1:0] word_error;
-  logic [START_DEPTH-1:0] start_line_q;
   logic old_words_q;
   logic new_word;
   logic [TARGET_TAPS-1:0][TARGET_W-1:0] adapt_target_q;
@@ -326,40 +321,28 @@ module kr_tr
     end
   end
 
-  // Target of the decisions. At full rate a read starts while the last
-  // read's final words are still in the Viterbi window, so the new target
-  // waits until the window has seen no word for TARGET_QUIET cycles, which
-  // still comes before the new read's first word. The ideal-sample table
-  // follows once those last words have left the window.
+  // Target of the decisions. It travels with the words through the Viterbi
+  // stages, the ideal-sample table and the adaptation error, which take a
+  // record's target when its first word (fe_eq_first) reaches them. Words of
+  // the last record still in flight finish on their own target.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      target_pending_q <= 1'b0;
-      target_q         <= '0;
-      quiet_q          <= QUIET_W'(TARGET_QUIET);
-      ideal_load_q     <= '0;
+      target_q      <= '0;
+      target_load_q <= 1'b0;
     end else begin
-      if (seq_rx_start) begin
-        target_pending_q <= 1'b1;
-        target_q         <= seq_rx_profile.target;
-      end else if (viterbi_load) begin
-        target_pending_q <= 1'b0;
-      end
-      if (fe_eq_valid) quiet_q <= '0;
-      else if (quiet_q != QUIET_W'(TARGET_QUIET)) quiet_q <= quiet_q + 1'b1;
-      ideal_load_q <= {ideal_load_q[VITERBI_LATENCY-2:0], viterbi_load};
+      if (seq_rx_start) target_q <= seq_rx_profile.target;
+      target_load_q <= seq_rx_start;
     end
   end
-
-  assign viterbi_load = target_pending_q && !seq_rx_start && !fe_eq_valid &&
-      quiet_q == QUIET_W'(TARGET_QUIET);
 
   // Decisions. The samples and flags wait beside the Viterbi window.
   kr_tr_viterbi u_viterbi (
       .clk         (clk),
       .rst_n       (rst_n),
-      .target_load (viterbi_load),
+      .target_load (target_load_q),
       .target      (target_q),
       .in_valid    (fe_eq_valid),
+      .in_first    (fe_eq_first),
       .in_sample   (fe_eq_sample),
       .out_valid   (viterbi_valid),
       .out_decision(viterbi_decision),
@@ -372,18 +355,23 @@ module kr_tr
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      flag_line_q <= '0;
+      flag_line_q  <= '0;
+      first_line_q <= '0;
     end else begin
-      flag_line_q <= {flag_line_q[VITERBI_LATENCY-2:0], fe_eq_valid && fe_ta_flag};
+      flag_line_q  <= {flag_line_q[VITERBI_LATENCY-2:0], fe_eq_valid && fe_ta_flag};
+      first_line_q <= {first_line_q[VITERBI_LATENCY-2:0], fe_eq_valid && fe_eq_first};
     end
   end
+
+  assign first_out = first_line_q[VITERBI_LATENCY-1];
 
   kr_tr_mm #(
       .PD_W(PD_W)
   ) u_mm (
       .clk          (clk),
       .rst_n        (rst_n),
-      .target_load  (ideal_load_q[VITERBI_LATENCY-1]),
+      .tap_load     (first_line_q[VITERBI_LATENCY-3]),
+      .table_load   (first_line_q[VITERBI_LATENCY-2]),
       .target       (target_q),
       .in_valid     (viterbi_valid),
       .in_flag      (flag_line_q[VITERBI_LATENCY-1]),
@@ -541,21 +529,19 @@ module kr_tr
     end
   end
 
-  // Words of the last read still in the pipeline at a start are dropped from
-  // the adaptation port. The start marks the raw word on adc_sample, so it
-  // reaches the Viterbi output together with the new read's first word.
+  // Words of the last record that leave after a start are dropped from the
+  // adaptation port, up to the new record's first word
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      start_line_q <= '0;
-      old_words_q  <= 1'b0;
-    end else begin
-      start_line_q <= {start_line_q[START_DEPTH-2:0], seq_rx_start};
-      if (seq_rx_start) old_words_q <= 1'b1;
-      else if (start_line_q[START_DEPTH-1]) old_words_q <= 1'b0;
+      old_words_q <= 1'b0;
+    end else if (seq_rx_start) begin
+      old_words_q <= 1'b1;
+    end else if (first_out) begin
+      old_words_q <= 1'b0;
     end
   end
 
-  assign new_word = !seq_rx_start && (!old_words_q || start_line_q[START_DEPTH-1]);
+  assign new_word = !seq_rx_start && (!old_words_q || first_out);
 
   // Adaptation outputs, held off while an asperity is flagged
   always_ff @(posedge clk or negedge rst_n) begin
@@ -573,7 +559,7 @@ module kr_tr
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       adapt_target_q <= '0;
-    end else if (ideal_load_q[VITERBI_LATENCY-1]) begin
+    end else if (first_line_q[VITERBI_LATENCY-2]) begin
       adapt_target_q <= target_q;
     end
   end
@@ -586,10 +572,8 @@ module kr_tr
     end
   end
 
-  // The history starts from zero at each read. Words that arrive between the
-  // start and the read's first word belong to no read, and their samples
-  // depend on what the ADC saw before the gate, so they must not reach the
-  // first word's history.
+  // The history starts from zero at each record, and the words of the last
+  // record that leave after the start do not reach it
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       adapt_decision_q <= '0;

@@ -1,8 +1,7 @@
 // Checker binding for timing recovery
 bind kr_tr kr_tr_checker #(
-    .KICK_WAIT  (KICK_WAIT),
-    .START_DEPTH(START_DEPTH),
-    .FREQ_LIMIT (FREQ_LIMIT)
+    .KICK_WAIT (KICK_WAIT),
+    .FREQ_LIMIT(FREQ_LIMIT)
 ) u_checker (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -16,5 +15,12 @@ bind kr_tr kr_tr_checker #(
     .kick             (kick),
     .error_used       (error_used),
     .seq_rx_start     (seq_rx_start),
+    .seq_rx_target    (seq_rx_profile.target),
+    .fe_eq_valid      (fe_eq_valid),
+    .fe_eq_first      (fe_eq_first),
+    .viterbi_valid    (viterbi_valid),
+    .mm_taps          (u_mm.tap_q),
+    .mm_table         (u_mm.table_q),
+    .adapt_target     (adapt_target_q),
     .tr_adapt_valid   (tr_adapt_valid)
 );

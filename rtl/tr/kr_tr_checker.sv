@@ -2,23 +2,29 @@
 module kr_tr_checker
   import kr_pkg::*;
 #(
-    parameter int unsigned KICK_WAIT   = 35,
-    parameter int unsigned START_DEPTH = 26,
-    parameter int unsigned FREQ_LIMIT  = 10240
+    parameter int unsigned KICK_WAIT  = 35,
+    parameter int unsigned FREQ_LIMIT = 10240
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic [       PI_W-1:0] pi_code,
-    input logic                   loop_freeze,
-    input logic                   fit_hot,
-    input logic                   fit_update,
-    input logic                   tr_seq_freq_valid,
-    input logic [ZONE_FREQ_W-1:0] tr_seq_freq,
-    input logic                   pull_in,
-    input logic                   kick,
-    input logic                   error_used,
-    input logic                   seq_rx_start,
-    input logic                   tr_adapt_valid
+    input logic                                               clk,
+    input logic                                               rst_n,
+    input logic [              PI_W-1:0]                      pi_code,
+    input logic                                               loop_freeze,
+    input logic                                               fit_hot,
+    input logic                                               fit_update,
+    input logic                                               tr_seq_freq_valid,
+    input logic [       ZONE_FREQ_W-1:0]                      tr_seq_freq,
+    input logic                                               pull_in,
+    input logic                                               kick,
+    input logic                                               error_used,
+    input logic                                               seq_rx_start,
+    input logic [       TARGET_TAPS-1:0][       TARGET_W-1:0] seq_rx_target,
+    input logic                                               fe_eq_valid,
+    input logic                                               fe_eq_first,
+    input logic                                               viterbi_valid,
+    input logic [       TARGET_TAPS-1:0][       TARGET_W-1:0] mm_taps,
+    input logic [(1 << TARGET_TAPS)-1:0][VITERBI_IDEAL_W-1:0] mm_table,
+    input logic [       TARGET_TAPS-1:0][       TARGET_W-1:0] adapt_target,
+    input logic                                               tr_adapt_valid
 );
 
   localparam logic [PI_W-1:0] SLEW_LIMIT = 16;
@@ -64,10 +70,81 @@ module kr_tr_checker
   assert property (@(posedge clk) disable iff (!rst_n) kick |=> !error_used [* KICK_WAIT])
   else $error("an error used within %0d cycles of a kick", KICK_WAIT);
 
-  // No word of the last read leaves on the adaptation port after a start
+  // Records. A record's first word comes at least three cycles after its
+  // start, which the front end's latency gives, and the start's target must
+  // stay in place until that word has reached the ideal-sample table, which a
+  // read gate of a whole sector gives.
+  typedef logic [TARGET_TAPS-1:0][TARGET_W-1:0] target_t;
+
+  logic waiting_q;
+  target_t loaded_q;
+  target_t record_q;
+  logic [VITERBI_LATENCY-1:0] word_first_q;
+  target_t [VITERBI_LATENCY-1:0] word_target_q;
+  logic old_words_q;
+  logic mm_table_right;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting_q     <= 1'b0;
+      loaded_q      <= '0;
+      record_q      <= '0;
+      word_first_q  <= '0;
+      word_target_q <= '0;
+      old_words_q   <= 1'b0;
+    end else begin
+      if (seq_rx_start) begin
+        waiting_q <= 1'b1;
+        loaded_q  <= seq_rx_target;
+      end else if (fe_eq_valid && fe_eq_first) begin
+        waiting_q <= 1'b0;
+      end
+      if (fe_eq_valid && fe_eq_first) record_q <= loaded_q;
+      word_first_q  <= {word_first_q[VITERBI_LATENCY-2:0], fe_eq_valid && fe_eq_first};
+      word_target_q <= {word_target_q[VITERBI_LATENCY-2:0], fe_eq_first ? loaded_q : record_q};
+      if (seq_rx_start) old_words_q <= 1'b1;
+      else if (word_first_q[VITERBI_LATENCY-1]) old_words_q <= 1'b0;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) fe_eq_first |-> fe_eq_valid && waiting_q)
+  else $error("a first word with no start before it");
+
+  assert property (@(posedge clk) disable iff (!rst_n) seq_rx_start |-> !waiting_q)
+  else $error("a start before the last start's first word");
+
+  assert property (@(posedge clk) disable iff (!rst_n) seq_rx_start |=> !fe_eq_first [* 2])
+  else $error("a first word within two cycles of its start");
+
   assert property (@(posedge clk) disable iff (!rst_n)
-    seq_rx_start |=> !tr_adapt_valid [* START_DEPTH - 1])
-  else $error("a word of the last read left on the adaptation port after a start");
+    fe_eq_first |=> !seq_rx_start [* VITERBI_LATENCY])
+  else $error("a start within %0d cycles of a first word", VITERBI_LATENCY);
+
+  // Every word leaves the Viterbi detector on its own record's target, into
+  // an ideal-sample table and an adaptation error target of that record
+  always_comb begin
+    mm_table_right = 1'b1;
+    for (int unsigned h = 0; h < (1 << TARGET_TAPS); h++) begin
+      if (mm_table[h] != target_ideal(word_target_q[VITERBI_LATENCY-1], TARGET_TAPS'(h))) begin
+        mm_table_right = 1'b0;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) viterbi_valid |-> mm_table_right &&
+      adapt_target == word_target_q[VITERBI_LATENCY-1] &&
+      $past(
+      mm_taps
+  ) == word_target_q[VITERBI_LATENCY-1])
+  else $error("a word's ideal samples or error on another record's target");
+
+  // No word of the last record leaves on the adaptation port after a start
+  assert property (@(posedge clk) disable iff (!rst_n) tr_adapt_valid |-> !$past(
+      old_words_q
+  ) || $past(
+      word_first_q[VITERBI_LATENCY-1]
+  ))
+  else $error("a word of the last record left on the adaptation port after a start");
 
   // One write-back pulse per read
   assert property (@(posedge clk) disable iff (!rst_n) tr_seq_freq_valid |=> !tr_seq_freq_valid)

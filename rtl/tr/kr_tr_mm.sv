@@ -16,7 +16,8 @@ module kr_tr_mm
 ) (
     input  logic                                        clk,
     input  logic                                        rst_n,
-    input  logic                                        target_load,
+    input  logic                                        tap_load,
+    input  logic                                        table_load,
     input  logic        [TARGET_TAPS-1:0][TARGET_W-1:0] target,
     input  logic                                        in_valid,
     input  logic                                        in_flag,
@@ -62,19 +63,27 @@ module kr_tr_mm
   logic [2:0] valid_q;
   logic [2:0] flag_q;
 
-  // Ideal sample of every pattern, bit m of the index being the bit m places back
+  // Target of the words. A record's taps are loaded two cycles before its
+  // first word comes in, in time for that word's tap products, and the table
+  // of the ideal sample of every pattern (bit m of the index being the bit m
+  // places back) is built from them a cycle later.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      table_q <= '0;
-      tap_q   <= '0;
-    end else if (target_load) begin
+      tap_q <= '0;
+    end else if (tap_load) begin
       tap_q <= target;
-      for (int unsigned h = 0; h < PATTERNS; h++) begin
-        table_q[h] <= target_ideal(target, TARGET_TAPS'(h));
-      end
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_q <= '0;
+    end else if (table_load) begin
+      for (int unsigned h = 0; h < PATTERNS; h++) begin
+        table_q[h] <= target_ideal(tap_q, TARGET_TAPS'(h));
+      end
+    end
+  end
 
   // Ideal samples of the word, oldest history bit first in the bit string
   always_comb begin

@@ -6,7 +6,9 @@
 // works on its samples two cycles before its add-compare-select. Register
 // exchange carries the bits of the word and its 4-bit history along with the
 // metrics, and an all-pairs search picks the lowest-numbered best end state.
-// A cycle without a valid word reads as a word of zero samples.
+// A cycle without a valid word reads as a word of zero samples. Every stage
+// has its own table of ideal samples, which moves on with the window, so a
+// window runs on the target of the record of the word it decides.
 module kr_tr_viterbi
   import kr_pkg::*;
 (
@@ -15,6 +17,7 @@ module kr_tr_viterbi
     input  logic                                 target_load,
     input  logic [TARGET_TAPS-1:0][TARGET_W-1:0] target,
     input  logic                                 in_valid,
+    input  logic                                 in_first,
     input  logic [      LANES-1:0][    EQ_W-1:0] in_sample,
     output logic                                 out_valid,
     output logic [      LANES-1:0]               out_decision,
@@ -28,7 +31,13 @@ module kr_tr_viterbi
   localparam int unsigned WORD_STAGES = LANES / VITERBI_STEPS_PER_STAGE;
   localparam int unsigned LINE_DEPTH = VITERBI_STAGES - 1 - (VITERBI_STAGES - 1) / WORD_STAGES;
 
-  logic [VITERBI_HYPOTHESES-1:0][VITERBI_IDEAL_W-1:0] ideal_q;
+  logic [VITERBI_HYPOTHESES-1:0][VITERBI_IDEAL_W-1:0] next_ideal_q;
+  logic pending_q;
+  logic window_next;
+  logic [VITERBI_STAGES-1:0][VITERBI_HYPOTHESES-1:0][VITERBI_IDEAL_W-1:0] window_ideal;
+  logic [VITERBI_STAGES-1:1][VITERBI_HYPOTHESES-1:0][VITERBI_IDEAL_W-1:0] window_ideal_q;
+  logic [VITERBI_STAGES-1:1] window_move;
+  logic [VITERBI_STAGES-1:2] window_move_q;
   logic [LANES-1:0][EQ_W-1:0] word;
   logic [LINE_DEPTH-1:0][LANES-1:0][EQ_W-1:0] line_q;
   logic [VITERBI_STAGES-1:0][VITERBI_STEPS_PER_STAGE-1:0][EQ_W-1:0] stage_sample;
@@ -38,17 +47,61 @@ module kr_tr_viterbi
   logic [VITERBI_KEPT-1:0] kept;
   logic [VITERBI_LATENCY-1:0] valid_q;
 
-  // Ideal samples of the target
+  // Ideal samples of the record that the last load began
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ideal_q <= '0;
+      next_ideal_q <= '0;
     end else if (target_load) begin
       for (int unsigned h = 0; h < VITERBI_HYPOTHESES; h++) begin
-        ideal_q[h] <= target_ideal(target, TARGET_TAPS'(h));
+        next_ideal_q[h] <= target_ideal(target, TARGET_TAPS'(h));
       end
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= 1'b0;
+    end else if (target_load) begin
+      pending_q <= 1'b1;
+    end else if (in_valid && in_first) begin
+      pending_q <= 1'b0;
+    end
+  end
+
+  // Ideal samples of each window. A window entering stage 0 keeps the table
+  // of the window before it, unless it decides the first word of the loaded
+  // record. That is the window that starts on the record's first word or on
+  // an empty cycle between the load and that word, because the word before a
+  // record's first word is always an empty cycle.
+  assign window_next = pending_q && (!in_valid || in_first);
+  assign window_ideal[0] = window_next ? next_ideal_q : window_ideal_q[1];
+
+  // The tables only move while a new record is on its way through the stages
+  assign window_move[1] = pending_q;
+
+  for (genvar s = 2; s < VITERBI_STAGES; s++) begin : g_window_move
+    assign window_move[s] = window_move_q[s];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_move_q <= '0;
+    end else begin
+      window_move_q <= window_move[VITERBI_STAGES-2:1];
+    end
+  end
+
+  for (genvar s = 1; s < VITERBI_STAGES; s++) begin : g_window_ideal
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        window_ideal_q[s] <= '0;
+      end else if (window_move[s]) begin
+        window_ideal_q[s] <= window_ideal[s-1];
+      end
+    end
+
+    assign window_ideal[s] = window_ideal_q[s];
+  end
 
   // Sample line
   assign word = in_valid ? in_sample : '0;
@@ -82,7 +135,7 @@ module kr_tr_viterbi
     ) u_stage (
         .clk       (clk),
         .rst_n     (rst_n),
-        .ideal     (ideal_q),
+        .ideal     (window_ideal[s]),
         .sample    (stage_sample[s]),
         .metric    (metric[s]),
         .survivor  (survivor[s]),

@@ -37,6 +37,7 @@ module kr_tr_tb #(
   logic tr_seq_freq_valid;
   logic [ZONE_FREQ_W-1:0] tr_seq_freq;
   logic fe_eq_valid;
+  logic fe_eq_first;
   logic [LANES-1:0][EQ_W-1:0] fe_eq_sample;
   logic fe_ta_flag;
   logic [PI_W-1:0] pi_code;
@@ -68,6 +69,7 @@ module kr_tr_tb #(
       .seq_rx_freq      (seq_rx_freq),
       .seq_rx_freq_known(seq_rx_freq_known),
       .fe_eq_valid      (fe_eq_valid),
+      .fe_eq_first      (fe_eq_first),
       .fe_eq_sample     (fe_eq_sample),
       .fe_ta_flag       (fe_ta_flag),
       .pi_code          (pi_code),
@@ -113,9 +115,10 @@ module kr_tr_tb #(
 
   assign fe_eq_sample = eq_pipe[FE_LATENCY-1];
 
-  // The valid and the asperity flag come from the real front end on the same ADC words,
-  // with the profile's detector settings
+  // The valid, first-word mark and asperity flag come from the real front end
+  // on the same ADC words, with the profile's detector settings
   logic fe_stand_valid;
+  logic fe_stand_first;
   logic [LANES-1:0][EQ_W-1:0] fe_stand_sample;
   logic [LANES-1:0] fe_stand_erasure;
 
@@ -125,18 +128,21 @@ module kr_tr_tb #(
       .adc_sample            (adc_sample),
       .read_gate             (read_gate),
       .seq_rx_start          (seq_rx_start),
+      .seq_rx_replay         (seq_rx_cmd.replay),
       .seq_rx_profile        (seq_rx_profile),
       .adapt_fe_replay_valid (1'b0),
       .adapt_fe_replay_sample('0),
       .adapt_fe_tap_valid    (1'b0),
       .adapt_fe_tap          ('0),
       .fe_eq_valid           (fe_stand_valid),
+      .fe_eq_first           (fe_stand_first),
       .fe_eq_sample          (fe_stand_sample),
       .fe_eq_erasure         (fe_stand_erasure),
       .fe_ta_flag            (fe_ta_flag)
   );
 
   assign fe_eq_valid = fe_stand_valid;
+  assign fe_eq_first = fe_stand_first;
 
   //--------------------------------------------------------------------------
   // Runs
@@ -685,6 +691,255 @@ module kr_tr_tb #(
   endtask
 
   //--------------------------------------------------------------------------
+  // Back-to-back records with different targets
+  //--------------------------------------------------------------------------
+
+  // Read A on a mis-set target (16, 24, 0, -24, -8), then at full rate read B
+  // on the equalizer's target, with A's gate low for 1 to 12 cycles. Every
+  // word on the adaptation port must carry the decisions of a window on its
+  // own record's target and the error against that target, and B must track.
+  localparam logic [TARGET_TAPS-1:0][TARGET_W-1:0] MIS_SET_TARGET = {
+    8'hF8, 8'hE8, 8'h00, 8'h18, 8'h10
+  };
+  localparam int LOW_MIN = 1;
+  localparam int LOW_MAX = 12;
+  localparam int PORT_DELAY = VITERBI_LATENCY + 1;
+  localparam int LINE_DEPTH = PORT_DELAY + 2;
+  localparam int WINDOW_SAMPLES = 3 * LANES;
+  localparam int FIRST_WORDS = 64;
+
+  typedef logic [TARGET_TAPS-1:0][TARGET_W-1:0] target_t;
+
+  // Words into timing recovery, with the target of their record
+  logic [LANES-1:0][EQ_W-1:0] line_sample[LINE_DEPTH];
+  bit line_valid[LINE_DEPTH];
+  bit line_first[LINE_DEPTH];
+  target_t line_target[LINE_DEPTH];
+  target_t started_target;
+  target_t record_target;
+  logic [LANES-1:0] port_before;
+  bit b2b_on;
+  int port_words;
+  int decision_errors;
+  int error_errors;
+  int record_words;
+  int first_seen;
+  int discriminating;
+
+  // Decisions of a window by the rule of the specification: 16 states, the
+  // newest bit in bit 0, ties to a dropped 0 and to the lowest end state
+  function automatic logic [LANES-1:0] window_decisions(input int sample[WINDOW_SAMPLES],
+                                                        input target_t target);
+    longint metric[16];
+    longint next_metric[16];
+    bit choice[WINDOW_SAMPLES][16];
+    logic [WINDOW_SAMPLES-1:0] bits;
+    int state;
+    longint best;
+    metric = '{default: 0};
+    for (int k = 0; k < WINDOW_SAMPLES; k++) begin
+      for (int t = 0; t < 16; t++) begin
+        longint candidate[2];
+        for (int dropped = 0; dropped < 2; dropped++) begin
+          int previous;
+          int ideal;
+          previous = (t >> 1) | (dropped << 3);
+          ideal = int'(signed'(target[0])) * (2 * (t & 1) - 1);
+          for (int m = 0; m < 4; m++) begin
+            ideal += int'(signed'(target[m+1])) * (2 * ((previous >> m) & 1) - 1);
+          end
+          candidate[dropped] = metric[previous] + longint'((sample[k] - ideal) * (sample[k] - ideal));
+        end
+        choice[k][t]   = candidate[1] < candidate[0];
+        next_metric[t] = choice[k][t] ? candidate[1] : candidate[0];
+      end
+      metric = next_metric;
+    end
+    state = 0;
+    best  = metric[0];
+    for (int t = 1; t < 16; t++) begin
+      if (metric[t] < best) begin
+        best  = metric[t];
+        state = t;
+      end
+    end
+    for (int k = WINDOW_SAMPLES - 1; k >= 0; k--) begin
+      bits[k] = state[0];
+      state   = (state >> 1) | (int'(choice[k][state]) << 3);
+    end
+    return bits[2*LANES-1:LANES];
+  endfunction
+
+  // Slicer error of a lane against the target, from the word's decisions and
+  // the four bits the port carried before it
+  function automatic int slicer_reference(input int sample, input logic [LANES-1:0] decision,
+                                          input logic [LANES-1:0] previous, input int lane,
+                                          input target_t target);
+    logic [LANES+3:0] bits;
+    int ideal;
+    int error;
+    bits  = {decision, previous[LANES-1:LANES-4]};
+    ideal = 0;
+    for (int m = 0; m < TARGET_TAPS; m++) begin
+      ideal += int'(signed'(target[m])) * (bits[lane+4-m] ? 1 : -1);
+    end
+    error = sample - ideal;
+    if (error > 127) error = 127;
+    if (error < -128) error = -128;
+    return error;
+  endfunction
+
+  always @(posedge clk) begin
+    for (int k = LINE_DEPTH - 1; k > 0; k--) begin
+      line_sample[k] = line_sample[k-1];
+      line_valid[k]  = line_valid[k-1];
+      line_first[k]  = line_first[k-1];
+      line_target[k] = line_target[k-1];
+    end
+    if (seq_rx_start) started_target = seq_rx_profile.target;
+    if (fe_eq_valid && fe_eq_first) record_target = started_target;
+    line_sample[0] = fe_eq_sample;
+    line_valid[0]  = fe_eq_valid === 1'b1;
+    line_first[0]  = fe_eq_valid === 1'b1 && fe_eq_first === 1'b1;
+    line_target[0] = record_target;
+
+    // Word PORT_DELAY cycles back is the one on the adaptation port
+    if (b2b_on && tr_adapt_valid === 1'b1) begin
+      int window[WINDOW_SAMPLES];
+      logic [LANES-1:0] expected;
+      target_t target;
+      if (!line_valid[PORT_DELAY]) begin
+        errors++;
+        $error("an adaptation word with no equalized word %0d cycles before", PORT_DELAY);
+      end
+      target = line_target[PORT_DELAY];
+      if (line_first[PORT_DELAY]) begin
+        record_words = 0;
+        first_seen++;
+      end
+      for (int w = 0; w < 3; w++) begin
+        for (int i = 0; i < LANES; i++) begin
+          window[LANES*w+i] = line_valid[PORT_DELAY+1-w] ?
+              int'(signed'(line_sample[PORT_DELAY+1-w][i])) : 0;
+        end
+      end
+      expected = window_decisions(window, target);
+      if (tr_adapt_decision !== expected) begin
+        if (decision_errors < 8) begin
+          $display("b2b       word %0d of its record: decisions %02h, expected %02h", record_words,
+                   tr_adapt_decision, expected);
+        end
+        decision_errors++;
+      end
+      if (record_words < FIRST_WORDS && target == TARGET && window_decisions(
+              window, MIS_SET_TARGET
+          ) != expected)
+        discriminating++;
+      for (int i = 0; i < LANES; i++) begin
+        int reference;
+        reference = slicer_reference(int'(signed'(line_sample[PORT_DELAY][i])), tr_adapt_decision,
+                                     port_before, i, target);
+        if (int'(signed'(tr_adapt_error[i])) != reference) begin
+          if (error_errors < 8) begin
+            $display("b2b       word %0d of its record, lane %0d: error %0d, expected %0d",
+                     record_words, i, signed'(tr_adapt_error[i]), reference);
+          end
+          error_errors++;
+        end
+      end
+      record_words++;
+      port_words++;
+    end
+    port_before = tr_adapt_decision;
+  end
+
+  task automatic back_to_back_test();
+    real rms_first;
+    real rms_second;
+    real worst_second;
+    int  firsts_before;
+
+    worst_second = 0.0;
+    port_words = 0;
+    decision_errors = 0;
+    error_errors = 0;
+    record_words = 0;
+    first_seen = 0;
+    discriminating = 0;
+    b2b_on = 1'b1;
+    seq_rx_freq = '0;
+    seq_rx_freq_known = 1'b0;
+    plant.awgn_on = 1'b1;
+    plant.snr_db = 30.0;
+    plant.jitter_pct = 2.0;
+    for (int low = LOW_MIN; low <= LOW_MAX; low++) begin
+      firsts_before = first_seen;
+
+      // Read A on the mis-set target
+      seq_rx_profile.target = MIS_SET_TARGET;
+      plant.start_phase = 0.25;
+      plant.freq_ppm = 2000.0;
+      @(negedge clk);
+      read_gate = 1'b1;
+      @(negedge clk);
+      @(negedge clk);
+      seq_rx_start = 1'b1;
+      @(negedge clk);
+      seq_rx_start = 1'b0;
+      repeat (SECTOR_CYCLES + 8) @(negedge clk);
+      read_gate = 1'b0;
+      rms_first = plant.rms_phase_error(PREAMBLE_BITS, SECTOR_BITS - 1);
+      repeat (low - 1) @(negedge clk);
+
+      // Read B, its gate 16 bits before the preamble
+      seq_rx_profile.target = TARGET;
+      plant.start_phase = -0.125;
+      @(negedge clk);
+      read_gate = 1'b1;
+      @(negedge clk);
+      @(negedge clk);
+      seq_rx_start = 1'b1;
+      @(negedge clk);
+      seq_rx_start = 1'b0;
+      repeat (SECTOR_CYCLES + 8) @(negedge clk);
+      read_gate  = 1'b0;
+      rms_second = plant.rms_phase_error(PREAMBLE_BITS, SECTOR_BITS - 1);
+      repeat (READ_GAP) @(negedge clk);
+      if (rms_second > worst_second) worst_second = rms_second;
+
+      $display(
+          "b2b       low %2d cycles: A on the mis-set target %5.2f %% T, B %5.2f %% T over bits %0d-%0d",
+          low, 100.0 * rms_first, 100.0 * rms_second, PREAMBLE_BITS, SECTOR_BITS - 1);
+      if (rms_second < 0.0 || rms_second >= SECTOR_TARGET) begin
+        errors++;
+        $error("read B after a low time of %0d cycles: RMS %0.4f T is not below %0.2f", low,
+               rms_second, SECTOR_TARGET);
+      end
+      if (first_seen != firsts_before + 2) begin
+        errors++;
+        $error("low time %0d: %0d first words on the adaptation port, expected 2", low,
+               first_seen - firsts_before);
+      end
+    end
+    b2b_on = 1'b0;
+    plant.awgn_on = 1'b0;
+    plant.jitter_pct = 0.0;
+
+    $display(
+        "b2b       %0d port words: %0d with other decisions, %0d lanes with another error; %0d of B's first %0d words decide otherwise on A's target; worst B %0.2f %% T",
+        port_words, decision_errors, error_errors, discriminating,
+        FIRST_WORDS * (LOW_MAX - LOW_MIN + 1), 100.0 * worst_second);
+    if (decision_errors != 0 || error_errors != 0) begin
+      errors++;
+      $error("words on the adaptation port not decided on their own record's target");
+    end
+    if (port_words < 2 * (LOW_MAX - LOW_MIN + 1) * (SECTOR_CYCLES - 64)) begin
+      errors++;
+      $error("only %0d words on the adaptation port", port_words);
+    end
+  endtask
+
+  //--------------------------------------------------------------------------
   // Reset in the middle of a sector
   //--------------------------------------------------------------------------
 
@@ -1094,6 +1349,7 @@ module kr_tr_tb #(
     worst_sector      = 0.0;
     preamble_misses   = 0;
     watch             = 1'b0;
+    b2b_on            = 1'b0;
     trace_slot        = 0;
     uc3_points        = 0;
     uc3_reads         = 0;
@@ -1132,6 +1388,7 @@ module kr_tr_tb #(
         "kick": kick_test();
         "detect": detect_test();
         "uc3": uc3_test();
+        "back_to_back": back_to_back_test();
         default: begin
           errors++;
           $error("unknown test %s", test_name);

@@ -10,6 +10,7 @@ module kr_tr_viterbi_tb;
   logic                                 target_load;
   logic [TARGET_TAPS-1:0][TARGET_W-1:0] target;
   logic                                 in_valid;
+  logic                                 in_first;
   logic [      LANES-1:0][    EQ_W-1:0] in_sample;
   logic                                 out_valid;
   logic [      LANES-1:0]               out_decision;
@@ -21,6 +22,7 @@ module kr_tr_viterbi_tb;
       .target_load (target_load),
       .target      (target),
       .in_valid    (in_valid),
+      .in_first    (in_first),
       .in_sample   (in_sample),
       .out_valid   (out_valid),
       .out_decision(out_decision),
@@ -92,10 +94,13 @@ module kr_tr_viterbi_tb;
     void'(expected_history.pop_front());
   endtask
 
+  // Reset, valid, load, first, the target and the samples
+  localparam int unsigned COLUMNS = 4 + TARGET_TAPS + LANES;
+
   initial begin
     int unsigned cycle;
     int fields;
-    int unsigned value[3+TARGET_TAPS+LANES];
+    int unsigned value[COLUMNS];
     errors   = 0;
     compared = 0;
     if (!$value$plusargs("case_dir=%s", case_dir)) case_dir = "dv/tests/cases/tr_viterbi";
@@ -108,21 +113,23 @@ module kr_tr_viterbi_tb;
     target_load = 1'b0;
     target = '0;
     in_valid = 1'b0;
+    in_first = 1'b0;
     in_sample = '0;
     repeat (3) @(negedge clk);
 
     cycle = 0;
     while (1) begin
       fields = 0;
-      for (int unsigned i = 0; i < 3 + TARGET_TAPS + LANES; i++) begin
+      for (int unsigned i = 0; i < COLUMNS; i++) begin
         fields += $fscanf(stimulus_file, "%h", value[i]);
       end
-      if (fields != 3 + TARGET_TAPS + LANES) break;
+      if (fields != COLUMNS) break;
       rst_n = value[0][0];
       in_valid = value[1][0];
       target_load = value[2][0];
-      for (int unsigned m = 0; m < TARGET_TAPS; m++) target[m] = TARGET_W'(value[3+m]);
-      for (int unsigned i = 0; i < LANES; i++) in_sample[i] = EQ_W'(value[3+TARGET_TAPS+i]);
+      in_first = value[3][0];
+      for (int unsigned m = 0; m < TARGET_TAPS; m++) target[m] = TARGET_W'(value[4+m]);
+      for (int unsigned i = 0; i < LANES; i++) in_sample[i] = EQ_W'(value[4+TARGET_TAPS+i]);
       #1;
       check_outputs(cycle);
       @(negedge clk);

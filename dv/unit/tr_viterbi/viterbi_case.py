@@ -20,10 +20,9 @@ HISTORY = TAPS - 1
 BEFORE = 8
 AFTER = 8
 SAMPLE_MIN, SAMPLE_MAX = model.EQ_MIN, model.EQ_MAX
-# Target load rule of the unit: no word in the 9 cycles before the load, in its
-# cycle or in the cycle after
-LOAD_QUIET_BEFORE = 9
-LOAD_QUIET_AFTER = 1
+# A load begins a record, whose first word comes at least two cycles later
+# and after an empty cycle
+LOAD_LEAD = 2
 SEED = 20261220
 
 
@@ -34,24 +33,27 @@ def model_latency():
 
 
 class Stream:
-    """Cycle-by-cycle stimulus: reset, word valid, target load, target, samples."""
+    """Cycle-by-cycle stimulus: reset, word valid, target load, first word, target, samples."""
 
     def __init__(self):
         self.rows = []
 
     def idle(self, cycles, reset=False):
         for _ in range(cycles):
-            self.rows.append(dict(reset=reset, valid=False, load=False, target=(0,) * TAPS,
-                                  word=(0,) * LANES))
+            self.rows.append(dict(reset=reset, valid=False, load=False, first=False,
+                                  target=(0,) * TAPS, word=(0,) * LANES))
 
-    def load(self, target):
-        self.rows.append(dict(reset=False, valid=False, load=True, target=tuple(target),
-                              word=(0,) * LANES))
+    def load(self, target, row=None):
+        """A target load on its own cycle, or on a row already written."""
+        if row is None:
+            self.idle(1)
+            row = len(self.rows) - 1
+        self.rows[row] = dict(self.rows[row], load=True, target=tuple(target))
 
-    def words(self, samples):
-        for word in samples:
-            self.rows.append(dict(reset=False, valid=True, load=False, target=(0,) * TAPS,
-                                  word=tuple(int(value) for value in word)))
+    def words(self, samples, first=False):
+        for index, word in enumerate(samples):
+            self.rows.append(dict(reset=False, valid=True, load=False, first=first and index == 0,
+                                  target=(0,) * TAPS, word=tuple(int(value) for value in word)))
 
 
 def shaped(rng, target, count, noise):
@@ -74,12 +76,13 @@ def build_stream():
     partial = (12, 36, 36, 12, 0)
     extreme = (127, -128, 127, -128, -128)
     small = (2, 1, 0, -1, -2)
+    mis_set = (16, 24, 0, -24, -8)
 
     # Default target, long run, a one-cycle gap, a longer gap, lone words
     stream.idle(3)
     stream.load(default)
     stream.idle(1)
-    stream.words(shaped(rng, default, 120, 12.0))
+    stream.words(shaped(rng, default, 120, 12.0), first=True)
     stream.idle(1)
     stream.words(shaped(rng, default, 40, 15.0))
     stream.idle(3)
@@ -91,34 +94,46 @@ def build_stream():
     stream.idle(1)
     stream.words(shaped(rng, default, 30, 20.0))
 
-    # Reload between runs
-    stream.idle(LOAD_QUIET_BEFORE + 2)
+    # A new record after a long gap
+    stream.idle(12)
     stream.load(partial)
-    stream.idle(LOAD_QUIET_AFTER)
-    stream.words(shaped(rng, partial, 80, 12.0))
+    stream.idle(2)
+    stream.words(shaped(rng, partial, 80, 12.0), first=True)
 
     # Reset in mid-run, words from the first cycle after it (the target is
-    # back at its reset value of zero, so every branch ties), then a reload
+    # back at its reset value of zero, so every branch ties), then a record
     stream.idle(2, reset=True)
     stream.words(shaped(rng, partial, 12, 12.0))
-    stream.idle(LOAD_QUIET_BEFORE)
+    stream.load(partial, row=len(stream.rows) - 3)
+    stream.idle(1)
+    stream.words(shaped(rng, partial, 40, 12.0), first=True)
+
+    # Back-to-back records with other targets, the load while the last
+    # record's words still come in and one to twelve empty cycles between them
+    targets = [mis_set, default, small, mis_set, partial, default]
+    for index, gap in enumerate(range(1, 13)):
+        target = targets[index % len(targets)]
+        lead = (index * 5) % (LANES + 4)
+        stream.load(target, row=len(stream.rows) - 1 - lead)
+        stream.idle(gap)
+        stream.words(shaped(rng, target, 24 + index, 8.0), first=True)
+
+    # The load in the first empty cycle and two cycles before the first word
     stream.load(partial)
-    stream.idle(LOAD_QUIET_AFTER)
-    stream.words(shaped(rng, partial, 40, 12.0))
+    stream.idle(LOAD_LEAD - 1)
+    stream.words(shaped(rng, partial, 30, 8.0), first=True)
 
     # Full-scale taps and samples, for the metric width
-    stream.idle(LOAD_QUIET_BEFORE)
-    stream.load(extreme)
-    stream.idle(LOAD_QUIET_AFTER)
-    stream.words(uniform(rng, 60))
+    stream.load(extreme, row=len(stream.rows) - 1)
+    stream.idle(1)
+    stream.words(uniform(rng, 60), first=True)
     stream.words(np.tile(np.array([SAMPLE_MAX, SAMPLE_MIN] * (LANES // 2)), (10, 1)))
     stream.words(np.full((10, LANES), SAMPLE_MIN))
 
     # Small taps on small integers, where metrics often tie
-    stream.idle(LOAD_QUIET_BEFORE)
-    stream.load(small)
-    stream.idle(LOAD_QUIET_AFTER)
-    stream.words(uniform(rng, 80, -3, 3))
+    stream.load(small, row=len(stream.rows) - 4)
+    stream.idle(1)
+    stream.words(uniform(rng, 80, -3, 3), first=True)
     stream.words(np.zeros((6, LANES), dtype=int))
     stream.words(shaped(rng, small, 40, 1.0))
 
@@ -154,23 +169,31 @@ def reference_window(window, target):
 
 
 def expected_outputs(stream):
-    """Every word's decisions and history, and the cycle they leave on."""
+    """Every word's decisions and history, and the cycle they leave on.
+
+    A word is decided on the target of its record, in a window of the words on
+    the cycles before and after it, an empty cycle giving zero samples.
+    """
     latency = model_latency()
     resets = [row["reset"] for row in stream.rows]
     outputs = []
+    loaded = (0,) * TAPS
     target = (0,) * TAPS
     device = None
     previous_cycle = None
     history = np.zeros(BEFORE + LANES + AFTER, dtype=int)
     for cycle, row in enumerate(stream.rows):
-        if row["reset"] or row["load"]:
-            if row["load"]:
-                target = row["target"]
-            else:
-                target = (0,) * TAPS
+        if row["reset"]:
+            loaded = (0,) * TAPS
+            target = (0,) * TAPS
             device = None
             previous_cycle = None
             continue
+        if row["load"]:
+            loaded = row["target"]
+        if row["valid"] and row["first"]:
+            target = loaded
+            device = None
         if device is None:
             device = model.WindowViterbi(np.asarray(target, dtype=np.float64), 1, BEFORE, AFTER)
             history = np.zeros(BEFORE + LANES + AFTER, dtype=int)
@@ -197,19 +220,40 @@ def expected_outputs(stream):
     return outputs
 
 
-def check_load_rule(stream):
-    valid = [row["valid"] for row in stream.rows]
+def check_record_rule(stream):
+    """A first word comes at least LOAD_LEAD cycles after its load, after an
+    empty cycle, and no word of the last record comes after an empty cycle
+    that followed the load."""
+    waiting = None
+    empty_seen = False
     for cycle, row in enumerate(stream.rows):
+        if row["reset"]:
+            waiting = None
+            continue
         if row["load"]:
-            window = valid[max(0, cycle - LOAD_QUIET_BEFORE):cycle + LOAD_QUIET_AFTER + 1]
-            if any(window):
-                raise SystemExit(f"cycle {cycle}: a word too close to a target load")
+            if waiting is not None:
+                raise SystemExit(f"cycle {cycle}: a load before the last load's first word")
+            waiting = cycle
+            empty_seen = not row["valid"]
+            continue
+        if row["valid"] and row["first"]:
+            if waiting is None or cycle - waiting < LOAD_LEAD:
+                raise SystemExit(f"cycle {cycle}: a first word too close to its load")
+            if stream.rows[cycle - 1]["valid"]:
+                raise SystemExit(f"cycle {cycle}: a first word right after a word")
+            waiting = None
+            continue
+        if waiting is not None:
+            if row["valid"] and empty_seen:
+                raise SystemExit(f"cycle {cycle}: a word of the last record after an empty cycle")
+            if not row["valid"]:
+                empty_seen = True
 
 
 def render(stream, outputs):
     stimulus = []
     for row in stream.rows:
-        fields = [int(not row["reset"]), int(row["valid"]), int(row["load"])]
+        fields = [int(not row["reset"]), int(row["valid"]), int(row["load"]), int(row["first"])]
         fields += [value & 0xFF for value in row["target"]]
         fields += [value & 0xFF for value in row["word"]]
         stimulus.append(" ".join(f"{value:02x}" for value in fields))
@@ -224,7 +268,7 @@ def main():
     options = parser.parse_args()
 
     stream = build_stream()
-    check_load_rule(stream)
+    check_record_rule(stream)
     stimulus, expected = render(stream, expected_outputs(stream))
     names = {"stimulus.hex": stimulus, "expected.hex": expected}
     if options.action == "generate":
