@@ -213,7 +213,10 @@ H_MIN, H_MAX = -(1 << 23), (1 << 23) - 1
 T_MIN, T_MAX = -(1 << 17), (1 << 17) - 1
 A_BITS = 30
 B_BITS = 22
-RUN_DELAY = 12
+# Edges from a start to the first word of a live read on the stream, less
+# the decision latency. That word is taken two edges before the start and
+# sampled by the unit 13 edges after it was taken.
+RUN_DELAY = 11
 UPDATE_EDGE = 7
 TAP_PORT_EDGE = 8
 ADAPT_SAMPLE_LEAD = 9
@@ -319,13 +322,17 @@ class Lms:
     def write_target(self, index, code):
         self.T[index] = int(code) << T_FRACTION
 
-    def start(self, edge, control, profile_taps, profile_target):
-        """A start at edge S: reload what does not carry, open a new run."""
+    def start(self, edge, control, profile_taps, profile_target, first_edge=None):
+        """A start at edge S: reload what does not carry, open a new run.
+
+        The run begins with the record's first word, at stream edge
+        first_edge, which for a live read is S + RUN_DELAY + latency.
+        """
         if not (control.tap_en and control.carry):
             self.H = [int(code) << H_FRACTION for code in profile_taps]
         if not (control.target_en and control.carry):
             self.T = [int(code) << T_FRACTION for code in profile_target]
-        self.run_first_edge = edge + RUN_DELAY + self.latency
+        self.run_first_edge = edge + RUN_DELAY + self.latency if first_edge is None else first_edge
         self.used = 0
         self.start_target = self.target()
         self.after_window = []

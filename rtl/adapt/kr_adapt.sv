@@ -193,6 +193,7 @@ module kr_adapt
       .target_mu            (target_mu),
       .fe_adapt_sample      (fe_adapt_sample),
       .fe_eq_valid          (fe_eq_valid),
+      .fe_eq_first          (fe_eq_first),
       .fe_eq_sample         (fe_eq_sample),
       .fe_ta_flag           (fe_ta_flag),
       .tr_adapt_valid       (tr_adapt_valid),

@@ -34,6 +34,7 @@ module kr_adapt_lms
 
     input logic [LANES-1:0][ A_W-1:0] fe_adapt_sample,
     input logic                       fe_eq_valid,
+    input logic                       fe_eq_first,
     input logic [LANES-1:0][EQ_W-1:0] fe_eq_sample,
     input logic                       fe_ta_flag,
     input logic                       tr_adapt_valid,
@@ -96,6 +97,7 @@ module kr_adapt_lms
       .target_start     (target_next),
       .fe_adapt_sample  (fe_adapt_sample),
       .fe_eq_valid      (fe_eq_valid),
+      .fe_eq_first      (fe_eq_first),
       .fe_eq_sample     (fe_eq_sample),
       .fe_ta_flag       (fe_ta_flag),
       .tr_adapt_valid   (tr_adapt_valid),

@@ -24,6 +24,7 @@ module kr_adapt_lms_grad
 
     input logic [LANES-1:0][ A_W-1:0] fe_adapt_sample,
     input logic                       fe_eq_valid,
+    input logic                       fe_eq_first,
     input logic [LANES-1:0][EQ_W-1:0] fe_eq_sample,
     input logic                       fe_ta_flag,
     input logic                       tr_adapt_valid,
@@ -37,9 +38,7 @@ module kr_adapt_lms_grad
 );
 
   localparam int unsigned L = DECISION_LATENCY;
-  localparam int unsigned FE_LATENCY = 12;
   localparam int unsigned FIR_INPUT_LEAD = 9;
-  localparam int unsigned START_DEPTH = FE_LATENCY + L + 1;
   localparam int unsigned A_DEPTH = L + FIR_INPUT_LEAD + 5;
   localparam int unsigned A_AT_PRODUCT = L + FIR_INPUT_LEAD + 2;
   localparam int unsigned COUNT_W = 10;
@@ -51,8 +50,8 @@ module kr_adapt_lms_grad
   localparam int unsigned HALF_PRODUCT_W = A_W + HALF_W + 1;
 
   // Stream alignment
-  logic [   START_DEPTH-1:0]                      start_q;
   logic [               L:0]                      eq_valid_q;
+  logic [               L:0]                      eq_first_q;
   logic [               L:0]                      eq_flag_q;
   logic [               L:0][LANES-1:0][EQ_W-1:0] eq_sample_q;
   logic [       A_DEPTH-1:0][LANES-1:0][ A_W-1:0] a_q;
@@ -61,14 +60,14 @@ module kr_adapt_lms_grad
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      start_q <= '0;
       eq_valid_q <= '0;
-      eq_flag_q <= '0;
+      eq_first_q <= '0;
+      eq_flag_q  <= '0;
       tr_valid_q <= 1'b0;
     end else begin
-      start_q <= start ? START_DEPTH'(1) : {start_q[START_DEPTH-2:0], 1'b0};
       eq_valid_q <= {eq_valid_q[L-1:0], fe_eq_valid};
-      eq_flag_q <= {eq_flag_q[L-1:0], fe_ta_flag};
+      eq_first_q <= {eq_first_q[L-1:0], fe_eq_valid && fe_eq_first};
+      eq_flag_q  <= {eq_flag_q[L-1:0], fe_ta_flag};
       tr_valid_q <= tr_adapt_valid;
     end
   end
@@ -79,7 +78,8 @@ module kr_adapt_lms_grad
     decision_q <= {decision_q[DECISION_DEPTH-2:0], tr_adapt_decision};
   end
 
-  // Run membership and windows
+  // Run membership and windows. A run begins with the first word of the
+  // record that the start began.
   logic               run_q;
   logic               run_first;
   logic               used;
@@ -88,7 +88,7 @@ module kr_adapt_lms_grad
   logic               window_first;
   logic               window_last;
 
-  assign run_first = start_q[START_DEPTH-1];
+  assign run_first = eq_first_q[L];
   assign used = tr_valid_q && eq_valid_q[L] && !eq_flag_q[L] && (run_q || run_first);
   assign window_mask = COUNT_W'((1 << (decimation + 3)) - 1);
   assign window_first = used && ((count_q & window_mask) == '0);

@@ -79,6 +79,7 @@ class Trace:
         self.tap = column(13, hex_value)
         self.target_apply = np.array(column(14), dtype=bool)
         self.target = column(15, hex_value)
+        self.first = np.array(column(16), dtype=bool)
 
 
 class Checker:
@@ -187,7 +188,7 @@ class Checker:
                 control = self.control_at(edge)
                 profile_taps, profile_target = trace.profiles[edge]
                 self.check_target_output(edge)
-                self.lms.start(edge, control, profile_taps, profile_target)
+                self.lms.start(edge, control, profile_taps, profile_target, self.first_edge(edge))
                 self.record(edge)
                 self.run_starts.append(edge)
                 if control.tap_en:
@@ -198,6 +199,13 @@ class Checker:
         self.check_pulses()
         self.check_reads()
         return self.problems
+
+    def first_edge(self, start):
+        """Stream edge of the first word of the record that the start began."""
+        marks = np.flatnonzero(self.trace.first[start + 1:])
+        if len(marks) == 0:
+            return self.trace.edges + DECISION_LATENCY
+        return start + 1 + int(marks[0]) + DECISION_LATENCY
 
     def check_target_output(self, start):
         """At a start the target port holds t and TARGET_EN as they stood after the edge before."""

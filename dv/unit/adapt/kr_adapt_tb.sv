@@ -35,6 +35,7 @@ module kr_adapt_tb #(
   logic replay_valid;
   logic [LANES-1:0][ADC_W-1:0] replay_sample;
   logic eq_valid;
+  logic eq_first;
   logic [LANES-1:0][EQ_W-1:0] eq_sample;
   logic adapt_valid;
   logic [LANES-1:0] adapt_decision;
@@ -72,6 +73,7 @@ module kr_adapt_tb #(
       .adapt_fe_replay_sample(replay_sample),
       .fe_adapt_sample       (adapt_sample),
       .fe_eq_valid           (eq_valid),
+      .fe_eq_first           (eq_first),
       .fe_eq_sample          (eq_sample),
       .fe_ta_flag            (ta_flag),
       .tr_adapt_valid        (adapt_valid),
@@ -313,7 +315,7 @@ module kr_adapt_tb #(
   localparam int FE_TAKE_TO_EQ = 13;
   localparam int FE_TAP_LEAD = 3;
   localparam int CHANNEL_SPAN = 8;
-  localparam int CHANNEL_SAMPLES = 40_000;
+  localparam int CHANNEL_SAMPLES = 48_000;
   localparam int CHANNEL_RMS = 64;
 
   // Decisions lag the FIR input by the best equalizer delay of this channel
@@ -328,8 +330,10 @@ module kr_adapt_tb #(
   // Front-end words by the edge that samples them
   typedef struct {
     int first_sample;
+    bit first;
     bit flagged;
     bit gap;
+    int record;
     longint taken;
   } fe_word_t;
   fe_word_t adapt_at[longint];
@@ -343,16 +347,18 @@ module kr_adapt_tb #(
     logic [FIR_TAPS_MAX-1:0][FIR_COEF_W-1:0] taps;
   } tap_load_t;
   tap_load_t tap_loads[$];
-  logic [TARGET_TAPS-1:0][TARGET_W-1:0] sector_target;
+  // Target that timing recovery takes at each record's start
+  logic [TARGET_TAPS-1:0][TARGET_W-1:0] record_target[int];
+  int records;
   int decision_history[4];
 
   always @(posedge clk) begin
     if (trace_fd != 0) begin
       $fwrite(trace_fd,
-              "e %0d %0d %0d %0d %0d %0d %0d %02h %0d %016h %0d %018h %0d %040h %0d %010h\n",
+              "e %0d %0d %0d %0d %0d %0d %0d %02h %0d %016h %0d %018h %0d %040h %0d %010h %0d\n",
               edge_count + 1, rst_n, rx_start, rx_cmd.replay, read_gate, replay_busy, adapt_valid,
               adapt_decision, eq_valid, eq_sample, ta_flag, adapt_sample, tap_valid, tap,
-              target_apply, target);
+              target_apply, target, eq_valid && eq_first);
       if (rx_start)
         $fwrite(trace_fd, "p %0d %040h %010h\n", edge_count + 1, profile.fir_tap, profile.target);
     end
@@ -415,6 +421,7 @@ module kr_adapt_tb #(
     if (lms_on) begin
       adapt_sample <= '0;
       eq_valid <= 1'b0;
+      eq_first <= 1'b0;
       eq_sample <= '0;
       ta_flag <= 1'b0;
       adapt_valid <= 1'b0;
@@ -431,6 +438,7 @@ module kr_adapt_tb #(
         automatic logic [LANES-1:0][EQ_W-1:0] word = fir_word(eq_at[edge_next]);
         eq_of_word[eq_at[edge_next].taken] = word;
         eq_valid  <= 1'b1;
+        eq_first  <= eq_at[edge_next].first;
         eq_sample <= word;
         ta_flag   <= eq_at[edge_next].flagged;
         eq_at.delete(edge_next);
@@ -441,10 +449,10 @@ module kr_adapt_tb #(
         logic [LANES-1:0][EQ_W-1:0] error;
         for (int i = 0; i < LANES; i++) begin
           automatic int x = channel_symbol[word.first_sample+i];
-          automatic int ideal = $signed(sector_target[0]) * x;
+          automatic logic [TARGET_TAPS-1:0][TARGET_W-1:0] target = record_target[word.record];
+          automatic int ideal = $signed(target[0]) * x;
           int difference;
-          for (int j = 1; j < TARGET_TAPS; j++)
-          ideal += $signed(sector_target[j]) * decision_history[j-1];
+          for (int j = 1; j < TARGET_TAPS; j++) ideal += $signed(target[j]) * decision_history[j-1];
           difference = $signed(eq_of_word[word.taken][i]) - ideal;
           error[i] = EQ_W'(difference > 127 ? 127 : difference < -128 ? -128 : difference);
           bits[i] = x > 0;
@@ -476,6 +484,8 @@ module kr_adapt_tb #(
       fe_word_t word;
       longint   taken = gate_edge + w;
       word.first_sample = channel_next + LANES * w;
+      word.first = w == 0;
+      word.record = records;
       word.flagged = w >= flag_first && w < flag_first + flag_words;
       word.gap = $urandom_range(99, 0) < gap_pct;
       word.taken = taken;
@@ -491,7 +501,8 @@ module kr_adapt_tb #(
     profile.target  <= target;
     tap_loads.push_back('{next_edge(), taps});
     // Timing recovery takes the carried target when the unit applies one
-    sector_target = target_apply ? dut.adapt_rx_target : target;
+    record_target[records] = target_apply ? dut.adapt_rx_target : target;
+    records++;
     rx_start <= 1'b1;
     rx_cmd   <= '0;
     @(negedge clk);
@@ -546,6 +557,7 @@ module kr_adapt_tb #(
     logic [FIR_TAPS_MAX-1:0][FIR_COEF_W-1:0] unit_taps = '0;
     logic [FIR_TAPS_MAX-1:0][FIR_COEF_W-1:0] nominal_taps = FIR_NOMINAL_TAPS[TAPS-FIR_TAPS_MIN];
     logic [FIR_TAPS_MAX-1:0][FIR_COEF_W-1:0] other_taps;
+    logic [TARGET_TAPS-1:0][TARGET_W-1:0] mis_set_target = {8'hF8, 8'hE8, 8'h00, 8'h18, 8'h10};
     if (!$value$plusargs("out=%s", out_dir)) $fatal(1, "the LMS test needs +out=DIR");
     trace_fd = $fopen({out_dir, "/lms_trace.txt"}, "w");
     if (trace_fd == 0) $fatal(1, "cannot open %s/lms_trace.txt", out_dir);
@@ -612,6 +624,16 @@ module kr_adapt_tb #(
     // The next start follows at once, with updates still in the pipeline
     reg_write(A_LMS_CTRL, LMS_TAP_EN | LMS_CARRY | (1 << 8) | (2 << 16));
     lms_sector(400, 0, 0, 0, other_taps, default_target, 0);
+    repeat (40) @(negedge clk);
+    lms_read_all();
+
+    // Back-to-back records on different targets. The second gate rises two
+    // cycles after the first falls, while the first record's last words are
+    // still on their way, and each record's errors are on its own target.
+    reg_write(A_LMS_CTRL, LMS_TAP_EN | (1 << 8) | (2 << 16));
+    lms_sector(300, 0, 0, 0, unit_taps, mis_set_target, 0);
+    lms_sector(300, 0, 0, 0, unit_taps, default_target, 0);
+    lms_sector(300, 0, 0, 0, unit_taps, mis_set_target, 0);
     repeat (40) @(negedge clk);
     lms_read_all();
 
@@ -1258,6 +1280,7 @@ module kr_adapt_tb #(
     adapt_error = '0;
     adapt_decision = '0;
     eq_valid = 1'b0;
+    eq_first = 1'b0;
     eq_sample = '0;
     adc_sample = '0;
     adapt_sample = '0;
