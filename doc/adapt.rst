@@ -48,6 +48,8 @@ Port                        Dir  Width         Description
 ``fe_adapt_sample``         in   8 x 9         FIR input ``a`` of a front-end word, 9 cycles before
                                                the same word's ``fe_eq_sample``
 ``fe_eq_valid``             in   1             Equalized word valid
+``fe_eq_first``             in   1             With ``fe_eq_valid``, the first word of the record that
+                                               the last ``seq_rx_start`` began
 ``fe_eq_sample``            in   8 x 8         Equalized word
 ``fe_ta_flag``              in   1             The equalized word is flagged by the asperity detector
 ``tr_adapt_valid``          in   1             Decisions and errors valid
@@ -212,14 +214,14 @@ previous edges, whether those were valid or not.
 
 A word is used if ``tr_adapt_valid``, ``fe_eq_valid`` and not ``fe_ta_flag``
 hold for it and it belongs to the current run. A run begins with every start
-``S`` (an edge that samples ``seq_rx_start`` high): its words are those at
-edges ``c >= S + 12 + L``. The front end drives a word taken at edge ``e`` at
-edge ``e + 12``, and the unit samples it at ``e + 13``, so a run starts with
-the word taken at ``S - 1``. In a live read that word is already under the
-gate, and in a replay it is not valid. Words at edges ``S < c < S + 12 + L``
-are dropped. Timing recovery
-already drops flagged words, and the flag test makes the hold during an
-asperity independent of that.
+``S`` (an edge that samples ``seq_rx_start`` high), and its words are the
+record's first word, the word that comes with ``fe_eq_first``, and every word
+after it. In a live read that is the word taken at edge ``S - 2``, the first
+under the gate, which the unit samples at ``S + 11``, so the run's first
+stream word is at edge ``S + 11 + L``. In a replay it is replayed word 0.
+Words between ``S`` and the first word, which belong to the last record,
+are dropped. Timing recovery already drops flagged words, and the flag test
+makes the hold during an asperity independent of that.
 
 Error and gradients
 ~~~~~~~~~~~~~~~~~~~

@@ -7,7 +7,9 @@ toward the nearest bit centre, and fits a line to the preamble's phase while
 the code follows the fit. After the preamble it tracks with an 8-way
 Mueller-Muller detector on the equalized samples, whose decisions come from a
 short windowed Viterbi detector on the profile's target. The same decisions and
-their errors go to adaptation.
+their errors go to adaptation. A record (the words of one read or replay)
+begins with the word that the front end marks with ``fe_eq_first``, and
+every word is decided and measured on the target of its own record.
 
 Ports
 -----
@@ -27,6 +29,8 @@ Port                       Dir  Width       Description
                                             sampled with ``seq_rx_start``
 ``seq_rx_freq_known``      in   1           KNOWN of the same word
 ``fe_eq_valid``            in   1           Equalized word valid
+``fe_eq_first``            in   1           With ``fe_eq_valid``, the first word of the record that
+                                            the last ``seq_rx_start`` began
 ``fe_eq_sample``           in   8 x 8       Equalized word, two's complement
 ``fe_ta_flag``             in   1           Asperity flag of the equalized word
 ``pi_code``                out  7           PI code, from a flop
@@ -427,11 +431,28 @@ metric is at most 768^2 = 589,824 and a window of 24 steps at most
 every window and never wrap, so the unit needs no normalization and its
 decisions are exactly those of the model on integer inputs.
 
-A cycle without a valid word enters the window as a word of zero samples. A
-target load changes the ideal samples from the next cycle on, so no word may
-arrive in the 9 cycles before ``target_load``, in its cycle or in the cycle
-after. Reset clears the sample line, the ideal samples and the valid
-pipeline, and drops the words in flight.
+A cycle without a valid word enters the window as a word of zero samples.
+The window of a word runs on the target of the word's record, also when the
+previous record's last words are still in the pipeline. Each stage has its
+own table of the 32 ideal samples, which moves on with its window. The
+target taken at ``seq_rx_start`` is loaded into a table for the next record
+a cycle later, and a window entering stage 0 takes that table if it starts
+on the record's first word or on an empty cycle between the start and that
+word. Any other window keeps the table of the window before it. This rests
+on three rules for the front end's output, which the bound checkers assert:
+
+* ``fe_eq_first`` comes at least three cycles after its ``seq_rx_start``
+  (the front end's latency gives ten or more),
+* the cycle before a first word has no valid word,
+* once a cycle without a word follows a start, no word comes until the
+  first word.
+
+For example, with the gate low for one cycle between two reads, the
+window of read A's last word holds A's last two words and the empty cycle
+and runs on A's target, and the window of read B's first word holds the
+empty cycle and B's first two words, and runs on B's target. Reset clears the
+sample line, every table and the valid pipeline, and drops the words in
+flight.
 
 The Mueller-Muller error of word ``w`` is ready 17 cycles after the equalized
 word ``w`` arrives, 29 cycles after its raw word:
@@ -476,10 +497,13 @@ word's own window, so the adaptation unit forms exactly the same error from
 the decisions it receives. The Mueller-Muller error keeps the bits of the
 word's own window.
 
-Words of the last read that are still in the pipeline when ``seq_rx_start``
-arrives leave with ``tr_adapt_valid`` low. The first word that can be valid
-after a start is the new read's word 0, which leaves ``FE_LATENCY + 15``
-cycles after the edge that samples the start (27 by default).
+The Mueller-Muller taps, its ideal-sample table and the target of the first
+four lanes' adaptation error switch to the new record when its first word
+reaches them. Words of the last record that leave after ``seq_rx_start``
+leave with ``tr_adapt_valid`` low, and the first word that can be valid after
+a start is the one marked by ``fe_eq_first``, 15 cycles after it came in. No
+``seq_rx_start`` may come in the 14 cycles after a first word, which a read
+gate of a whole sector gives.
 
 Lock
 ----
@@ -585,8 +609,14 @@ Assertions
 
 ``kr_tr_checker`` asserts that ``pi_code`` never moves by more than 16 codes
 in a cycle, counting the wrap, that it holds while the loop is idle or in a
-replay, and that it is never unknown. It also asserts that no word of the last read leaves
-with ``tr_adapt_valid`` high after ``seq_rx_start``. The adaptation unit's
+replay, and that it is never unknown. It also asserts that the ideal-sample
+table, the taps and the adaptation error target of every word out of the
+Viterbi detector are those of its record, that no word of the last record
+leaves with ``tr_adapt_valid`` high after ``seq_rx_start``, and the timing of
+``fe_eq_first`` against ``seq_rx_start``. ``kr_tr_viterbi_checker`` asserts
+the other front-end rules of the section Decision device and that every
+stage deciding a valid word holds the ideal samples of that word's record.
+The adaptation unit's
 checker asserts that its slicer error equals ``tr_adapt_error`` for every word
 it uses while its error target is the sector's target.
 
