@@ -437,9 +437,13 @@ previous record's last words are still in the pipeline. Each stage has its
 own table of the 32 ideal samples, which moves on with its window. The
 target taken at ``seq_rx_start`` is loaded into a table for the next record
 a cycle later, and a window entering stage 0 takes that table if it starts
-on the record's first word or on an empty cycle between the start and that
-word. Any other window keeps the table of the window before it. This rests
-on three rules for the front end's output, which the bound checkers assert:
+on an empty cycle between the start and the record's first word. Any other
+window keeps the table of the window before it, so the window of the first
+word, which always starts on an empty cycle, and every later window of the
+record run on the new table. Stage 0 takes the differences of an empty cycle
+straight from its window's table, so the port's valid bit selects only at
+the difference register. This rests on three rules for the front end's
+output, which the bound checkers assert:
 
 * ``fe_eq_first`` comes at least three cycles after its ``seq_rx_start``
   (the front end's latency gives ten or more),

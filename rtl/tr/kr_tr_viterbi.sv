@@ -33,8 +33,8 @@ module kr_tr_viterbi
 
   logic [VITERBI_HYPOTHESES-1:0][VITERBI_IDEAL_W-1:0] next_ideal_q;
   logic pending_q;
-  logic window_next;
-  logic [VITERBI_STAGES-1:0][VITERBI_HYPOTHESES-1:0][VITERBI_IDEAL_W-1:0] window_ideal;
+  logic [VITERBI_HYPOTHESES-1:0][VITERBI_IDEAL_W-1:0] empty_ideal;
+  logic [VITERBI_HYPOTHESES-1:0][VITERBI_IDEAL_W-1:0] window_ideal;
   logic [VITERBI_STAGES-1:1][VITERBI_HYPOTHESES-1:0][VITERBI_IDEAL_W-1:0] window_ideal_q;
   logic [VITERBI_STAGES-1:1] window_move;
   logic [VITERBI_STAGES-1:2] window_move_q;
@@ -69,12 +69,12 @@ module kr_tr_viterbi
   end
 
   // Ideal samples of each window. A window entering stage 0 keeps the table
-  // of the window before it, unless it decides the first word of the loaded
-  // record. That is the window that starts on the record's first word or on
-  // an empty cycle between the load and that word, because the word before a
-  // record's first word is always an empty cycle.
-  assign window_next = pending_q && (!in_valid || in_first);
-  assign window_ideal[0] = window_next ? next_ideal_q : window_ideal_q[1];
+  // of the window before it, unless it starts on an empty cycle between the
+  // load and the record's first word. The cycle before a first word is always
+  // empty, so the window of the first word takes the new table there, and
+  // every later window of the record inherits it.
+  assign empty_ideal = pending_q ? next_ideal_q : window_ideal_q[1];
+  assign window_ideal = in_valid ? window_ideal_q[1] : empty_ideal;
 
   // The tables only move while a new record is on its way through the stages
   assign window_move[1] = pending_q;
@@ -96,11 +96,9 @@ module kr_tr_viterbi
       if (!rst_n) begin
         window_ideal_q[s] <= '0;
       end else if (window_move[s]) begin
-        window_ideal_q[s] <= window_ideal[s-1];
+        window_ideal_q[s] <= s == 1 ? window_ideal : window_ideal_q[s-1];
       end
     end
-
-    assign window_ideal[s] = window_ideal_q[s];
   end
 
   // Sample line
@@ -119,7 +117,7 @@ module kr_tr_viterbi
       for (int unsigned k = 0; k < VITERBI_STEPS_PER_STAGE; k++) begin
         int unsigned lane;
         lane = (VITERBI_STEPS_PER_STAGE * s + k) % LANES;
-        if (s == 0) stage_sample[s][k] = word[lane];
+        if (s == 0) stage_sample[s][k] = in_sample[lane];
         else stage_sample[s][k] = line_q[s-1-s/WORD_STAGES][lane];
       end
     end
@@ -129,18 +127,23 @@ module kr_tr_viterbi
   assign metric[0]   = '0;
   assign survivor[0] = '0;
 
+  // Stage 0 subtracts the table of the window before it from valid samples
   for (genvar s = 0; s < VITERBI_STAGES; s++) begin : g_stage
+    localparam int unsigned TABLE = s == 0 ? 1 : s;
+
     kr_tr_viterbi_stage #(
         .STAGE(s)
     ) u_stage (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .ideal     (window_ideal[s]),
-        .sample    (stage_sample[s]),
-        .metric    (metric[s]),
-        .survivor  (survivor[s]),
-        .metric_q  (metric[s+1]),
-        .survivor_q(survivor[s+1])
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .ideal      (window_ideal_q[TABLE]),
+        .sample     (stage_sample[s]),
+        .empty      (s == 0 && !in_valid),
+        .empty_ideal(empty_ideal),
+        .metric     (metric[s]),
+        .survivor   (survivor[s]),
+        .metric_q   (metric[s+1]),
+        .survivor_q (survivor[s+1])
     );
   end
 

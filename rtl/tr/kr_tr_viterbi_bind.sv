@@ -9,7 +9,7 @@ bind kr_tr_viterbi kr_tr_viterbi_checker u_checker (
     .out_valid   (out_valid),
     .valid_q     (valid_q),
     .best        (best),
-    .window_ideal(window_ideal)
+    .window_ideal({window_ideal_q, window_ideal})
 );
 
 bind kr_tr_viterbi_stage kr_tr_viterbi_stage_checker u_checker (

@@ -20,6 +20,11 @@ module kr_tr_viterbi_stage
     // verilator lint_on UNUSEDSIGNAL
     input  logic [     VITERBI_HYPOTHESES-1:0][ VITERBI_IDEAL_W-1:0] ideal,
     input  logic [VITERBI_STEPS_PER_STAGE-1:0][            EQ_W-1:0] sample,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only stage 0 sees empty cycles on its samples
+    input  logic                                                     empty,
+    input  logic [     VITERBI_HYPOTHESES-1:0][ VITERBI_IDEAL_W-1:0] empty_ideal,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic [         VITERBI_STATES-1:0][VITERBI_METRIC_W-1:0] metric,
     input  logic [         VITERBI_STATES-1:0][    VITERBI_KEPT-1:0] survivor,
     output logic [         VITERBI_STATES-1:0][VITERBI_METRIC_W-1:0] metric_q,
@@ -45,12 +50,19 @@ module kr_tr_viterbi_stage
   logic [VITERBI_STATES-1:0][VITERBI_METRIC_W-1:0] metric_d;
   logic [VITERBI_STATES-1:0][VITERBI_KEPT-1:0] survivor_d;
 
-  // Two-step branch metrics
+  // Two-step branch metrics. Stage 0 takes the differences of an empty
+  // cycle, whose samples are zero, from that window's own table. The late
+  // valid bit of the input port then only selects at the register, and the
+  // subtract starts from the samples at once.
   always_ff @(posedge clk) begin
     for (int unsigned step = 0; step < VITERBI_STEPS_PER_STAGE; step++) begin
       for (int unsigned h = 0; h < VITERBI_HYPOTHESES; h++) begin
-        difference_q[step][h] <= DIFFERENCE_W'(signed'(sample[step]))
-            - DIFFERENCE_W'(signed'(ideal[h]));
+        if (STAGE == 0 && empty) begin
+          difference_q[step][h] <= -DIFFERENCE_W'(signed'(empty_ideal[h]));
+        end else begin
+          difference_q[step][h] <= DIFFERENCE_W'(signed'(sample[step]))
+              - DIFFERENCE_W'(signed'(ideal[h]));
+        end
       end
     end
   end

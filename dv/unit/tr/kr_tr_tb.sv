@@ -116,7 +116,8 @@ module kr_tr_tb #(
   assign fe_eq_sample = eq_pipe[FE_LATENCY-1];
 
   // The valid, first-word mark and asperity flag come from the real front end
-  // on the same ADC words, with the profile's detector settings
+  // on the same ADC words, with the profile's detector settings. A replay
+  // here plays the plant's words through the front end's replay input.
   logic fe_stand_valid;
   logic fe_stand_first;
   logic [LANES-1:0][EQ_W-1:0] fe_stand_sample;
@@ -126,12 +127,12 @@ module kr_tr_tb #(
       .clk                   (clk),
       .rst_n                 (rst_n),
       .adc_sample            (adc_sample),
-      .read_gate             (read_gate),
+      .read_gate             (read_gate && !seq_rx_cmd.replay),
       .seq_rx_start          (seq_rx_start),
       .seq_rx_replay         (seq_rx_cmd.replay),
       .seq_rx_profile        (seq_rx_profile),
-      .adapt_fe_replay_valid (1'b0),
-      .adapt_fe_replay_sample('0),
+      .adapt_fe_replay_valid (read_gate && seq_rx_cmd.replay),
+      .adapt_fe_replay_sample(adc_sample),
       .adapt_fe_tap_valid    (1'b0),
       .adapt_fe_tap          ('0),
       .fe_eq_valid           (fe_stand_valid),
@@ -789,70 +790,6 @@ module kr_tr_tb #(
     return error;
   endfunction
 
-  always @(posedge clk) begin
-    for (int k = LINE_DEPTH - 1; k > 0; k--) begin
-      line_sample[k] = line_sample[k-1];
-      line_valid[k]  = line_valid[k-1];
-      line_first[k]  = line_first[k-1];
-      line_target[k] = line_target[k-1];
-    end
-    if (seq_rx_start) started_target = seq_rx_profile.target;
-    if (fe_eq_valid && fe_eq_first) record_target = started_target;
-    line_sample[0] = fe_eq_sample;
-    line_valid[0]  = fe_eq_valid === 1'b1;
-    line_first[0]  = fe_eq_valid === 1'b1 && fe_eq_first === 1'b1;
-    line_target[0] = record_target;
-
-    // Word PORT_DELAY cycles back is the one on the adaptation port
-    if (b2b_on && tr_adapt_valid === 1'b1) begin
-      int window[WINDOW_SAMPLES];
-      logic [LANES-1:0] expected;
-      target_t target;
-      if (!line_valid[PORT_DELAY]) begin
-        errors++;
-        $error("an adaptation word with no equalized word %0d cycles before", PORT_DELAY);
-      end
-      target = line_target[PORT_DELAY];
-      if (line_first[PORT_DELAY]) begin
-        record_words = 0;
-        first_seen++;
-      end
-      for (int w = 0; w < 3; w++) begin
-        for (int i = 0; i < LANES; i++) begin
-          window[LANES*w+i] = line_valid[PORT_DELAY+1-w] ?
-              int'(signed'(line_sample[PORT_DELAY+1-w][i])) : 0;
-        end
-      end
-      expected = window_decisions(window, target);
-      if (tr_adapt_decision !== expected) begin
-        if (decision_errors < 8) begin
-          $display("b2b       word %0d of its record: decisions %02h, expected %02h", record_words,
-                   tr_adapt_decision, expected);
-        end
-        decision_errors++;
-      end
-      if (record_words < FIRST_WORDS && target == TARGET && window_decisions(
-              window, MIS_SET_TARGET
-          ) != expected)
-        discriminating++;
-      for (int i = 0; i < LANES; i++) begin
-        int reference;
-        reference = slicer_reference(int'(signed'(line_sample[PORT_DELAY][i])), tr_adapt_decision,
-                                     port_before, i, target);
-        if (int'(signed'(tr_adapt_error[i])) != reference) begin
-          if (error_errors < 8) begin
-            $display("b2b       word %0d of its record, lane %0d: error %0d, expected %0d",
-                     record_words, i, signed'(tr_adapt_error[i]), reference);
-          end
-          error_errors++;
-        end
-      end
-      record_words++;
-      port_words++;
-    end
-    port_before = tr_adapt_decision;
-  end
-
   task automatic back_to_back_test();
     real rms_first;
     real rms_second;
@@ -1461,6 +1398,71 @@ module kr_tr_tb #(
       word_is_hot[word_index] = seq_rx_profile.ta_threshold != 0 &&
           (sum < 0 ? -sum : sum) > 2 * int'(seq_rx_profile.ta_threshold);
     end
+  end
+
+  // Words on the adaptation port against their own record's target
+  always @(posedge clk) begin
+    for (int k = LINE_DEPTH - 1; k > 0; k--) begin
+      line_sample[k] = line_sample[k-1];
+      line_valid[k]  = line_valid[k-1];
+      line_first[k]  = line_first[k-1];
+      line_target[k] = line_target[k-1];
+    end
+    if (seq_rx_start) started_target = seq_rx_profile.target;
+    if (fe_eq_valid && fe_eq_first) record_target = started_target;
+    line_sample[0] = fe_eq_sample;
+    line_valid[0]  = fe_eq_valid === 1'b1;
+    line_first[0]  = fe_eq_valid === 1'b1 && fe_eq_first === 1'b1;
+    line_target[0] = record_target;
+
+    // Word PORT_DELAY cycles back is the one on the adaptation port
+    if (b2b_on && tr_adapt_valid === 1'b1) begin
+      int window[WINDOW_SAMPLES];
+      logic [LANES-1:0] expected;
+      target_t target;
+      if (!line_valid[PORT_DELAY]) begin
+        errors++;
+        $error("an adaptation word with no equalized word %0d cycles before", PORT_DELAY);
+      end
+      target = line_target[PORT_DELAY];
+      if (line_first[PORT_DELAY]) begin
+        record_words = 0;
+        first_seen++;
+      end
+      for (int w = 0; w < 3; w++) begin
+        for (int i = 0; i < LANES; i++) begin
+          window[LANES*w+i] = line_valid[PORT_DELAY+1-w] ?
+              int'(signed'(line_sample[PORT_DELAY+1-w][i])) : 0;
+        end
+      end
+      expected = window_decisions(window, target);
+      if (tr_adapt_decision !== expected) begin
+        if (decision_errors < 8) begin
+          $display("b2b       word %0d of its record: decisions %02h, expected %02h", record_words,
+                   tr_adapt_decision, expected);
+        end
+        decision_errors++;
+      end
+      if (record_words < FIRST_WORDS && target == TARGET && window_decisions(
+              window, MIS_SET_TARGET
+          ) != expected)
+        discriminating++;
+      for (int i = 0; i < LANES; i++) begin
+        int reference;
+        reference = slicer_reference(int'(signed'(line_sample[PORT_DELAY][i])), tr_adapt_decision,
+                                     port_before, i, target);
+        if (int'(signed'(tr_adapt_error[i])) != reference) begin
+          if (error_errors < 8) begin
+            $display("b2b       word %0d of its record, lane %0d: error %0d, expected %0d",
+                     record_words, i, signed'(tr_adapt_error[i]), reference);
+          end
+          error_errors++;
+        end
+      end
+      record_words++;
+      port_words++;
+    end
+    port_before = tr_adapt_decision;
   end
 
 endmodule
