@@ -10,6 +10,9 @@ localparam logic [7:0] SOP_LOG_WAIT = 8'h42;
 localparam logic [7:0] SOP_PHASE_LOG = 8'h43;
 localparam logic [7:0] SOP_REG_LOG = 8'h44;
 localparam logic [7:0] SOP_TRAILING = 8'h45;
+localparam logic [7:0] SOP_SERVO_PLAN = 8'h46;
+localparam logic [7:0] SOP_SERVO_START = 8'h47;
+localparam logic [7:0] SOP_SERVO_FALL_WAIT = 8'h48;
 
 // Plant knobs of SOP_PLANT_SET, each an integer in the unit named
 localparam int KNOB_JITTER = 1;  // 0.001% of T
@@ -18,6 +21,7 @@ localparam int KNOB_PHASE = 3;  // 0.0001 T
 localparam int KNOB_ASPERITY_START = 4;  // record bits
 localparam int KNOB_ASPERITY_LENGTH = 5;  // bits
 localparam int KNOB_ASPERITY_AMP = 6;  // 0.001 of the amplitude, 0 for none
+localparam int KNOB_GATE_OFFSET = 7;  // bits from the gate to the first preamble bit
 
 // Phase record: preamble window, tracking span and the window of the lock check
 localparam int PHASE_ACQ_FIRST = 128;
@@ -78,6 +82,7 @@ task automatic system_plant_set(input int knob, input int value);
       plant.asperity_amp = real'(value) / 1000.0;
       plant.asperity_on  = value != 0;
     end
+    KNOB_GATE_OFFSET: plant.gate_offset = value;
     default: $fatal(1, "system test: unknown plant knob %0d", knob);
   endcase
   $display("kr_tb: plant knob %0d set to %0d", knob, value);
@@ -238,6 +243,103 @@ task automatic system_phase_log();
       track_count == 0 ? -1.0 : 100.0 * $sqrt(track_sum / real'(track_count)));
 endtask
 
+// Servo schedule of the gate-gap tests. The sector pulses and read gates of
+// the whole run are planned ahead and driven by one process that counts
+// clk_ch edges from its start, so that a gate can fall a single cycle before
+// the next one rises while the operation list prepares the plant for the next
+// read. Each entry is driven after the edge of its number: the pulse for one
+// cycle, then the gate for the given number of sampling edges (none for a
+// pulse alone).
+typedef struct {
+  int pulse_edge;
+  int gate_edge;
+  int gate_cycles;
+} servo_sector_t;
+
+typedef struct {
+  int at_edge;
+  int action;
+} servo_action_t;
+
+localparam int SERVO_PULSE_ON = 0;
+localparam int SERVO_PULSE_OFF = 1;
+localparam int SERVO_GATE_ON = 2;
+localparam int SERVO_GATE_OFF = 3;
+
+servo_sector_t servo_plan[$];
+int servo_gate_falls;
+bit servo_monitor_on;
+int servo_port_fd;
+bit servo_gate_q;
+
+task automatic servo_plan_add(input int pulse_edge, input int gate_edge, input int gate_cycles);
+  servo_sector_t sector;
+  sector.pulse_edge = pulse_edge;
+  sector.gate_edge = gate_edge;
+  sector.gate_cycles = gate_cycles;
+  servo_plan.push_back(sector);
+endtask
+
+task automatic servo_start();
+  servo_action_t actions[$];
+  foreach (servo_plan[index]) begin
+    servo_action_t action;
+    action.at_edge = servo_plan[index].pulse_edge;
+    action.action = SERVO_PULSE_ON;
+    actions.push_back(action);
+    action.at_edge = servo_plan[index].pulse_edge + 1;
+    action.action = SERVO_PULSE_OFF;
+    actions.push_back(action);
+    if (servo_plan[index].gate_cycles > 0) begin
+      action.at_edge = servo_plan[index].gate_edge;
+      action.action = SERVO_GATE_ON;
+      actions.push_back(action);
+      action.at_edge = servo_plan[index].gate_edge + servo_plan[index].gate_cycles;
+      action.action = SERVO_GATE_OFF;
+      actions.push_back(action);
+    end
+  end
+  actions.sort(item) with (item.at_edge * 4 + item.action);
+  servo_port_fd = $fopen({case_dir, "/servo.txt"}, "w");
+  if (servo_port_fd == 0) $fatal(1, "cannot open %s/servo.txt", case_dir);
+  servo_monitor_on = 1'b1;
+  fork
+    begin
+      int edge_count;
+      edge_count = 0;
+      @(posedge clk_ch);
+      foreach (actions[index]) begin
+        while (edge_count < actions[index].at_edge) begin
+          @(posedge clk_ch);
+          edge_count++;
+        end
+        #(DRIVE_SKEW);
+        case (actions[index].action)
+          SERVO_PULSE_ON: servo_sector_pulse <= 1'b1;
+          SERVO_PULSE_OFF: servo_sector_pulse <= 1'b0;
+          SERVO_GATE_ON: read_gate <= 1'b1;
+          default: begin
+            read_gate <= 1'b0;
+            servo_gate_falls++;
+          end
+        endcase
+      end
+    end
+  join_none
+endtask
+
+// What the block samples: the cycle of every sector pulse, of the first edge
+// that samples the read gate high and of the first edge that samples it low
+always @(posedge clk_ch) begin
+  if (servo_monitor_on) begin
+    if (servo_sector_pulse === 1'b1) $fwrite(servo_port_fd, "pulse %0d\n", ch_cycle);
+    if (read_gate === 1'b1 && !servo_gate_q) $fwrite(servo_port_fd, "high %0d\n", ch_cycle);
+    if (read_gate !== 1'b1 && servo_gate_q) $fwrite(servo_port_fd, "low %0d\n", ch_cycle);
+    $fflush(servo_port_fd);
+  end
+  servo_gate_q <= read_gate === 1'b1;
+end
+
 task automatic system_run_op(input int index, input write_op_t op, output bit done);
   done = 1'b0;
   case (op.code)
@@ -250,6 +352,11 @@ task automatic system_run_op(input int index, input write_op_t op, output bit do
       $display("kr_tb: %0d completions logged", system_log_taken);
     end
     SOP_PHASE_LOG: system_phase_log();
+    // Pulse after edge a, gate after edge b for c edges, counted from the servo start
+    SOP_SERVO_PLAN: servo_plan_add(int'(op.a), int'(op.b), int'(op.c));
+    SOP_SERVO_START: servo_start();
+    // Until b read gates of the plan have fallen
+    SOP_SERVO_FALL_WAIT: wait (servo_gate_falls >= int'(op.b));
     // Address a
     SOP_REG_LOG: system_reg_log(op.a[11:0]);
     // Sector pulse, then b cycles, while a logged completion is still to come
@@ -295,6 +402,10 @@ task automatic run_system_test(input string name);
   if (read_log_fd != 0) $fclose(read_log_fd);
   if (system_phase_fd != 0) $fclose(system_phase_fd);
   if (system_timeline_fd != 0) $fclose(system_timeline_fd);
+  if (servo_port_fd != 0) begin
+    servo_monitor_on = 1'b0;
+    $fclose(servo_port_fd);
+  end
   if (write_errors != 0 || read_errors != 0) begin
     $error("%s: %0d checks failed", name, write_errors + read_errors);
     $finish;
