@@ -557,7 +557,49 @@ Test                              What it checks                                
                                   read back at 30 dB: data correct. The write is compared
                                   bit-exact with the write model, and the check shows that
                                   the payload taken with a zero seed would differ.
+``sys_gate_gap``                  25 reads at 30 dB at full rate, alternating between zone    Interface: Gates and the
+                                  1, whose target is mis-set to (16, 24, 0, -24, -8), and     sector pulse; zone
+                                  zone 0 at the reset target. Each gate rises 3 cycles        profiles; use case 3
+                                  after its sector pulse and stays high until 1 to 12
+                                  cycles before the next one rises, and the plant puts the
+                                  preamble 0, 16 or 64 bits after the gate. Every low time
+                                  occurs once after a read of each zone, and every lead four
+                                  times. Every read must complete OK with the data written,
+                                  and every zone 0 read must keep the lock rule and stay
+                                  below 5% of T over record bits 192 to 37,711. The check
+                                  also verifies from the ports that the pulses were 4,736
+                                  cycles apart and each low time was as planned.
+``sys_gate_gap_small``            Seven reads of the same kind on the smallest build          As above; design review U5
+                                  (``LLR_W`` 5, ``FIR_TAPS`` 8, 6 and 6 cores, one
+                                  circulant per cycle) with a sector pulse every 10,000
+                                  cycles. Each gate stays high (up to 9,999 cycles) until
+                                  1 to 12 cycles before the next one, which the interface
+                                  specification allows, as it sets no longest gate.
+                                  Software clears the frequency word of the zone read next
+                                  but one during each read, so every read starts cold and a
+                                  frequency written back after a long gate (see
+                                  ``sys_gate_long``) cannot decide the outcome.
+``sys_gate_long``                 Four reads of zone 0 at 30 dB with a sector pulse every     Interface: Gates and the
+                                  10,000 cycles, each gate held 9,000 cycles, far past its    sector pulse, zone
+                                  record. Every read must decode with the written data,       frequencies
+                                  keep the lock rule and stay below 5% of T, so the zone
+                                  frequency that a read writes back at its gate fall must
+                                  serve the next read.
 ================================  ==========================================================  ==============================
+
+In the three gate-gap tests the testbench plans every pulse and gate of the
+run ahead and drives them from one process that counts ``clk_ch`` edges, and
+a monitor records when the block sampled each pulse and each rise and fall
+of the gate. The plant is loaded for the next read in the cycles between one
+gate's fall and the next one's rise, and each read's phase record is taken
+at its fall. The timing of zone 1 reads is printed but not judged, because a
+mis-set target also misleads the decisions of the timing loop. A read that
+does not complete OK is also read by the floating-point read model on its
+own ADC words under its zone's target, and the outcome is printed beside it.
+Every low time from 1 to 12 cycles at each of the three leads, after a read
+of each zone (73 reads, about 70 s of simulation), runs outside ``make
+test`` as ``sys_gate_gap_sweep``, through the test runner with ``--kind top
+--top-list dv/tests/system/long_tests.txt``.
 
 Two long runs stay outside ``make test``. Both read as a drive does after
 power-up. Every run is one simulation that starts from reset, so the zone

@@ -26,8 +26,10 @@ import write_case  # noqa: E402
 
 write_case.OPS.update({"plant_set": 0x40, "log_start": 0x41, "log_wait": 0x42, "phase_log": 0x43, "reg_log": 0x44,
                        "trailing": 0x45})
+write_case.OPS.update({"servo_plan": 0x46, "servo_start": 0x47, "servo_fall_wait": 0x48})
 
 KNOBS = {"jitter": 1, "freq": 2, "phase": 3, "asperity_start": 4, "asperity_length": 5, "asperity_amp": 6}
+KNOBS.update({"gate_offset": 7})
 
 # Operating points in dB SNR where the read model, with the decoder's check
 # scale of 7/8 and through its own timing loop, fails about 30%, 10% and 1% of
@@ -613,6 +615,133 @@ def case_zero_seed_read(case, args):
     case.finish()
 
 
+# Back-to-back reads whose read gate falls 1 to 12 cycles before the next one
+# rises, which the interface specification allows at full rate, because a
+# gate need only stay high for the 4,724 words of its read record. The reads
+# alternate between zone 1, whose target is mis-set to (16, 24, 0, -24, -8),
+# and zone 0 at the reset target, so every read after the first starts right
+# after a read of the other zone, and each read uses its own profile from its
+# gate on. Every read's gate rises 3 cycles after its sector pulse and leads
+# its preamble by 0, 16 or 64 bits. A schedule entry is (zone, low cycles
+# before the gate, lead in bits).
+GAP_ZONE_RESET = 0
+GAP_ZONE_MISSET = 1
+GAP_TARGET_MISSET = (16, 24, 0, -24, -8)
+GAP_LEADS = (0, 16, 64)
+GAP_LOW_MAX = 12
+GAP_PULSE_TO_GATE = 3
+# Servo edge that drives the first pulse, and the low time after the last gate
+# up to the pulse that would start the next sector
+GAP_FIRST_PULSE = 8
+GAP_LAST_LOW = GAP_LOW_MAX
+
+
+def gap_schedule_short():
+    """Each low time once after a read of each zone, with the leads in turn."""
+    reads = [(GAP_ZONE_MISSET, None, 16)]
+    for index in range(GAP_LOW_MAX):
+        reads.append((GAP_ZONE_RESET, index + 1, GAP_LEADS[index % len(GAP_LEADS)]))
+        reads.append((GAP_ZONE_MISSET, GAP_LOW_MAX - index, GAP_LEADS[(index + 1) % len(GAP_LEADS)]))
+    return reads
+
+
+def gap_schedule_sweep():
+    """Every low time at every lead, after a read of each zone."""
+    reads = [(GAP_ZONE_MISSET, None, 16)]
+    for lead in GAP_LEADS:
+        for low in range(1, GAP_LOW_MAX + 1):
+            reads.append((GAP_ZONE_RESET, low, lead))
+            reads.append((GAP_ZONE_MISSET, low, lead))
+    return reads
+
+
+# The smallest build cannot decode at full rate, so its pulses are spaced as
+# the architecture asks and each gate stays high up to its short low time
+# before the next gate, which the specification allows (it sets no longest
+# gate)
+GAP_SMALL_SCHEDULE = [(GAP_ZONE_MISSET, None, 64), (GAP_ZONE_RESET, 1, 16), (GAP_ZONE_MISSET, 12, 0),
+                      (GAP_ZONE_RESET, 6, 64), (GAP_ZONE_MISSET, 3, 16), (GAP_ZONE_RESET, 9, 0),
+                      (GAP_ZONE_MISSET, 5, 64)]
+
+# A gate held far past its record lets the timing loop run on the media after
+# the sector until the gate falls, and the zone frequency that it writes back
+# then throws the zone's next read out of lock. The spaced run therefore has
+# software clear the word of the zone read next but one while each read is in
+# progress, so that every read starts cold, as a first read does. The long-gate
+# run keeps the write-back: reads of the reset-target zone only, one every
+# 10,000 cycles, each gate held 9,000 cycles.
+GAP_FREQ_LOG_DELAY = 64
+GAP_LONG_SCHEDULE = [(GAP_ZONE_RESET, None, 16), (GAP_ZONE_RESET, 1000, 16), (GAP_ZONE_RESET, 1000, 0),
+                     (GAP_ZONE_RESET, 1000, 64)]
+
+# Name: schedule, sector period in cycles, whether every low time and lead
+# must occur after a read of the other zone, and whether every read starts
+# cold
+GAP_CASES = {
+    "sys_gate_gap": (gap_schedule_short, model.FULL_RATE_CYCLES, True, False),
+    "sys_gate_gap_sweep": (gap_schedule_sweep, model.FULL_RATE_CYCLES, True, False),
+    "sys_gate_gap_small": (lambda: GAP_SMALL_SCHEDULE, SPACED_CYCLES, False, True),
+    "sys_gate_long": (lambda: GAP_LONG_SCHEDULE, SPACED_CYCLES, False, False),
+}
+
+
+def case_gate_gap(case, args):
+    """Reads alternating between the two zones, with the gates planned ahead by the servo process."""
+    make_schedule, period, _, cold = GAP_CASES[case.name]
+    schedule = make_schedule()
+    case.start(len(schedule))
+    case.set_profile(GAP_ZONE_MISSET, case.taps, GAP_TARGET_MISSET)
+    for zone, low, lead in schedule:
+        sector = case.queue_read(SNR_EASY, zone=zone, rule="gap", hold=True,
+                                 phase=float(case.rng.uniform(-0.5, 0.5)))
+        sector.update(low=low, lead=lead)
+
+    # Descriptors ahead of the gates, one more after each gate
+    sent = 0
+    while case.held_descriptors and sent < FULL_RATE_AHEAD:
+        case.op("push", 0, 1)
+        case.held_descriptors -= 1
+        sent += 1
+    case.op("wait_beats", 0, sent)
+    case.wait_ch(100)
+
+    # Every gate stays high until its successor's low time before that one rises
+    gate_edges = [GAP_FIRST_PULSE + index * period + GAP_PULSE_TO_GATE for index in range(len(schedule))]
+    lows = [low for _, low, _ in schedule[1:]] + [GAP_LAST_LOW]
+    for index, gate_edge in enumerate(gate_edges):
+        case.op("servo_plan", gate_edge - GAP_PULSE_TO_GATE, gate_edge, period - lows[index])
+
+    def prepare(index):
+        capture, sector, seed = case.queued.pop(0)
+        case.knobs(**sector["plant"])
+        case.op("plant_set", KNOBS["gate_offset"], sector["lead"])
+        case.plant_load(capture, sector["snr_db"], seed)
+
+    prepare(0)
+    case.op("servo_start")
+    for index in range(len(schedule)):
+        case.op("servo_fall_wait", 0, index + 1)
+        case.op("phase_log")
+        if case.held_descriptors:
+            case.op("push", 0, 1)
+            case.held_descriptors -= 1
+        if index + 1 < len(schedule):
+            prepare(index + 1)
+            # The word that this read wrote back, read during the next one
+            case.wait_ch(GAP_FREQ_LOG_DELAY)
+            case.op("reg_log", ZONE_FREQ + 4 * schedule[index][0])
+            if cold and index + 2 < len(schedule):
+                case.apb_write(ZONE_FREQ + 4 * schedule[index + 2][0], 0)
+
+    # Later pulses keep the period of the plan until every completion is in
+    case.wait_ch(GAP_LAST_LOW - GAP_PULSE_TO_GATE - 1)
+    for _ in range(TRAILING_PULSES):
+        case.op("trailing", 0, period - PULSE_EDGES)
+    for zone in (GAP_ZONE_RESET, GAP_ZONE_MISSET):
+        case.op("reg_log", ZONE_FREQ + 4 * zone)
+    case.finish()
+
+
 CASES = {
     "sys_full_rate": case_full_rate,
     "sys_full_rate_long": case_full_rate_long,
@@ -633,6 +762,10 @@ CASES = {
     "sys_uc3_pos": case_uc3,
     "sys_uc3_neg": case_uc3,
     "sys_zero_seed_read": case_zero_seed_read,
+    "sys_gate_gap": case_gate_gap,
+    "sys_gate_gap_sweep": case_gate_gap,
+    "sys_gate_gap_small": case_gate_gap,
+    "sys_gate_long": case_gate_gap,
 }
 
 
@@ -875,8 +1008,173 @@ def check_zero_seed(case_dir):
     return problems
 
 
+def read_servo(case_dir):
+    """Sector pulses and the read gate's first high and first low edges as the block sampled them."""
+    path = Path(case_dir) / "servo.txt"
+    events = {"pulse": [], "high": [], "low": []}
+    if not path.exists():
+        return None
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        words = line.split()
+        if len(words) != 2 or words[0] not in events:
+            raise ValueError(f"{path}:{number}: cannot parse {line!r}")
+        events[words[0]].append(int(words[1]))
+    return events
+
+
+def gap_model_note(case_dir, spec, index, sector):
+    """The read model on a failed read's own ADC words, under its zone's target, as a note for the report."""
+    path = Path(case_dir) / f"rcap_{index}.hex"
+    if not path.exists():
+        return "no sample file"
+    target = GAP_TARGET_MISSET if sector["zone"] == GAP_ZONE_MISSET else signal.DEFAULT_TARGET
+    profile = read_model.ReadProfile(signal=signal.Profile(fir_tap=tuple(spec["fir_tap"]), target=target),
+                                     fir_taps=spec["fir_taps"])
+    words = plant_model.read_samples(path)[: read_case.READ_GATE]
+    result = read_model.ReadModel().read(words, profile, sector["lba"], spec["key"])
+    return f"model {result.name} on the same samples"
+
+
+def check_gate_gap(case_dir, spec):
+    """Gate timing as sampled, every read OK with its written data, tracking, lock and end registers."""
+    make_schedule, period, full_cover, _ = GAP_CASES[spec["name"]]
+    sectors = spec["sectors"]
+    reads = len(sectors)
+    names = read_model.STATUS_NAMES
+    problems = []
+    log_path = Path(case_dir) / "read_log.txt"
+    completions = model_compare.read_log(log_path) if log_path.exists() else []
+    phases = model_compare.read_phase_log(Path(case_dir) / "phase_log.txt")
+    servo = read_servo(case_dir)
+    if len(completions) != reads:
+        problems.append(f"{len(completions)} completions logged for {reads} reads")
+
+    # Timing at the ports
+    measured = [{} for _ in sectors]
+    if servo is None:
+        problems.append("no servo.txt, the gate timing is unknown")
+    else:
+        pulses, highs, lows = servo["pulse"], servo["high"], servo["low"]
+        spacing = sorted(set(np.diff(pulses).tolist()))
+        if spacing != [period]:
+            problems.append(f"sector pulses {spacing} cycles apart, not {period}")
+        if len(highs) != reads or len(lows) != reads:
+            problems.append(f"{len(highs)} gate rises and {len(lows)} falls for {reads} reads")
+        for index in range(min(reads, len(highs), len(lows))):
+            row = measured[index]
+            row["high"] = lows[index] - highs[index]
+            row["after_pulse"] = highs[index] - pulses[index] if index < len(pulses) else None
+            if index:
+                row["low"] = highs[index] - lows[index - 1]
+            if row["high"] < read_case.READ_GATE:
+                problems.append(f"read {index}: gate high {row['high']} cycles, the specification asks "
+                                f"{read_case.READ_GATE}")
+            if row["after_pulse"] != GAP_PULSE_TO_GATE:
+                problems.append(f"read {index}: gate {row['after_pulse']} cycles after its pulse, "
+                                f"planned {GAP_PULSE_TO_GATE}")
+            if index and row["low"] != sectors[index]["low"]:
+                problems.append(f"read {index}: gate low {row['low']} cycles before it, planned "
+                                f"{sectors[index]['low']}")
+
+    # Zone frequency word after each read but the last, in the order logged
+    written_back = []
+    timeline_path = Path(case_dir) / "timeline.txt"
+    if timeline_path.exists():
+        for line in timeline_path.read_text().splitlines():
+            words = line.split()
+            if len(words) == 4 and words[0] == "reg" and int(words[1], 16) in (ZONE_FREQ, ZONE_FREQ + 4):
+                written_back.append(int(words[2], 16))
+
+    # Every read OK with the data written, and timing in the reset-target zone
+    print(f"\n{'read':>4} {'zone':>4} {'after':>5} {'low':>4} {'lead':>4} {'high':>5}  {'status':<12} {'mark':>4} "
+          f"{'g/l':<5} {'track %T':>8} {'worst 1,024 %T':>14} {'slip':>4} {'zone freq':>9}  verdict")
+    failed = []
+    for index, sector in enumerate(sectors):
+        completion = completions[index] if index < len(completions) else None
+        phase = phases.get(index)
+        faults = []
+        status = None
+        if completion is None:
+            faults.append("no completion")
+        else:
+            beat = completion["status_beat"]
+            status = (beat >> model_compare.STATUS_LSB) & 0xF
+            if (beat & 0xFFFF) != sector["id"] or ((beat >> 64) & ((1 << 48) - 1)) != sector["lba"]:
+                faults.append(f"completion of another command, beat {beat:032x}")
+            if status != read_model.OK:
+                faults.append(f"status {names.get(status, status)}")
+            elif completion["beats"] != 1 + model.USER_BEATS:
+                faults.append(f"status OK with {completion['beats']} beats")
+            elif model.beats_to_bytes(completion["data"]) != bytes.fromhex(sector["user"]):
+                faults.append("status OK with wrong data")
+        # A mis-set target also misleads the timing loop's decisions, so the
+        # timing of those reads is printed and not judged
+        if phase is None:
+            faults.append("no phase record")
+        elif sector["zone"] == GAP_ZONE_RESET:
+            if model_compare.lock_lost(phase):
+                faults.append(f"timing lock lost ({100 * phase['worst_window_rms']:.1f}% T in the 1,024 bits from "
+                              f"bit {phase['worst_window_bit']}, {phase['slip_bits']} bits slipped)")
+            if not 0.0 <= phase["track_rms"] < TRACK_RMS_MAX:
+                faults.append(f"RMS timing error {100 * phase['track_rms']:.2f}% T through the sector, limit "
+                              f"{100 * TRACK_RMS_MAX:.0f}% T")
+        if status is not None and status != read_model.OK:
+            try:
+                faults.append(gap_model_note(case_dir, spec, index, sector))
+            except Exception as error:  # noqa: BLE001 - the note only explains a failure already counted
+                faults.append(f"model not run on the samples ({type(error).__name__}: {error})")
+        if faults:
+            failed.append(index)
+            problems.append(f"read {index} (zone {sector['zone']}, low {sector['low']}, lead {sector['lead']}): "
+                            + "; ".join(faults))
+        beat = completion["status_beat"] if completion else 0
+        row = measured[index]
+        after = f"z{sectors[index - 1]['zone']}" if index else "-"
+        print(f"{index:>4} {sector['zone']:>4} {after:>5} {row.get('low', '-'):>4} {sector['lead']:>4} "
+              f"{row.get('high', '-'):>5}  {names.get(status, '-') if status is not None else '-':<12} "
+              f"{(beat >> model_compare.MARK_LSB) & 3:>4} "
+              f"{(beat >> model_compare.GLOBAL_LSB) & 3}/{(beat >> model_compare.LOCAL_LSB) & 0xF:<3} "
+              f"{100 * phase['track_rms'] if phase else -1:>8.2f} "
+              f"{100 * phase['worst_window_rms'] if phase else -1:>14.2f} "
+              f"{phase['slip_bits'] if phase else '-':>4} "
+              f"{f'{written_back[index]:08x}' if index < min(len(written_back), reads - 1) else '-':>9}  "
+              f"{'; '.join(faults) if faults else 'ok'}")
+
+    # Each low time and lead after a read of the other zone
+    if full_cover:
+        for zone in (GAP_ZONE_RESET, GAP_ZONE_MISSET):
+            after = [sector for index, sector in enumerate(sectors)
+                     if index and sector["zone"] == zone and sectors[index - 1]["zone"] != zone]
+            missing_lows = sorted(set(range(1, GAP_LOW_MAX + 1)) - {sector["low"] for sector in after})
+            missing_leads = sorted(set(GAP_LEADS) - {sector["lead"] for sector in after})
+            if missing_lows or missing_leads:
+                problems.append(f"zone {zone} after the other zone lacks low times {missing_lows} "
+                                f"and leads {missing_leads}")
+
+    timeline = read_timeline(case_dir)
+    if timeline is not None:
+        print("zone frequency words at the end: " + ", ".join(
+            f"zone {zone} 0x{timeline['regs'][ZONE_FREQ + 4 * zone][0]:08x}"
+            for zone in (GAP_ZONE_RESET, GAP_ZONE_MISSET) if ZONE_FREQ + 4 * zone in timeline["regs"]))
+    verdicts = check_registers(timeline)
+    for rule, fault in verdicts.items():
+        print(f"{'held' if not fault else 'NOT HELD':<8}  {rule}{': ' + fault if fault else ''}")
+        if fault:
+            problems.append(f"{rule}: {fault}")
+    for problem in problems:
+        print(f"FAIL: {problem}")
+    print(f"{spec['name']}: {reads} reads, {len(failed)} failed ({failed}), {len(problems)} problems")
+    return problems
+
+
 def check(case_dir, jobs):
     spec = json.loads((Path(case_dir) / "compare.json").read_text())
+    if spec["name"] in GAP_CASES:
+        try:
+            return check_gate_gap(case_dir, spec)
+        except Exception as error:  # noqa: BLE001 - a check step that cannot run fails the test
+            print(f"FAIL: check step failed: {type(error).__name__}: {error}")
+            return [f"check step failed: {error}"]
     for name in ("compare.txt", "compare_rows.json"):
         if (Path(case_dir) / name).exists():
             (Path(case_dir) / name).unlink()
