@@ -597,7 +597,7 @@ mis-set target also misleads the decisions of the timing loop. A read that
 does not complete OK is also read by the floating-point read model on its
 own ADC words under its zone's target, and the outcome is printed beside it.
 Every low time from 1 to 12 cycles at each of the three leads, after a read
-of each zone (73 reads, about 70 s of simulation), runs outside ``make
+of each zone (73 reads, 70 to 90 s of simulation), runs outside ``make
 test`` as ``sys_gate_gap_sweep``, through the test runner with ``--kind top
 --top-list dv/tests/system/long_tests.txt``.
 
