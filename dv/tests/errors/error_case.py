@@ -23,7 +23,7 @@ import write_case  # noqa: E402
 # Error operations, shared with kr_error_tests.svh
 write_case.OPS.update(
     {"calibrate": 0x60, "aim_start": 0x61, "gate_open": 0x62, "aim_writeback": 0x63, "seen": 0x64,
-     "seen_clear": 0x65}
+     "seen_clear": 0x65, "pulse_gate": 0x66}
 )
 
 # Events counted by the testbench's probes
@@ -54,9 +54,14 @@ DECODE = 0x68
 CNT_GATE_IGNORED = mixed_case.CNT_GATE_IGNORED
 CNT_FLUSHED = mixed_case.CNT_FLUSHED
 CNT_EPOCH_DROP = mixed_case.CNT_EPOCH_DROP
+ERR_GATE_EMPTY = mixed_case.ERR_GATE_EMPTY
+ERR_GATE_CONFLICT = mixed_case.ERR_GATE_CONFLICT
 ERR_OVERFLOW = 1 << 3
 ERR_HALTED = mixed_case.ERR_HALTED
 IRQ_CH_ERROR = mixed_case.IRQ_CH_ERROR
+CH_HALTED = mixed_case.CH_HALTED
+CH_RECEIVING = 1 << 12
+CH_REPLAYING = mixed_case.CH_REPLAYING
 ZONE_FREQ = mixed_case.ZONE_FREQ
 FREQ_KNOWN = mixed_case.FREQ_KNOWN
 
@@ -361,11 +366,93 @@ def case_err_reset_decode(case):
     case.cpl_none(3000)
 
 
+def pulse_gate(case, pulse_delay, gate_delay, cycles=read_case.READ_GATE):
+    """Sector pulse and read gate; the gate is first sampled gate_delay - pulse_delay edges after the pulse."""
+    case.pulses += 1
+    case.op("pulse_gate", pulse_delay, gate_delay, cycles)
+
+
+def case_err_redecode_gate(case):
+    case.program()
+    case.apb_write(mixed_case.IRQ_ENABLE, mixed_case.IRQ_ALL)
+    sector = case.model_sector()
+    case.load(sector)
+    read = case.push_read(0, sector["lba"], capture=True)
+    case.cmd_idle()
+    case.wait_ch(100)
+    case.read_sector()
+    case.expect(read, read_case.ST_OK, sector)
+    case.capture = sector
+
+    # A REDECODE at the head and a READ behind it, with the read gate judged
+    # in the cycle of the sector pulse, one cycle later and two cycles later.
+    # In the pulse's cycle the gate is judged first: the REDECODE has not
+    # started, so the gate finds it at the head (GATE_EMPTY) and the halt
+    # flushes both. Later the REDECODE has started, the gate is ignored with
+    # GATE_CONFLICT and only the READ is flushed.
+    ignored = 0
+    flushed = 0
+    for lag in (0, 1, 2):
+        print(f"read gate judged {lag} cycles after the sector pulse")
+        redecode = case.push_redecode(0, sector["lba"])
+        queued = case.push_read(0, sector["lba"])
+        case.cmd_idle()
+        case.wait_ch(100)
+        pulse_gate(case, 0, lag)
+        case.op("read_gate_wait")
+        ignored += 1
+        if lag == 0:
+            error = ERR_GATE_EMPTY | ERR_HALTED
+            case.expect_result(redecode, ST_FLUSHED, None, read_case.MARK_NONE, 0)
+            flushed += 2
+        else:
+            error = ERR_GATE_CONFLICT | ERR_HALTED
+            status, user, mark, erased = case.redecode_outcome(redecode)
+            case.expect_result(redecode, status, user, mark, erased)
+            flushed += 1
+        case.expect_result(queued, ST_FLUSHED, None, read_case.MARK_NONE, 0)
+        case.apb_expect(write_case.ERR_STATUS, error, write_case.ERR_ALL)
+        case.apb_expect(mixed_case.CH_STATUS, CH_HALTED, CH_HALTED | CH_REPLAYING)
+        case.apb_expect(mixed_case.IRQ_STATUS, IRQ_CH_ERROR, IRQ_CH_ERROR)
+        case.apb_expect(CNT_GATE_IGNORED, ignored)
+        case.apb_expect(CNT_FLUSHED, flushed)
+        case.apb_write(write_case.ERR_STATUS, write_case.ERR_ALL)
+        case.apb_write(mixed_case.IRQ_STATUS, mixed_case.IRQ_ALL)
+        case.apb_write(mixed_case.CH_CTRL, mixed_case.QUEUE_RESTART)
+        case.apb_expect(mixed_case.CH_STATUS, 0, CH_HALTED)
+        case.wait_ch(100)
+
+    # A READ at the head and a REDECODE behind it, with the sector pulse one
+    # cycle after the gate that starts the READ. The receiver is not idle, so
+    # the REDECODE waits for the first pulse after the reception.
+    case.load(sector)
+    read = case.push_read(0, sector["lba"])
+    redecode = case.push_redecode(0, sector["lba"])
+    case.cmd_idle()
+    case.wait_ch(100)
+    pulse_gate(case, 1, 0)
+    case.wait_ch(1000)
+    case.apb_expect(mixed_case.CH_STATUS, CH_RECEIVING, CH_RECEIVING | CH_REPLAYING)
+    case.op("read_gate_wait")
+    case.expect(read, read_case.ST_OK, sector)
+    case.apb_expect(mixed_case.CH_STATUS, 0, CH_RECEIVING | CH_REPLAYING)
+    case.pulse()
+    status, user, mark, erased = case.redecode_outcome(redecode)
+    case.expect_result(redecode, status, user, mark, erased)
+
+    case.apb_expect(mixed_case.CNT_SECTORS, case.pulses)
+    case.apb_expect(CNT_GATE_IGNORED, ignored)
+    case.apb_expect(CNT_FLUSHED, flushed)
+    case.apb_expect(write_case.ERR_STATUS, 0, write_case.ERR_ALL)
+    case.cpl_none()
+
+
 CASES = {
     "err_deadline": case_err_deadline,
     "err_overflow": case_err_overflow,
     "err_freq_write": case_err_freq_write,
     "err_reset_decode": case_err_reset_decode,
+    "err_redecode_gate": case_err_redecode_gate,
 }
 
 

@@ -8,6 +8,7 @@ localparam logic [7:0] EOP_GATE_OPEN = 8'h62;
 localparam logic [7:0] EOP_AIM_WRITEBACK = 8'h63;
 localparam logic [7:0] EOP_SEEN = 8'h64;
 localparam logic [7:0] EOP_SEEN_CLEAR = 8'h65;
+localparam logic [7:0] EOP_PULSE_GATE = 8'h66;
 
 // Events counted by the probes, for EOP_SEEN
 localparam int SEEN_DEADLINE_RECEIVING = 0;
@@ -239,6 +240,33 @@ task automatic error_aim_writeback(input int index, input logic [11:0] addr,
   error_gate_high = 1'b0;
 endtask
 
+// Sector pulse and read gate driven pulse_delay and gate_delay edges after the
+// same clk_ch edge, so that the gate is first sampled gate_delay - pulse_delay
+// edges after the edge that samples the pulse
+task automatic error_pulse_gate(input int pulse_delay, input int gate_delay, input int cycles);
+  mixed_read_gate_busy = 1'b1;
+  @(posedge clk_ch);
+  fork
+    begin
+      repeat (pulse_delay) @(posedge clk_ch);
+      #(DRIVE_SKEW);
+      servo_sector_pulse <= 1'b1;
+      @(posedge clk_ch);
+      #(DRIVE_SKEW);
+      servo_sector_pulse <= 1'b0;
+    end
+    begin
+      repeat (gate_delay) @(posedge clk_ch);
+      #(DRIVE_SKEW);
+      read_gate <= 1'b1;
+      repeat (cycles) @(posedge clk_ch);
+      #(DRIVE_SKEW);
+      read_gate <= 1'b0;
+      mixed_read_gate_busy = 1'b0;
+    end
+  join_none
+endtask
+
 task automatic error_expect_seen(input int index, input int kind, input int low, input int high);
   $display("kr_tb: event %0d seen %0d times", kind, error_seen[kind]);
   if (error_seen[kind] < low || error_seen[kind] > high)
@@ -259,6 +287,8 @@ task automatic error_run_op(input int index, input write_op_t op, output bit don
     // Event a seen from b to c times
     EOP_SEEN: error_expect_seen(index, int'(op.a), int'(op.b), int'(op.c));
     EOP_SEEN_CLEAR: error_seen[int'(op.a)] = 0;
+    // Pulse after a edges, read gate after b edges for c cycles
+    EOP_PULSE_GATE: error_pulse_gate(int'(op.a), int'(op.b), int'(op.c));
     default: mixed_run_op(index, op, done);
   endcase
 endtask
