@@ -36,6 +36,10 @@ bind kr_seq kr_seq_checker u_checker (
     .writing(writing),
     .seq_rx_start(seq_rx_start),
     .seq_rx_cmd(seq_rx_cmd),
+    .sched_seq_admit(sched_seq_admit),
+    .sched_seq_slot(sched_seq_slot),
+    .rx_seq_busy(rx_seq_busy),
+    .rx_seq_replay_busy(rx_seq_replay_busy),
     .sched_seq_cpl_valid(sched_seq_cpl_valid),
     .seq_sched_cpl_ready(seq_sched_cpl_ready),
     .sched_seq_cpl(sched_seq_cpl)

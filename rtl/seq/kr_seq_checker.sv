@@ -41,11 +41,15 @@ module kr_seq_checker (
     input logic                     wrf_seq_done,
     input logic                     writing,
 
-    input logic            seq_rx_start,
-    input kr_pkg::rx_cmd_t seq_rx_cmd,
-    input logic            sched_seq_cpl_valid,
-    input logic            seq_sched_cpl_ready,
-    input kr_pkg::rd_cpl_t sched_seq_cpl
+    input logic                                 seq_rx_start,
+    input kr_pkg::rx_cmd_t                      seq_rx_cmd,
+    input logic                                 sched_seq_admit,
+    input logic            [kr_pkg::SLOT_W-1:0] sched_seq_slot,
+    input logic                                 rx_seq_busy,
+    input logic                                 rx_seq_replay_busy,
+    input logic                                 sched_seq_cpl_valid,
+    input logic                                 seq_sched_cpl_ready,
+    input kr_pkg::rd_cpl_t                      sched_seq_cpl
 );
   import kr_pkg::*;
 
@@ -122,6 +126,19 @@ module kr_seq_checker (
   assert property (wrf_seq_done |-> writing);
   a_head_tag_used :
   assert property (seq_rx_start |-> seq_rx_cmd.tag == $past(head_tag));
+
+  // Receiver starts. The busy and admit flags lag a start pulse by one cycle,
+  // so a start never follows another in the next cycle.
+  a_rx_starts_apart :
+  assert property (seq_rx_start |=> !seq_rx_start);
+  a_no_start_in_replay :
+  assert property (seq_rx_start |-> !rx_seq_replay_busy && !$past(rx_seq_replay_busy));
+  a_replay_start_idle :
+  assert property (seq_rx_start && seq_rx_cmd.replay |-> !$past(rx_seq_busy));
+  a_start_admitted :
+  assert property (seq_rx_start |-> $past(sched_seq_admit));
+  a_start_slot :
+  assert property (seq_rx_start |-> seq_rx_cmd.slot == $past(sched_seq_slot));
 
   // Register handshake
   a_one_request :

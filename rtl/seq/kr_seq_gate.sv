@@ -83,6 +83,9 @@ module kr_seq_gate (
   logic head_write;
   logic head_replay;
   logic write_can_start;
+  logic replay_busy;
+  logic receiver_busy;
+  logic slot_admit;
 
   // Gate and pulse sampling
   always_ff @(posedge clk or negedge rst_n) begin
@@ -111,6 +114,13 @@ module kr_seq_gate (
   assign head_replay = head_valid && (head_opcode == OP_REDECODE);
   assign write_can_start = wrf_seq_cw_ready && drop_quiet && head_write_good && !writing_q &&
       !wrf_seq_busy;
+
+  // Receive state seen by the gate. The receiver and the scheduler take our
+  // start pulse one edge after it leaves its flop, so their busy and admit
+  // flags lag a start by one cycle, and the pulse itself stands in for them.
+  assign replay_busy = rx_seq_replay_busy || (seq_rx_start && seq_rx_cmd.replay);
+  assign receiver_busy = rx_seq_busy || seq_rx_start;
+  assign slot_admit = sched_seq_admit && !seq_rx_start;
 
   // Gate decision
   always_comb begin
@@ -145,12 +155,12 @@ module kr_seq_gate (
         end
       end
     end else if (read_rise) begin
-      if (head_read && !rx_seq_replay_busy && sched_seq_admit) begin
+      if (head_read && !replay_busy && slot_admit) begin
         start_read = 1'b1;
       end else begin
         gates_ignored = 2'd1;
         halt_now = 1'b1;
-        if (rx_seq_replay_busy) begin
+        if (replay_busy) begin
           error_set[ERR_GATE_CONFLICT] = 1'b1;
         end else if (head_write) begin
           error_set[ERR_GATE_TYPE] = 1'b1;
@@ -160,8 +170,7 @@ module kr_seq_gate (
           error_set[ERR_OVERFLOW] = 1'b1;
         end
       end
-    end else if (sector_q && head_replay && !rx_seq_busy && !rx_seq_replay_busy &&
-                 sched_seq_admit) begin
+    end else if (sector_q && head_replay && !receiver_busy && !replay_busy && slot_admit) begin
       start_replay = 1'b1;
     end
 
