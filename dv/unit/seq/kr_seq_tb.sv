@@ -864,6 +864,23 @@ module kr_seq_tb;
 
   always @(negedge clk) sched_seq_slot <= SLOT_W'($urandom);
 
+  // A start that the model expects counts as receiver activity from the
+  // cycle in which it is judged, until the partner's flags show it
+  bit start_pending = 0;
+  bit replay_pending = 0;
+  always @(posedge clk) begin
+    if (rx_seq_busy) start_pending <= 0;
+    if (rx_seq_replay_busy) replay_pending <= 0;
+  end
+
+  function automatic bit replay_running();
+    return rx_seq_replay_busy || replay_pending;
+  endfunction
+
+  function automatic bit receiver_running();
+    return rx_seq_busy || start_pending;
+  endfunction
+
   always @(posedge clk) begin
     slot_before <= sched_seq_slot;
     if (rst_n && seq_rx_start) begin
@@ -999,13 +1016,14 @@ module kr_seq_tb;
       return;
     end
     if (read_rise) begin
-      if (rx_seq_replay_busy) err_model[ERR_GATE_CONFLICT] = 1;
+      if (replay_running()) err_model[ERR_GATE_CONFLICT] = 1;
       else if (head < 0 || model_queue[head].opcode == OP_REDECODE) err_model[ERR_GATE_EMPTY] = 1;
       else if (model_queue[head].opcode == OP_WRITE) err_model[ERR_GATE_TYPE] = 1;
       else if (!sched_seq_admit) err_model[ERR_OVERFLOW] = 1;
       else begin
         expect_read = 1;
         model_queue[head].started = 1;
+        start_pending = 1;
         return;
       end
       count_ignored_model++;
@@ -1109,6 +1127,19 @@ module kr_seq_tb;
     repeat (20) @(negedge clk);
   endtask
 
+  // REDECODE start judged on a sector pulse
+  function automatic bit model_replay(input int head);
+    bit start;
+    start = !halted_model && head >= 0 && model_queue[head].opcode == OP_REDECODE &&
+        !receiver_running() && !replay_running() && sched_seq_admit;
+    if (start) begin
+      model_queue[head].started = 1;
+      start_pending = 1;
+      replay_pending = 1;
+    end
+    return start;
+  endfunction
+
   // Sector pulse for REDECODE starts
   task automatic pulse_sector();
     bit expect_replay;
@@ -1123,14 +1154,74 @@ module kr_seq_tb;
     sector_pulse = 1'b0;
     count_sectors_model++;
     head = model_head();
-    expect_replay = !halted_model && head >= 0 && model_queue[head].opcode == OP_REDECODE &&
-        !rx_seq_busy && sched_seq_admit;
+    expect_replay = model_replay(head);
     slot = sched_seq_slot;
-    if (expect_replay) model_queue[head].started = 1;
     @(negedge clk);
     cmd_hold = 0;
     check(seq_rx_start == expect_replay, $sformatf("replay start expected %0d", expect_replay));
     if (expect_replay) check_read_start(head, 1, slot);
+    repeat (20) @(negedge clk);
+  endtask
+
+  // Sector pulse and read gate with their sampling edges lag cycles apart,
+  // the gate later for a positive lag. Each is judged in the cycle after its
+  // sampling edge, a gate before a pulse of the same cycle, and a start
+  // leaves its flop one edge later.
+  task automatic pulse_with_gate(input int lag, input int hold = 40);
+    int pulse_step;
+    int gate_step;
+    int last_step;
+    bit expect_start[];
+    bit expect_replay[];
+    int start_head[];
+    logic [SLOT_W-1:0] start_slot[];
+    cmd_hold = 1;
+    repeat (GATE_QUIET) @(negedge clk);
+    pulse_step = (lag < 0) ? -lag : 0;
+    gate_step = (lag < 0) ? 0 : lag;
+    last_step = ((pulse_step > gate_step) ? pulse_step : gate_step) + 2;
+    expect_start = new[last_step + 1];
+    expect_replay = new[last_step + 1];
+    start_head = new[last_step + 1];
+    start_slot = new[last_step + 1];
+    total_gates++;
+    for (int step = 0; step <= last_step; step++) begin
+      bit expect_read;
+      bit expect_write;
+      int head;
+      @(negedge clk);
+      #1;
+      if (step == pulse_step) sector_pulse = 1'b1;
+      if (step == pulse_step + 1) sector_pulse = 1'b0;
+      if (step == gate_step) read_gate = 1'b1;
+
+      check(seq_rx_start == expect_start[step], $sformatf(
+            "lag %0d step %0d: start %0d, expected %0d", lag, step, seq_rx_start, expect_start[step]
+            ));
+      if (expect_start[step] && seq_rx_start)
+        check_read_start(start_head[step], expect_replay[step], start_slot[step]);
+
+      if (step == gate_step + 1) begin
+        model_gate(1, 0, expect_read, expect_write, head);
+        if (expect_read && step < last_step) begin
+          expect_start[step+1] = 1;
+          start_head[step+1]   = head;
+          start_slot[step+1]   = sched_seq_slot;
+        end
+      end else if (step == pulse_step + 1) begin
+        head = model_head();
+        if (model_replay(head) && step < last_step) begin
+          expect_start[step+1]  = 1;
+          expect_replay[step+1] = 1;
+          start_head[step+1]    = head;
+          start_slot[step+1]    = sched_seq_slot;
+        end
+      end
+      if (step == pulse_step + 1) count_sectors_model++;
+    end
+    cmd_hold = 0;
+    repeat (hold) @(negedge clk);
+    read_gate = 1'b0;
     repeat (20) @(negedge clk);
   endtask
 
@@ -1572,6 +1663,35 @@ module kr_seq_tb;
     checkpoint("redecode");
   endtask
 
+  task automatic test_pulse_meets();
+    $display("test: read gate and sector pulse in nearby cycles");
+    // REDECODE at the head and a READ behind it: the gate in the pulse's
+    // cycle finds the REDECODE unstarted, later gates find it running
+    for (int lag = 0; lag <= 3; lag++) begin
+      send_redecode(16'(16'h0901 + 2 * lag), 48'(48'h901 + 2 * lag));
+      send_read(16'(16'h0902 + 2 * lag), 48'(48'h902 + 2 * lag));
+      wait_sent();
+      pulse_with_gate(lag);
+      check(halted_model, $sformatf("lag %0d: gate not ignored", lag));
+      while (rx_seq_busy) @(negedge clk);
+      restart_queue();
+    end
+    // READ at the head and a REDECODE behind it: a pulse just after the
+    // read start finds the receiver busy
+    for (int lag = -1; lag >= -3; lag--) begin
+      send_read(16'(16'h0911 - 2 * lag), 48'(48'h911 - 2 * lag));
+      send_redecode(16'(16'h0912 - 2 * lag), 48'(48'h912 - 2 * lag));
+      wait_sent();
+      pulse_with_gate(lag);
+      check(!halted_model && model_head() >= 0 && model_queue[model_head()].opcode == OP_REDECODE,
+            $sformatf("lag %0d: READ not started or REDECODE started", lag));
+      repeat (60) @(negedge clk);
+      pulse_sector();
+      repeat (250) @(negedge clk);
+    end
+    checkpoint("pulse meets");
+  endtask
+
   task automatic test_host_reset();
     $display("test: host reset with a started write and queued commands");
     send_read(16'h0701, 48'h701);
@@ -1811,8 +1931,10 @@ module kr_seq_tb;
         gate(0, 1, $urandom_range(20, WRITE_CYCLES + 20));
       end else if (choice < 75) begin
         gate(1, 1, 10);
-      end else if (choice < 78) begin
+      end else if (choice < 77) begin
         pulse_sector();
+      end else if (choice < 78) begin
+        pulse_with_gate($urandom_range(0, 6) - 3, $urandom_range(5, 40));
       end else if (choice < 84) begin
         repeat ($urandom_range(10, 300)) @(negedge clk);
       end else if (choice < 92) begin
@@ -1876,6 +1998,7 @@ module kr_seq_tb;
     test_redecode();
     test_backpressure();
     test_meets();
+    test_pulse_meets();
     test_host_reset();
     test_random(400);
 
