@@ -518,7 +518,7 @@ Address     Name               Type  Reset       Fields
 0xBFC
 ==========  =================  ====  ==========  ========================================================
 
-Bits outside the listed fields read as zero. The LMS registers have the
+The LMS registers have the
 layout of the zone profile's FIR_TAP, TARGET and TARGET4 words, and reset to
 the profile's reset values (``LMS_TAPk`` resets to the nominal equalizer of
 the interface specification), so a word read from one can be written to the

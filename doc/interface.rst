@@ -206,8 +206,10 @@ READ and a slot and a result buffer are free (see the architecture). The read
 gate may rise up to 64 bits (8 cycles) before the first preamble bit, and the
 slot and the capture buffer hold 4,724 words from the gate, which is the
 sector, that lead and the 16-bit SM1 search half-width. A
-REDECODE starts at the head of the queue with no gate, once the receiver is
-idle, just after the next sector pulse.
+REDECODE starts at the head of the queue with no gate when a sector pulse
+finds the receiver idle. The pulse is judged like a gate, in the cycle after
+the edge that samples it high. The receiver counts as busy, and a REDECODE as
+replaying, from the cycle in which its start is judged.
 
 ``sector_pulse`` comes before the gate of its sector. It counts deadlines.
 
@@ -540,13 +542,11 @@ Command packet and completion on the same entry        Order is free, the entry 
 Read gate judged in the cycle in which the sector      The gate is judged first. It is ignored with
  pulse would start a REDECODE at the head              GATE_EMPTY, the queue halts, and the halt flushes
                                                        the REDECODE
-Read gate judged in the cycle after the one in         The gate sees the queue without the started
- which the sector pulse starts a REDECODE              REDECODE. With nothing else queued it is ignored
-                                                       with GATE_EMPTY and the queue halts, while the
-                                                       REDECODE runs
-Read gate judged from the second cycle after the       Ignored with GATE_CONFLICT, and the queue halts
- one in which the sector pulse starts a REDECODE,
- until the replay ends
+Read gate judged from the cycle after the one in      Ignored with GATE_CONFLICT, and the queue halts.
+ which the sector pulse starts a REDECODE, until the   The REDECODE completes, and the commands behind
+ replay ends                                           it are flushed
+Sector pulse judged in the cycle after a read gate     The REDECODE waits for the first sector pulse
+ starts a READ, with a REDECODE next                   after the READ's reception
 =====================================================  ======================================================
 
 The seed of a command is derived when its descriptor is accepted, from the

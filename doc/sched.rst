@@ -193,8 +193,8 @@ the free result buffers outnumber the reads in flight. A read is in flight
 from its receive start until it binds a result buffer or its status is known
 without one. ``sched_seq_slot`` names the lowest free slot. Both are
 registered, so they reflect the state of the cycle before. The sequencer
-starts at most one read or replay every 24 cycles, so one free slot is never
-given out twice.
+takes no admission in the cycle of its own start pulse, and the admission
+registered in that cycle is low, so one free slot is never given out twice.
 
 At ``seq_rx_start`` the slot is given to the receiver. ``sched_ilv_rx_start``
 and ``sched_ilv_rx_slot`` are ``seq_rx_start`` and the command's slot passed

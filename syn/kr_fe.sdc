@@ -8,7 +8,7 @@ set_max_fanout 12 [current_design]
 # neighbour 40% of the cycle as in the whole design. The other inputs come
 # from flops of the sequencer and the adaptation unit.
 set port_inputs [get_ports {adc_sample* read_gate}]
-set unit_inputs [get_ports {seq_rx_start seq_rx_profile* adapt_fe_replay_valid adapt_fe_replay_sample*
+set unit_inputs [get_ports {seq_rx_start seq_rx_replay seq_rx_profile* adapt_fe_replay_valid adapt_fe_replay_sample*
   adapt_fe_tap_valid adapt_fe_tap*}]
 set_input_delay -clock clk_ch -max [expr {0.4 * $channel_period}] $port_inputs
 set_input_delay -clock clk_ch -min 20 $port_inputs

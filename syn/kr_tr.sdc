@@ -8,7 +8,7 @@ set_max_fanout 12 [current_design]
 # neighbour 40% of the cycle as in the whole design. The other inputs come
 # from flops of the sequencer and the front end.
 set port_inputs [get_ports {adc_sample* read_gate}]
-set unit_inputs [get_ports {seq_rx_start seq_rx_cmd* seq_rx_profile* seq_rx_freq* seq_rx_freq_known
+set unit_inputs [get_ports {seq_rx_start fe_eq_first seq_rx_cmd* seq_rx_profile* seq_rx_freq* seq_rx_freq_known
   fe_eq_valid fe_eq_sample* fe_ta_flag}]
 set_input_delay -clock clk_ch -max [expr {0.4 * $channel_period}] $port_inputs
 set_input_delay -clock clk_ch -min 20 $port_inputs
