@@ -310,8 +310,8 @@ Timing recovery closes its tracking loop through these 12 cycles.
 Implementation
 --------------
 
-``kr_fe`` holds the input select, the valid pipeline and the output delay,
-and instantiates one submodule per step:
+``kr_fe`` holds the input select, the valid and record-mark pipelines and
+the output delay, and instantiates one submodule per step:
 
 =====================  ============================================================
 Module                 Job
