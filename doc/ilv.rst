@@ -575,7 +575,9 @@ exactly the record and the next start comes before the record ends. The
 other three are held 11, 10 and 9 words past the record, with low times of
 1, 2 and 3 cycles, so at full rate each following start comes while those
 words still arrive. Every record must reach the inline bank from its own
-first word, and each slot is loaded and checked.
+first word, and each slot is loaded and checked. A gate that falls 3,000
+words into its record follows, then a full one, and both receptions must
+end with the second record starting at its own mark.
 
 The bench runs with ``DEC_CPC = 2`` and ``LLR_W = 6`` (``unit/ilv``), with
 ``DEC_CPC = 1`` and ``LLR_W = 5`` (``unit/ilv_w5_c1``) and with ``DEC_CPC = 2``

@@ -920,6 +920,44 @@ module tb_kr_ilv
       end
     end
 
+    // A read gate that falls 3,000 words into its record, then a full one.
+    // The second record must still start at its mark, and the first one's
+    // reception must end. Its slot keeps the earlier record's samples from
+    // word 3,000 on, which are the same test samples.
+    begin
+      int gate_slots[] = '{2, 3};
+      int gate_tails[] = '{3000 - WORDS, 9};
+      int gate_gaps[] = '{5, 1};
+      int done_count;
+      int beats_before;
+      done_count   = 0;
+      beats_before = idet_beats;
+      fork
+        send_gates(gate_slots, gate_tails, gate_gaps);
+        begin
+          repeat (600) @(posedge clk);
+          foreach (gate_slots[k]) send_framed(1'(k % 2), 1'b1);
+        end
+        begin
+          while (done_count < gate_slots.size()) begin
+            @(posedge clk);
+            if (ilv_sched_rx_done) begin
+              done_count++;
+            end
+          end
+        end
+      join
+      if (idet_beats - beats_before != gate_slots.size() * PAIRS) begin
+        $error("short gate: inline bank got %0d beats, expected %0d", idet_beats - beats_before,
+               gate_slots.size() * PAIRS);
+        errors++;
+      end
+      foreach (gate_slots[k]) begin
+        expect_framed(gate_slots[k], 1'(k % 2));
+        load_and_check($sformatf("after a short gate, gate %0d", k), k % 2, gate_slots[k]);
+      end
+    end
+
     if (errors == 0) begin
       $display("PASS");
     end else begin
