@@ -542,7 +542,7 @@ Command packet and completion on the same entry        Order is free, the entry 
 Read gate judged in the cycle in which the sector      The gate is judged first. It is ignored with
  pulse would start a REDECODE at the head              GATE_EMPTY, the queue halts, and the halt flushes
                                                        the REDECODE
-Read gate judged from the cycle after the one in      Ignored with GATE_CONFLICT, and the queue halts.
+Read gate judged from the cycle after the one in       Ignored with GATE_CONFLICT, and the queue halts.
  which the sector pulse starts a REDECODE, until the   The REDECODE completes, and the commands behind
  replay ends                                           it are flushed
 Sector pulse judged in the cycle after a read gate     The REDECODE waits for the first sector pulse

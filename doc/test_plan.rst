@@ -274,10 +274,18 @@ Units
 Unit                   Unit tests and what they compare against
 =====================  ==============================================================================
 Common                 ``async_fifo``: random traffic on two clocks, reset of each side mid-traffic
-Host interface         ``hif``: smoke test of registers, streams and resets
-Sequencer              ``seq_s1``, ``seq_s2``: a model of the interface specification in the testbench
-Write formatter        ``wrf``: H·c, CRC and fields of the captured sectors, checked in Python
-Front end              ``fe_*``: FIR against a direct convolution, AGC, baseline, asperity flag span
+Host interface         ``hif``: smoke test of registers, streams and resets, with the write port's
+                       reset order checked on every edge; ``hif_host_stopped``: a channel reset
+                       with ``clk_host`` stopped, taken once it runs again; ``hif_reset_order``:
+                       sub-cycle pulses, two pulses before the core reset, pulses inside the
+                       release hold and host resets during a pending channel reset
+Sequencer              ``seq_s1``, ``seq_s2``: a model of the interface specification in the testbench,
+                       with read gates and sector pulses 0 to 3 cycles apart in either order
+Write formatter        ``wrf``: H·c, CRC and fields of the captured sectors, checked in Python;
+                       ``wrf_port_hold``: the port held in reset while the formatter runs on
+Front end              ``fe_*``: FIR against a direct convolution, AGC, baseline, asperity flag span;
+                       ``fe_first``: the record mark on the first word of each gate or replay,
+                       after low times of 1 to 12 cycles, ignored gates and replays
 Timing recovery        ``tr``: RMS timing error against the plant's true phase from 32 starting
                        phases at each offset limit, over preamble bits 128 to 191 without jitter
                        and through the sector with 2% jitter; ``tr_uc3_0`` to ``tr_uc3_7``: use
@@ -285,7 +293,12 @@ Timing recovery        ``tr``: RMS timing error against the plant's true phase f
                        ``tr_zone_freq``: the written frequency against the plant's offset, none
                        after a fallback, a replay or a tripped monitor, a write-back after cold
                        reads at 17.75 dB that the plant shows in lock and whose integrator sat at
-                       ``FREQ_LIMIT`` for a while, and none at +0.25%, beyond the limit
+                       ``FREQ_LIMIT`` for a while, and none at +0.25%, beyond the limit;
+                       ``tr_back_to_back``: two records with different targets after low times of
+                       1 to 12 cycles, every adaptation-port decision and error against a
+                       reference Viterbi and slicer on its own record's target, and the second
+                       record's timing error; ``tr_viterbi``: decisions bit-exact with the model's
+                       windowed Viterbi, including records that change target
 Framer                 ``sync*``: mark decisions and every output LLR against its media index
 Detector bank          ``det*``: noiseless decisions and branch metrics; ``det_exact*``: every LLR and
                        decision against the bit-exact detector model, and the pass length bound
@@ -294,11 +307,14 @@ Detector bank          ``det*``: noiseless decisions and branch metrics; ``det_e
                        cores, with the pass length and the rate of records back to back
 Interleave buffer      ``ilv``: every LLR at its circulant and offset, erasures, export, global pass,
                        two receptions at full rate, loads and exports of both decoders at once,
-                       two overlapping global passes and an abort of either
+                       two overlapping global passes and an abort of either, records whose start
+                       comes while the previous record's trailing words still arrive, and a gate
+                       that falls inside its record
 Decoder                ``ldpc*``: random codewords; ``ldpc_exact*``: every decision, extrinsic value
                        and cycle count against the bit-exact decoder model
 Scheduler              ``sched``, ``sched_s2``: admission, grants in deadline order to the bank and
-                       both decoders, two global passes in flight, deadlines, output checks
+                       both decoders, two global passes in flight, deadlines, output checks, and
+                       each completion's erasure count over its record's 4,724 words
 Adaptation             ``adapt_*``: capture and replay, histogram counts
 Plant                  ``plant_*``: the SystemVerilog plant against its Python twin
 =====================  ==============================================================================
@@ -1124,6 +1140,16 @@ Test                    What it checks                                          
                         one round of four). Each is the status beat alone, the
                         slot is freed once for each of the first three, and the
                         easy sectors after them decode.
+``err_redecode_gate``   A REDECODE at the head and a READ behind it. The read       Interface: Gates and the
+                        gate judged in the sector pulse's cycle gets GATE_EMPTY     sector pulse, Halt, Requests
+                        and both complete FLUSHED. Judged one and two cycles        that meet
+                        later it gets GATE_CONFLICT, the REDECODE completes from
+                        the capture and the READ is FLUSHED. Each time HALTED,
+                        the CH_ERROR interrupt and the counters, then
+                        QUEUE_RESTART. A sector pulse in the cycle after a gate
+                        that starts a READ with a REDECODE behind it: no replay
+                        during the reception, and the REDECODE runs on the next
+                        pulse.
 ``err_overflow``        Seven READs at full rate with the completion stream held:   Interface: Gates and the
                         six bind every result buffer, so the seventh gate finds     sector pulse, Halt; design
                         one free buffer for one read in flight. OVERFLOW and        review R5
