@@ -57,6 +57,7 @@ module kr_tr
   localparam int unsigned KICK_WAIT = TRK_DELAY + 1;
   localparam int unsigned KICK_WAIT_W = $clog2(KICK_WAIT + 1);
   localparam int unsigned HISTORY = TARGET_TAPS - 1;
+  localparam int unsigned RECORD_COUNT_W = $clog2(RECORD_WORDS);
 
   typedef struct packed {
     logic [3:0]  acq_kp_shift;
@@ -129,7 +130,7 @@ module kr_tr
   logic signed [ZONE_FREQ_W-1:0] zone_integ_q;
   logic signed [ZONE_FREQ_W-1:0] integrator;
   logic integ_at_limit;
-  logic track_end;
+  logic record_end;
   logic estimate_lost;
   logic pull_in;
   logic fell_back_q;
@@ -252,7 +253,6 @@ module kr_tr
       .integ_load      (integ_load),
       .integ_value     (integ_value),
       .receiving       (receiving),
-      .track_end       (track_end),
       .estimate_lost   (estimate_lost),
       .pull_in         (pull_in)
   );
@@ -508,12 +508,32 @@ module kr_tr
     end
   end
 
+  // Record words from the gate's first word. The record ends in the cycle
+  // in which its last word is on adc_sample, which is where a gate of exactly
+  // the record's length is seen low.
+  logic [RECORD_COUNT_W-1:0] record_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_count_q <= '1;
+    end else if (read_gate_rise) begin
+      record_count_q <= '0;
+    end else if (record_count_q != '1) begin
+      record_count_q <= record_count_q + 1'b1;
+    end
+  end
+
+  assign record_end  = record_count_q == RECORD_COUNT_W'(RECORD_WORDS - 1);
+
   // Frequency write-back. A read whose estimate was never lost to an
   // asperity and whose monitor never tripped writes its integrator to the
-  // zone's register at the end of its tracking, unless the integrator sits at
+  // zone's register at the end of its record, unless the integrator sits at
   // its limit there. A cold fit at the offset limit often takes the
   // integrator to the limit for a while before the loop pulls it back, and
-  // such a read is still a good source for the zone.
+  // such a read is still a good source for the zone. The loop keeps running
+  // while the gate stays high past the record, on media that is not the
+  // sector's, so nothing is written after the record's end, and a read whose
+  // gate falls before it writes nothing.
   assign lock_broken = estimate_lost || monitor_tripped_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -523,9 +543,10 @@ module kr_tr
       tr_seq_freq <= '0;
     end else begin
       if (loop_sync) lock_held_q <= 1'b1;
-      else if (lock_broken || track_end) lock_held_q <= 1'b0;
-      tr_seq_freq_valid <= track_end && lock_held_q && !lock_broken && !integ_at_limit;
-      if (track_end) tr_seq_freq <= integrator;
+      else if (lock_broken || record_end) lock_held_q <= 1'b0;
+      tr_seq_freq_valid <= record_end && use_track_gains && lock_held_q && !lock_broken &&
+          !integ_at_limit;
+      if (record_end) tr_seq_freq <= integrator;
     end
   end
 

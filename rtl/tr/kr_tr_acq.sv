@@ -45,7 +45,6 @@ module kr_tr_acq
     output logic                          integ_load,
     output logic signed [           23:0] integ_value,
     output logic                          receiving,
-    output logic                          track_end,
     output logic                          estimate_lost,
     output logic                          pull_in
 );
@@ -306,7 +305,6 @@ module kr_tr_acq
   assign loop_track      = loop_run;
   assign use_track_gains = state_q == ST_TRACK;
   assign receiving       = state_q != ST_IDLE;
-  assign track_end       = state_q == ST_TRACK && state_d == ST_IDLE;
   assign estimate_lost   = state_q == ST_LOST || state_q == ST_FALLBACK;
   assign pull_in         = state_q == ST_FALLBACK;
 

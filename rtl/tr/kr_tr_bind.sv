@@ -1,7 +1,8 @@
 // Checker binding for timing recovery
 bind kr_tr kr_tr_checker #(
     .KICK_WAIT (KICK_WAIT),
-    .FREQ_LIMIT(FREQ_LIMIT)
+    .FREQ_LIMIT(FREQ_LIMIT),
+    .FE_LATENCY(FE_LATENCY)
 ) u_checker (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -11,10 +12,12 @@ bind kr_tr kr_tr_checker #(
     .fit_update       (fit_update),
     .tr_seq_freq_valid(tr_seq_freq_valid),
     .tr_seq_freq      (tr_seq_freq),
+    .integrator       (integrator),
     .pull_in          (pull_in),
     .kick             (kick),
     .error_used       (error_used),
     .seq_rx_start     (seq_rx_start),
+    .seq_rx_replay    (seq_rx_cmd.replay),
     .seq_rx_target    (seq_rx_profile.target),
     .fe_eq_valid      (fe_eq_valid),
     .fe_eq_first      (fe_eq_first),

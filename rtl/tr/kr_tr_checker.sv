@@ -3,7 +3,8 @@ module kr_tr_checker
   import kr_pkg::*;
 #(
     parameter int unsigned KICK_WAIT  = 35,
-    parameter int unsigned FREQ_LIMIT = 10240
+    parameter int unsigned FREQ_LIMIT = 10240,
+    parameter int unsigned FE_LATENCY = 12
 ) (
     input logic                                               clk,
     input logic                                               rst_n,
@@ -13,10 +14,12 @@ module kr_tr_checker
     input logic                                               fit_update,
     input logic                                               tr_seq_freq_valid,
     input logic [       ZONE_FREQ_W-1:0]                      tr_seq_freq,
+    input logic [       ZONE_FREQ_W-1:0]                      integrator,
     input logic                                               pull_in,
     input logic                                               kick,
     input logic                                               error_used,
     input logic                                               seq_rx_start,
+    input logic                                               seq_rx_replay,
     input logic [       TARGET_TAPS-1:0][       TARGET_W-1:0] seq_rx_target,
     input logic                                               fe_eq_valid,
     input logic                                               fe_eq_first,
@@ -155,5 +158,43 @@ module kr_tr_checker
     tr_seq_freq_valid |-> signed'(tr_seq_freq) != ZONE_FREQ_W'(FREQ_LIMIT) &&
         signed'(tr_seq_freq) != -signed'(ZONE_FREQ_W'(FREQ_LIMIT)))
   else $error("zone frequency written back at the integrator limit");
+
+  // The write-back comes in the cycle after the record's end, the cycle in
+  // which the record's last word is on adc_sample, and carries the
+  // integrator of that cycle, or never comes. We find the end from the front
+  // end's mark of the record's first word, which reaches us FE_LATENCY cycles
+  // after that word, rather than from the gate as the unit does.
+  localparam int unsigned MARK_COUNT_W = $clog2(RECORD_WORDS);
+  localparam int unsigned MARK_TO_END = RECORD_WORDS - 1 - FE_LATENCY;
+
+  logic start_replay_q;
+  logic read_record_q;
+  logic [MARK_COUNT_W-1:0] mark_count_q;
+  logic record_end;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_replay_q <= 1'b0;
+      read_record_q  <= 1'b0;
+      mark_count_q   <= '1;
+    end else begin
+      if (seq_rx_start) start_replay_q <= seq_rx_replay;
+      if (fe_eq_valid && fe_eq_first) begin
+        read_record_q <= !start_replay_q;
+        mark_count_q  <= MARK_COUNT_W'(1);
+      end else if (mark_count_q != '1) begin
+        mark_count_q <= mark_count_q + 1'b1;
+      end
+    end
+  end
+
+  assign record_end = read_record_q && mark_count_q == MARK_COUNT_W'(MARK_TO_END);
+
+  assert property (@(posedge clk) disable iff (!rst_n) tr_seq_freq_valid |-> $past(
+      record_end
+  ) && tr_seq_freq == $past(
+      integrator
+  ))
+  else $error("zone frequency written back off the end of a read's record");
 
 endmodule
