@@ -1279,6 +1279,102 @@ module kr_tr_tb #(
     expect_writebacks("integrator at the limit at the end", 0, 0.0);
   endtask
 
+  //--------------------------------------------------------------------------
+  // Read gates held past the record
+  //--------------------------------------------------------------------------
+
+  // Each gate stays high about 4,300 cycles past its record, over unwritten
+  // media with white noise, where the loop follows the noise. The write-back
+  // must carry the integrator of the record's end, the cycle in which a gate
+  // of exactly RECORD_WORDS cycles would be seen low, and lie within 0.08
+  // codes a word of the plant's offset, the error from which the
+  // timing-recovery specification shows warm reads keeping lock. The next
+  // read of the zone starts from it and must keep the lock rule. A gate that
+  // falls before its record ends, and a replay, write nothing.
+  localparam int LONG_EXTRA = 4300;
+  localparam int EARLY_FALL = 100;
+  localparam real LONG_SNR_DB = 24.0;
+  localparam real LONG_BAND = 0.08 * 4096.0;
+
+  logic signed [ZONE_FREQ_W-1:0] record_end_integ;
+  logic signed [ZONE_FREQ_W-1:0] fall_integ;
+
+  // Gate high for gate_cycles edges, the start pulse as in read_sector
+  task automatic gate_read(input real phase, input real ppm, input int gate_cycles);
+    plant.start_phase = phase;
+    plant.freq_ppm    = ppm;
+    plant.jitter_pct  = 2.0;
+    record_end_integ  = 'x;
+    writebacks        = 0;
+    @(negedge clk);
+    read_gate = 1'b1;
+    for (int cycle = 1; cycle <= gate_cycles || cycle <= int'(RECORD_WORDS); cycle++) begin
+      @(negedge clk);
+      seq_rx_start = cycle == 2;
+      if (cycle == int'(RECORD_WORDS)) record_end_integ = dut.integrator;
+      if (cycle == gate_cycles) begin
+        fall_integ = dut.integrator;
+        read_gate  = 1'b0;
+      end
+    end
+    repeat (READ_GAP) @(negedge clk);
+  endtask
+
+  task automatic long_read(input string when, input real phase, input real ppm, input bit warm);
+    uc3_read_t figures;
+    real offset;
+    seq_rx_freq_known = warm;
+    seq_rx_freq       = warm ? writeback_value : '0;
+    gate_read(phase, ppm, int'(RECORD_WORDS) + LONG_EXTRA);
+    figures = uc3_figures();
+    offset  = real'(writeback_value) + ppm * INTEG_PER_PPM;
+    $display(
+        "long      %s: phase %6.3f T, %6.0f ppm, worst 1,024 %5.2f %% T, worst mean of 64 %5.3f T; integrator %0d at the record's end, %0d at the fall; %0d write-backs, last %0d (%0.3f codes a word off the offset)",
+        when, phase, ppm, 100.0 * figures.worst_window, figures.worst_mean, record_end_integ,
+        fall_integ, writebacks, writeback_value, offset / 4096.0);
+    if (figures.worst_window > LOCK_RMS || figures.worst_mean > SLIP_LIMIT) begin
+      errors++;
+      $error("%s: the read broke the lock rule", when);
+    end
+    if (fall_integ == record_end_integ) begin
+      errors++;
+      $error("%s: the loop did not move past the record, so the case is not exercised", when);
+    end
+    if (writebacks != 1) begin
+      errors++;
+      $error("%s: %0d write-backs, expected 1", when, writebacks);
+    end else if (writeback_value !== record_end_integ) begin
+      errors++;
+      $error("%s: wrote %0d, the integrator at the record's end was %0d", when, writeback_value,
+             record_end_integ);
+    end
+    if (offset > LONG_BAND || offset < -LONG_BAND) begin
+      errors++;
+      $error("%s: written frequency %0.3f codes a word off the plant's offset", when,
+             offset / 4096.0);
+    end
+  endtask
+
+  task automatic gate_long_test();
+    plant.awgn_on = 1'b1;
+    plant.snr_db  = LONG_SNR_DB;
+    long_read("cold at 0 ppm", 0.25, 0.0, 1'b0);
+    long_read("warm at 0 ppm", -0.375, 0.0, 1'b1);
+    long_read("cold at +0.2%", -0.25, 2000.0, 1'b0);
+    long_read("warm at +0.2%", 0.125, 2000.0, 1'b1);
+
+    seq_rx_freq_known = 1'b1;
+    seq_rx_freq = writeback_value;
+    gate_read(0.0, 2000.0, int'(RECORD_WORDS) - EARLY_FALL);
+    expect_writebacks("gate falling before the record's end", 0, 0.0);
+
+    seq_rx_cmd.replay = 1'b1;
+    gate_read(0.0, 2000.0, int'(RECORD_WORDS) + LONG_EXTRA);
+    seq_rx_cmd.replay = 1'b0;
+    expect_writebacks("replay with a long gate", 0, 0.0);
+    plant.awgn_on = 1'b0;
+  endtask
+
   initial begin
     trace             = $test$plusargs("trace");
     errors            = 0;
@@ -1326,6 +1422,7 @@ module kr_tr_tb #(
         "detect": detect_test();
         "uc3": uc3_test();
         "back_to_back": back_to_back_test();
+        "gate_long": gate_long_test();
         default: begin
           errors++;
           $error("unknown test %s", test_name);
