@@ -10,6 +10,7 @@ import scipy.linalg
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+import kr_det_model as det  # noqa: E402
 import kr_plant_model as plant  # noqa: E402
 
 LANES = 8
@@ -18,6 +19,8 @@ CODES_PER_BIT = 128
 FE_LATENCY = 12
 PI_LATENCY = 6
 CODE_TO_WORD = PI_LATENCY + 1
+# Read record from the gate's first word
+RECORD_WORDS = det.RECORD_BITS // LANES
 SLEW_LIMIT = 16
 FREQ_LIMIT = 10240 / 4096
 MM_LIMIT = 512
@@ -1124,6 +1127,10 @@ def run_loop(sampler, profile, cycles=None, closed=True, device=None, zone_frequ
     monitor_lost = np.zeros(runs, dtype=bool)
     at_limit = np.zeros(runs, dtype=bool)
     kicked_until = np.full(runs, -1, dtype=np.int64)
+    # The write-back is judged in the cycle in which the record's last word is on the port, or in
+    # the run's last cycle when the run is shorter, so the words past the record change nothing
+    record_end = min(cycles, RECORD_WORDS) - 1
+    lost_by_end = np.zeros(runs, dtype=bool)
     last_sample = np.zeros(runs)
     last_ideal = np.zeros(runs)
     ready_mm = {}
@@ -1266,10 +1273,12 @@ def run_loop(sampler, profile, cycles=None, closed=True, device=None, zone_frequ
             loop.integrator = np.where(short, -acquisition.frequency_codes, loop.integrator)
         acquisition.predict(cycle + 1, loop.code_in_force(cycle + 1 - ROTATION_FIRST + 1))
         loop.slew()
+        if cycle == record_end:
+            lost_by_end = monitor_lost.copy()
 
-    # Write-back guard: no fallback, no block over the monitor's limit, and the integrator off its
-    # limit in the read's last cycle, whatever it did before
-    stayed = ~acquisition.fallback & ~monitor_lost & (np.abs(integrators[:, -1]) < FREQ_LIMIT)
+    # Write-back guard at the record's end: no fallback, no block over the monitor's limit, and the
+    # integrator off its limit there, whatever it did before
+    stayed = ~acquisition.fallback & ~lost_by_end & (np.abs(integrators[:, record_end]) < FREQ_LIMIT)
     return LoopResult(codes, sampler.position, angle_error, mm_error, words, decisions, equalized,
                       ideals, accumulators, integrators, mm_used, acquisition.start.copy(),
                       acquisition.fitted.copy(), sampler.config.gate_offset, stayed,
