@@ -380,9 +380,12 @@ offset the code falls by 2.048 codes a cycle and FREQ reads about -8,389
 (0x3DF3B). KNOWN (bit 31) says that FREQ holds a measured value.
 
 A READ takes its zone's word as it starts and, if the timing loop's lock
-monitor passes it, writes its integrator back into FREQ with KNOWN set one
-cycle after the timing loop sees the read gate fall. Any other read leaves the
-word as it was. How a read uses FREQ and the monitor's exact rule are given in
+monitor passes it, writes the loop's integrator back into FREQ with KNOWN set
+one cycle after the last word of its read record is on ``adc_sample``, with
+the integrator of that cycle. What the loop does while the read gate stays
+high past the record never reaches the word, and a read whose gate falls
+before the record ends writes nothing. Any other read leaves the word as it
+was. How a read uses FREQ and the monitor's exact rule are given in
 the timing recovery specification (sections Zone frequency and Lock). A
 write-back says that the read ended with a usable frequency, not that the
 read itself kept lock. A REDECODE neither

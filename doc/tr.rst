@@ -35,7 +35,8 @@ Port                       Dir  Width       Description
 ``fe_ta_flag``             in   1           Asperity flag of the equalized word
 ``pi_code``                out  7           PI code, from a flop
 ``tr_seq_freq_valid``      out  1           One-cycle pulse, write ``tr_seq_freq`` back to the zone
-``tr_seq_freq``            out  18          Loop integrator at the end of a read that the monitor passed
+``tr_seq_freq``            out  18          Loop integrator at the end of the record of a read that
+                                            the monitor passed
 ``tr_adapt_valid``         out  1           Decisions and errors valid
 ``tr_adapt_decision``      out  8           Tentative bits, 1 for NRZ 1
 ``tr_adapt_error``         out  8 x 8       Equalized sample less the ideal sample, saturated
@@ -525,20 +526,22 @@ whose ``|y - yhat|`` is 32 or more. In lock at the 30% point a block counts
 about 17 (the noise alone passes 32 in 3.3% of the samples), and a slipping
 loop counts 35 to 55.
 
-The monitor's only output is the zone frequency write-back. A read writes
-its integrator back with ``tr_seq_freq_valid`` at the fall of the read gate
-when all of these hold:
+The monitor's only output is the zone frequency write-back. A read takes its
+integrator at the end of its record, in the cycle in which the record's last
+word (word 4,723) is on ``adc_sample``, and writes it back with
+``tr_seq_freq_valid`` a cycle later when all of these hold:
 
 - it did not fall back,
 - no block counted more than 32 large errors,
-- the integrator is below ``FREQ_LIMIT`` in magnitude in the read's last
-  tracking cycle.
+- the integrator is below ``FREQ_LIMIT`` in magnitude in that cycle.
 
-Any other read writes nothing, and a replay never writes. The integrator may
-sit at ``FREQ_LIMIT`` earlier in the read. A cold fit at 2,000 ppm often
-takes it there for a while before the loop pulls it back, and such a read
-still ends with a good frequency for the zone (see Lock monitor under
-Results). The guard is meant for the next read of the zone and does not say
+Any other read writes nothing, and neither does a read whose gate falls
+before its record ends, or a replay. The loop runs on while the gate stays
+high past the record, and nothing it does there reaches the zone. The
+integrator may sit at ``FREQ_LIMIT`` earlier in the read. A cold fit at
+2,000 ppm often takes it there for a while before the loop pulls it back,
+and such a read still ends with a good frequency for the zone (see Lock
+monitor under Results). The guard is meant for the next read of the zone and does not say
 that the read itself kept the lock rule.
 
 Zone frequency
@@ -616,8 +619,10 @@ in a cycle, counting the wrap, that it holds while the loop is idle or in a
 replay, and that it is never unknown. It also asserts that the ideal-sample
 table, the taps and the adaptation error target of every word out of the
 Viterbi detector are those of its record, that no word of the last record
-leaves with ``tr_adapt_valid`` high after ``seq_rx_start``, and the timing of
-``fe_eq_first`` against ``seq_rx_start``. ``kr_tr_viterbi_checker`` asserts
+leaves with ``tr_adapt_valid`` high after ``seq_rx_start``, the timing of
+``fe_eq_first`` against ``seq_rx_start``, and that a write-back comes only a
+cycle after a read's record ends, counted from ``fe_eq_first``, with the
+integrator of that cycle. ``kr_tr_viterbi_checker`` asserts
 the other front-end rules of the section Decision device and that every
 stage deciding a valid word holds the ideal samples of that word's record.
 The adaptation unit's
@@ -1112,7 +1117,7 @@ drift on a cold read at 2,000 ppm goes past ``FREQ_LIMIT`` (2.5 codes a
 cycle, 22% above the drift) for a while, and the loop pulls it back. A
 different block limit or a rule of two blocks in a row changes little.
 
-The present rule looks at the integrator only at the end of the read. It
+The present rule looks at the integrator only at the end of the record. It
 trips on at most one in-lock read of 400, so 347 to 355 of 400 cold reads
 write their zone back instead of 235 to 245. It keeps more of the reads that
 broke the lock rule (105 to 118 against 57 to 61), but those had pulled in by
