@@ -63,6 +63,7 @@ module kr_hif
   logic host_rst_n;
   logic host_settled;
   logic host_ch_reset;
+  logic host_core_up;
   logic host_open_q;
   logic host_ch_down_q;
   logic host_ch_down_event;
@@ -111,6 +112,7 @@ module kr_hif
       .ch_port_rst_n     (ch_port_rst_n),
       .host_settled      (host_settled),
       .host_ch_reset     (host_ch_reset),
+      .host_core_up      (host_core_up),
       .host_open_q       (host_open_q),
       .host_ch_down_q    (host_ch_down_q),
       .host_ch_down_event(host_ch_down_event)
@@ -335,6 +337,7 @@ module kr_hif
       .host_settled      (host_settled),
       .host_open_q       (host_open_q),
       .host_ch_reset     (host_ch_reset),
+      .host_core_up      (host_core_up),
       .host_ch_down_q    (host_ch_down_q),
       .host_ch_down_event(host_ch_down_event),
       .host_seen_down    (host_seen_down),
