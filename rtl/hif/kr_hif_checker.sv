@@ -22,6 +22,9 @@ module kr_hif_checker
     input logic                    irq,
     input logic     [IRQ_BITS-1:0] irq_status_q,
     input logic     [IRQ_BITS-1:0] irq_enable_q,
+    input logic     [IRQ_BITS-1:0] irq_set,
+    input logic                    host_settled,
+    input logic                    seq_hif_error_event,
     input logic                    host_ch_down_q,
     input logic                    hif_seq_cmd_valid,
     input logic                    hif_seq_cmd_ready,
@@ -142,6 +145,51 @@ module kr_hif_checker
       |(irq_status_q & irq_enable_q)
   ))
   else $error("interrupt line out of step with its registers");
+
+  // Channel errors reach IRQ_STATUS. The checker counts the channel's error
+  // events in clk_ch and reads the count raw in clk_host, which only a checker
+  // may do. The count skips zero, so a count cleared by a core reset is never
+  // taken for an event. An event must set CH_ERROR within ERROR_BOUND host
+  // cycles, unless the host side is in reset or the channel core enters reset
+  // first, because that reset clears the event's toggle. A host side that has
+  // not settled after its own reset starts with no events owed.
+  localparam int unsigned ERROR_COUNT_W = 4;
+  localparam int unsigned ERROR_BOUND = 8;
+
+  logic [ERROR_COUNT_W-1:0] ch_errors_q;
+  logic [ERROR_COUNT_W-1:0] host_errors_seen_q;
+  logic [ERROR_COUNT_W-1:0] host_error_age_q;
+  logic                     host_error_raised;
+
+  always_ff @(posedge clk_ch or negedge ch_core_rst_n) begin
+    if (!ch_core_rst_n) begin
+      ch_errors_q <= '0;
+    end else if (seq_hif_error_event) begin
+      ch_errors_q <= (ch_errors_q == '1) ? ERROR_COUNT_W'(1) : ch_errors_q + 1'b1;
+    end
+  end
+
+  assign host_error_raised = (ch_errors_q != host_errors_seen_q) && (ch_errors_q != '0);
+
+  // Host cycles since an event was last raised, saturating
+  always_ff @(posedge clk_host) begin
+    host_errors_seen_q <= ch_errors_q;
+    if (host_error_raised) begin
+      host_error_age_q <= '0;
+    end else if (host_error_age_q != '1) begin
+      host_error_age_q <= host_error_age_q + 1'b1;
+    end
+  end
+
+  a_ch_error_reported :
+  assert property (@(posedge clk_host) disable iff (!host_rst_n || !ch_core_rst_n)
+    host_settled && host_error_raised |-> ##[0:ERROR_BOUND] irq_set[IRQ_CH_ERROR])
+  else $error("channel error event without CH_ERROR");
+
+  a_ch_error_cause :
+  assert property (@(posedge clk_host) disable iff (!host_rst_n)
+    irq_set[IRQ_CH_ERROR] |-> host_error_age_q <= ERROR_COUNT_W'(ERROR_BOUND))
+  else $error("CH_ERROR with no channel error event");
 
   // verilator lint_on SYNCASYNCNET
 
