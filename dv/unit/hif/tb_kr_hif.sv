@@ -2,7 +2,8 @@
 // way, channel register accesses through a simple responder, a channel reset
 // in the middle of a packet in both directions, and a host reset. The reset
 // tests (+test=host_stopped, +test=reset_order) take channel resets with
-// clk_host stopped, short and repeated, and with a host reset among them.
+// clk_host stopped, short and repeated, and with a host reset among them, and
+// +test=error_release raises channel errors as the channel leaves reset.
 module tb_kr_hif;
 
   import kr_pkg::*;
@@ -31,9 +32,21 @@ module tb_kr_hif;
       if (!host_clock_stopped || clk_host) clk_host = ~clk_host;
     end
   end
+  // A test moves clk_ch against clk_host by stretching one low phase. The
+  // clock's own drift against clk_host, from rounding its half period to the
+  // time precision, is under 0.1 ns over one reset test step.
+  real ch_clock_slip_ns = 0.0;
+
   initial begin
     #0.37;
-    forever #(CH_HALF_NS) clk_ch = ~clk_ch;
+    forever begin
+      #(CH_HALF_NS);
+      clk_ch = ~clk_ch;
+      if (!clk_ch && ch_clock_slip_ns > 0.0) begin
+        #(ch_clock_slip_ns);
+        ch_clock_slip_ns = 0.0;
+      end
+    end
   end
 
   // Device under test
@@ -625,7 +638,12 @@ module tb_kr_hif;
   int unsigned host_edges = 0;
   int unsigned core_reset_host_edge = 0;
 
-  always @(posedge clk_host) host_edges++;
+  realtime     host_edge_time = 0.0;
+
+  always @(posedge clk_host) begin
+    host_edges++;
+    host_edge_time = $realtime;
+  end
 
   always @(negedge ch_core_rst_n) begin
     core_reset_since_raw = 1'b1;
@@ -805,6 +823,123 @@ module tb_kr_hif;
     expect_channel_back("after a host reset with clk_host stopped", 32, 1'b0);
   endtask
 
+  // Phase of clk_ch against clk_host, as the time from a clk_host edge to the
+  // next clk_ch edge
+  task automatic set_ch_phase(input real phase_ns);
+    realtime host_time;
+    real slip;
+    @(posedge clk_host);
+    host_time = $realtime;
+    @(posedge clk_ch);
+    slip = phase_ns - ($realtime - host_time);
+    if (slip < 0.0) slip += 2.0 * CH_HALF_NS;
+    ch_clock_slip_ns = slip;
+    wait_host(3);
+  endtask
+
+  // Channel error events as the channel leaves reset. Each reset is followed
+  // by one error event at the delay-th clk_ch edge after the core's release,
+  // most of them while the ports are still closed, or by none at delay 0,
+  // and CH_ERROR must be set exactly when an event was raised. A long reset
+  // released by the testbench just after a clk_host edge, or a channel period
+  // later, with clk_ch at one of eight phases against clk_host, puts the
+  // core's release into each sixteenth of the clk_host period. The phase is
+  // measured, and every sixteenth must be met at every delay. A short pulse
+  // is tried at the eight phases too. A reset with no event starts with the
+  // error toggle high, so that the core reset's clear of the toggle is tried.
+  localparam int unsigned ERROR_DELAYS = 30;
+  localparam int unsigned ERROR_BINS = 16;
+  localparam int unsigned CH_PHASES = 8;
+  localparam real HOST_PERIOD_NS = 2.0 * HOST_HALF_NS;
+  localparam real CH_PERIOD_NS = 2.0 * CH_HALF_NS;
+
+  task automatic raise_error_event();
+    seq_hif_error_event <= 1'b1;
+    @(posedge clk_ch);
+    seq_hif_error_event <= 1'b0;
+  endtask
+
+  task automatic run_error_release();
+    logic [APB_DATA_W-1:0] rdata;
+    bit slverr;
+    bit [ERROR_BINS-1:0] bins_met;
+    int unsigned trials = 0;
+    int unsigned missed = 0;
+    int unsigned spurious = 0;
+    int unsigned reopen_edges = 0;
+
+    for (int unsigned delay = 0; delay <= ERROR_DELAYS; delay++) begin
+      bins_met = '0;
+      for (int unsigned trial = 0; trial < 3 * CH_PHASES; trial++) begin
+        int unsigned release_edge;
+        realtime release_phase;
+        int unsigned bin;
+        string what;
+
+        // Long resets released one channel period apart, then short pulses
+        set_ch_phase((real'(trial % CH_PHASES) + 0.5) * CH_PERIOD_NS / CH_PHASES);
+
+        // An error toggle left high by the last event is cleared by the reset
+        if (delay == 0 && !u_dut.u_error_sync.src_toggle_q) begin
+          @(posedge clk_ch);
+          raise_error_event();
+          wait_host(10);
+        end
+        apb_write(REG_IRQ_STATUS, 32'h1F, 4'b0001, slverr);
+        expect_read(REG_IRQ_STATUS, 32'h0, $sformatf(
+                    "error event %0d cycles after release: IRQ_STATUS before the reset", delay));
+
+        if (trial < 2 * CH_PHASES) begin
+          @(posedge clk_host);
+          #0.4;
+          rst_ch_n = 1'b0;
+          wait (!ch_core_rst_n);
+          repeat (4) @(posedge clk_ch);
+          @(posedge clk_host);
+          #(0.05 + CH_PERIOD_NS * (trial / CH_PHASES));
+          rst_ch_n = 1'b1;
+        end else begin
+          pulse_channel_reset(0.3);
+        end
+
+        // The event is sampled at the delay-th clk_ch edge after the release
+        @(posedge ch_core_rst_n);
+        release_edge = host_edges;
+        release_phase = $realtime - host_edge_time;
+        bin = int'($floor(release_phase / HOST_PERIOD_NS * ERROR_BINS)) % ERROR_BINS;
+        if (trial < 2 * CH_PHASES) bins_met[bin] = 1'b1;
+        what = $sformatf("error event %0d cycles after a release %.3f ns after clk_host", delay,
+                         release_phase);
+        if (delay != 0) begin
+          repeat (delay - 1) @(posedge clk_ch);
+          raise_error_event();
+        end
+
+        wait (u_dut.host_open_q);
+        if (host_edges - release_edge > reopen_edges) reopen_edges = host_edges - release_edge;
+        wait_host(12);
+        apb_read(REG_IRQ_STATUS, rdata, slverr);
+        check(!slverr && rdata[IRQ_CH_DOWN], {what, ": CH_DOWN"});
+        if (delay != 0 && !rdata[IRQ_CH_ERROR]) begin
+          $error("%s: no CH_ERROR", what);
+          missed++;
+        end
+        if (delay == 0 && rdata[IRQ_CH_ERROR]) begin
+          $error("%s: CH_ERROR with no event", what);
+          spurious++;
+        end
+        trials++;
+      end
+      check(&bins_met, $sformatf(
+            "error event %0d cycles after release: release phase bins %b", delay, bins_met));
+    end
+    $display("ports reopen up to %0d host edges after the core release", reopen_edges);
+    $display("%0d resets, delays 0 to %0d: %0d events without CH_ERROR, %0d spurious CH_ERROR",
+             trials, ERROR_DELAYS, missed, spurious);
+    errors += missed + spurious;
+    expect_channel_back("after the error events", 40);
+  endtask
+
   // Test sequence
   initial begin
     string test_name;
@@ -826,6 +961,7 @@ module tb_kr_hif;
       "smoke": run_smoke();
       "host_stopped": run_host_stopped();
       "reset_order": run_reset_order();
+      "error_release": run_error_release();
       default: begin
         $error("unknown test %s", test_name);
         errors++;
@@ -835,7 +971,7 @@ module tb_kr_hif;
     wait_host(20);
     check(port_order_faults == 0, $sformatf("write port reset order (%0d faults)", port_order_faults
           ));
-    $display("%0d channel core resets", core_reset_entries);
+    $display("%0d channel core resets in %.1f us", core_reset_entries, $realtime / 1000.0);
     if (errors == 0) $display("PASS tb_kr_hif %s", test_name);
     else $error("FAIL tb_kr_hif %s: %0d errors", test_name, errors);
     $finish;
