@@ -63,7 +63,6 @@ module kr_hif
   logic host_rst_n;
   logic host_settled;
   logic host_ch_reset;
-  logic host_core_up;
   logic host_open_q;
   logic host_ch_down_q;
   logic host_ch_down_event;
@@ -112,7 +111,6 @@ module kr_hif
       .ch_port_rst_n     (ch_port_rst_n),
       .host_settled      (host_settled),
       .host_ch_reset     (host_ch_reset),
-      .host_core_up      (host_core_up),
       .host_open_q       (host_open_q),
       .host_ch_down_q    (host_ch_down_q),
       .host_ch_down_event(host_ch_down_event)
@@ -306,18 +304,41 @@ module kr_hif
       .q    (host_seen_down)
   );
 
-  // Channel error events
+  // Channel error events cross as a request and acknowledge, and events that
+  // come while a request is in flight are merged into the next one. A toggle
+  // would not do: two events while clk_host is stopped, or an event and the
+  // core reset's clear of the toggle, bring it back to its old level unseen.
+  // A core reset can only take a request back, never raise one.
+  logic ch_error_pending_q;
+  logic ch_error_ready;
   logic ch_error_event;
 
-  kr_pulse_sync #(
-      .HOLD_CYCLES(4)
+  // verilator lint_off UNUSEDSIGNAL
+  // An event carries no word
+  logic ch_error_word;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_ff @(posedge clk_ch or negedge ch_core_rst_n) begin
+    if (!ch_core_rst_n) begin
+      ch_error_pending_q <= 1'b0;
+    end else begin
+      ch_error_pending_q <= seq_hif_error_event || (ch_error_pending_q && !ch_error_ready);
+    end
+  end
+
+  kr_handshake_sync #(
+      .WIDTH(1)
   ) u_error_sync (
       .src_clk  (clk_ch),
       .src_rst_n(ch_core_rst_n),
-      .src_pulse(seq_hif_error_event),
+      .src_valid(ch_error_pending_q),
+      .src_ready(ch_error_ready),
+      .src_data (1'b0),
       .dst_clk  (clk_host),
       .dst_rst_n(host_rst_n),
-      .dst_pulse(ch_error_event)
+      .dst_valid(ch_error_event),
+      .dst_ready(1'b1),
+      .dst_data (ch_error_word)
   );
 
   // APB slave and host registers
@@ -337,7 +358,6 @@ module kr_hif
       .host_settled      (host_settled),
       .host_open_q       (host_open_q),
       .host_ch_reset     (host_ch_reset),
-      .host_core_up      (host_core_up),
       .host_ch_down_q    (host_ch_down_q),
       .host_ch_down_event(host_ch_down_event),
       .host_seen_down    (host_seen_down),

@@ -21,7 +21,6 @@ module kr_hif_apb
     input  logic                      host_settled,
     input  logic                      host_open_q,
     input  logic                      host_ch_reset,
-    input  logic                      host_core_up,
     input  logic                      host_ch_down_q,
     input  logic                      host_ch_down_event,
     input  logic                      host_seen_down,
@@ -118,15 +117,10 @@ module kr_hif_apb
   logic [IRQ_BITS-1:0] irq_set;
   logic [IRQ_BITS-1:0] irq_clear;
 
-  // A channel core reset clears the error toggle, and the host side can take
-  // that edge for an event. Events are dropped only while the core is seen in
-  // reset, so one raised in its first cycles out of reset is kept even though
-  // the ports are still closed. The core's reset crosses as deep as the
-  // toggle, and the event pulse is a cycle later, so the drop covers the edge.
   always_comb begin
     irq_set               = '0;
     irq_set[IRQ_CPL]      = cpl_first_event;
-    irq_set[IRQ_CH_ERROR] = ch_error_event && host_settled && host_core_up;
+    irq_set[IRQ_CH_ERROR] = ch_error_event && host_settled;
     irq_set[IRQ_CH_DOWN]  = host_ch_down_event;
     irq_set[IRQ_OUT_CUT]  = cpl_cut_event;
     irq_set[IRQ_IN_DROP]  = cmd_drop_event;

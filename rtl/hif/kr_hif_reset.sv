@@ -19,7 +19,6 @@ module kr_hif_reset (
     output logic ch_port_rst_n,
     output logic host_settled,
     output logic host_ch_reset,
-    output logic host_core_up,
     output logic host_open_q,
     output logic host_ch_down_q,
     output logic host_ch_down_event
@@ -93,6 +92,7 @@ module kr_hif_reset (
   // Port state. The request clears while the core still counts out its
   // release hold, so the ports also wait for the core itself to be out of
   // reset, or a register access would be lost in the crossing.
+  logic host_core_up;
   logic host_close;
   logic host_reopen;
   logic host_grant_q;
