@@ -148,28 +148,28 @@ module kr_hif_checker
 
   // Channel errors reach IRQ_STATUS. The checker counts the channel's error
   // events in clk_ch and reads the count raw in clk_host, which only a checker
-  // may do. The count skips zero, so a count cleared by a core reset is never
-  // taken for an event. An event must set CH_ERROR within ERROR_BOUND host
-  // cycles, unless the host side is in reset or the channel core enters reset
-  // first, because that reset clears the event's toggle. A host side that has
-  // not settled after its own reset starts with no events owed.
-  localparam int unsigned ERROR_COUNT_W = 4;
-  localparam int unsigned ERROR_BOUND = 8;
+  // may do. The count is kept through channel resets, so that a host side
+  // that misses a whole reset, with clk_host stopped, still sees the events
+  // after it. An event must set CH_ERROR within ERROR_BOUND host cycles,
+  // unless the host side is in reset or the channel core enters reset first,
+  // because that reset takes back a request not yet seen. A host side that
+  // has not settled after its own reset starts with no events owed. The bound
+  // covers a request that waits for the one before it to be acknowledged.
+  localparam int unsigned ERROR_COUNT_W = 8;
+  localparam int unsigned ERROR_BOUND = 16;
 
-  logic [ERROR_COUNT_W-1:0] ch_errors_q;
+  logic [ERROR_COUNT_W-1:0] ch_errors_q = '0;
   logic [ERROR_COUNT_W-1:0] host_errors_seen_q;
-  logic [ERROR_COUNT_W-1:0] host_error_age_q;
+  logic [  ERROR_COUNT_W:0] host_error_age_q;
   logic                     host_error_raised;
 
-  always_ff @(posedge clk_ch or negedge ch_core_rst_n) begin
-    if (!ch_core_rst_n) begin
-      ch_errors_q <= '0;
-    end else if (seq_hif_error_event) begin
-      ch_errors_q <= (ch_errors_q == '1) ? ERROR_COUNT_W'(1) : ch_errors_q + 1'b1;
+  always @(posedge clk_ch) begin
+    if (seq_hif_error_event) begin
+      ch_errors_q <= ch_errors_q + 1'b1;
     end
   end
 
-  assign host_error_raised = (ch_errors_q != host_errors_seen_q) && (ch_errors_q != '0);
+  assign host_error_raised = (ch_errors_q != host_errors_seen_q);
 
   // Host cycles since an event was last raised, saturating
   always_ff @(posedge clk_host) begin
@@ -188,7 +188,7 @@ module kr_hif_checker
 
   a_ch_error_cause :
   assert property (@(posedge clk_host) disable iff (!host_rst_n)
-    irq_set[IRQ_CH_ERROR] |-> host_error_age_q <= ERROR_COUNT_W'(ERROR_BOUND))
+    irq_set[IRQ_CH_ERROR] |-> host_error_age_q <= (ERROR_COUNT_W + 1)'(ERROR_BOUND))
   else $error("CH_ERROR with no channel error event");
 
   // verilator lint_on SYNCASYNCNET
