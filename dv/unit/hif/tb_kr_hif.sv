@@ -3,7 +3,8 @@
 // in the middle of a packet in both directions, and a host reset. The reset
 // tests (+test=host_stopped, +test=reset_order) take channel resets with
 // clk_host stopped, short and repeated, and with a host reset among them, and
-// +test=error_release raises channel errors as the channel leaves reset.
+// +test=error_events raises channel errors as the channel leaves reset and
+// while clk_host is stopped.
 module tb_kr_hif;
 
   import kr_pkg::*;
@@ -845,8 +846,7 @@ module tb_kr_hif;
   // later, with clk_ch at one of eight phases against clk_host, puts the
   // core's release into each sixteenth of the clk_host period. The phase is
   // measured, and every sixteenth must be met at every delay. A short pulse
-  // is tried at the eight phases too. A reset with no event starts with the
-  // error toggle high, so that the core reset's clear of the toggle is tried.
+  // is tried at the eight phases too.
   localparam int unsigned ERROR_DELAYS = 30;
   localparam int unsigned ERROR_BINS = 16;
   localparam int unsigned CH_PHASES = 8;
@@ -879,12 +879,6 @@ module tb_kr_hif;
         // Long resets released one channel period apart, then short pulses
         set_ch_phase((real'(trial % CH_PHASES) + 0.5) * CH_PERIOD_NS / CH_PHASES);
 
-        // An error toggle left high by the last event is cleared by the reset
-        if (delay == 0 && !u_dut.u_error_sync.src_toggle_q) begin
-          @(posedge clk_ch);
-          raise_error_event();
-          wait_host(10);
-        end
         apb_write(REG_IRQ_STATUS, 32'h1F, 4'b0001, slverr);
         expect_read(REG_IRQ_STATUS, 32'h0, $sformatf(
                     "error event %0d cycles after release: IRQ_STATUS before the reset", delay));
@@ -940,6 +934,63 @@ module tb_kr_hif;
     expect_channel_back("after the error events", 40);
   endtask
 
+  // Channel error events with clk_host stopped: one to three events in a row,
+  // and a channel reset whose grant is the last clk_host edge before the
+  // clock stops, or one of the three before it, with an event after the
+  // release. The reset is tried with and without an event raised as rst_ch_n
+  // falls, whose request can still be in flight when the core enters reset.
+  task automatic run_error_stopped();
+    logic [APB_DATA_W-1:0] rdata;
+    bit slverr;
+
+    for (int unsigned events = 1; events <= 3; events++) begin
+      apb_write(REG_IRQ_STATUS, 32'h1F, 4'b0001, slverr);
+      stop_host_clock();
+      repeat (events) begin
+        raise_error_event();
+        repeat (10) @(posedge clk_ch);
+      end
+      host_clock_stopped = 1'b0;
+      wait_host(20);
+      apb_read(REG_IRQ_STATUS, rdata, slverr);
+      check(rdata[IRQ_CH_ERROR], $sformatf(
+            "%0d error events with clk_host stopped: CH_ERROR (IRQ_STATUS %h)", events, rdata));
+    end
+
+    for (int unsigned trial = 0; trial < 8; trial++) begin
+      int unsigned edges;
+      bit early_event;
+      string what;
+      edges = trial % 4;
+      early_event = (trial >= 4);
+      what = $sformatf(
+          "clk_host stopped %0d edges after the core reset grant%s",
+          edges,
+          early_event ? ", event as rst_ch_n falls" : ""
+      );
+      apb_write(REG_IRQ_STATUS, 32'h1F, 4'b0001, slverr);
+      @(posedge clk_host);
+      #0.4;
+      rst_ch_n = 1'b0;
+      if (early_event) raise_error_event();
+      @(posedge u_dut.u_reset.host_grant_q);
+      repeat (edges) @(posedge clk_host);
+      host_clock_stopped = 1'b1;
+      repeat (6) @(posedge clk_ch);
+      rst_ch_n = 1'b1;
+      @(posedge ch_core_rst_n);
+      repeat (2) @(posedge clk_ch);
+      raise_error_event();
+      repeat (100) @(posedge clk_ch);
+      host_clock_stopped = 1'b0;
+      wait (u_dut.host_open_q);
+      wait_host(20);
+      apb_read(REG_IRQ_STATUS, rdata, slverr);
+      check(rdata[IRQ_CH_ERROR], $sformatf("%s: CH_ERROR (IRQ_STATUS %h)", what, rdata));
+    end
+    expect_channel_back("after the error events with clk_host stopped", 41);
+  endtask
+
   // Test sequence
   initial begin
     string test_name;
@@ -961,7 +1012,10 @@ module tb_kr_hif;
       "smoke": run_smoke();
       "host_stopped": run_host_stopped();
       "reset_order": run_reset_order();
-      "error_release": run_error_release();
+      "error_events": begin
+        run_error_release();
+        run_error_stopped();
+      end
       default: begin
         $error("unknown test %s", test_name);
         errors++;
