@@ -55,7 +55,8 @@ interface specification. Commands and write data reach the channel through a
 128-bit asynchronous FIFO, completions come back through a second one, and an
 APB access to a channel register crosses as a request/acknowledge handshake
 that keeps ``apb_pready`` low until the channel answers. Channel error events
-cross as toggles.
+cross as a second request/acknowledge handshake, which merges the events
+raised while one is in flight.
 
 We never let ``cmd_axis_tready`` fall asynchronously. The raw channel reset is
 synchronized into ``clk_host`` first, the ports close from registers, and only

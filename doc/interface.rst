@@ -333,6 +333,12 @@ Bit   Name         Set when
 4     IN_DROP      Input beats are dropped after a channel reset
 ====  ===========  =============================================================
 
+While ``clk_host`` runs, CH_ERROR is set within 16 ``clk_host`` cycles of the
+ERR_STATUS bit's rise, also while the ports are closed after a channel reset.
+A bit that rises just before the channel logic enters reset can be cleared by
+that reset without CH_ERROR, and a rise during a host reset or in the first
+five ``clk_host`` cycles after it sets no CH_ERROR.
+
 Channel domain
 ~~~~~~~~~~~~~~
 

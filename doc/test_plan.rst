@@ -184,10 +184,6 @@ leaves a choice.
 * A WRITE under its gate when ``rst_ch_n`` falls is a sector in flight. It
   is lost without a completion, and CNT_OUT_CUT does not count it, because no
   completion packet was cut.
-* An error bit that the channel sets in the first cycle after a reset, such as
-  GATE_EMPTY for a write gate still high, sets CH_ERROR like any other. Only
-  ``host_reset_irq`` and ``host_stop_idle`` check CH_ERROR after a reset, so
-  that a lost event does not hide the other results.
 
 Write path
 ----------
@@ -278,7 +274,10 @@ Host interface         ``hif``: smoke test of registers, streams and resets, wit
                        reset order checked on every edge; ``hif_host_stopped``: a channel reset
                        with ``clk_host`` stopped, taken once it runs again; ``hif_reset_order``:
                        sub-cycle pulses, two pulses before the core reset, pulses inside the
-                       release hold and host resets during a pending channel reset
+                       release hold and host resets during a pending channel reset;
+                       ``hif_error_events``: one channel error event at each of the first 30
+                       edges after 744 channel resets at every sixteenth of the host period,
+                       and events while ``clk_host`` is stopped, each setting CH_ERROR once
 Sequencer              ``seq_s1``, ``seq_s2``: a model of the interface specification in the testbench,
                        with read gates and sector pulses 0 to 3 cycles apart in either order
 Write formatter        ``wrf``: H·c, CRC and fields of the captured sectors, checked in Python;

@@ -1,6 +1,5 @@
 rtl/common/kr_cdc_sync.sv
 rtl/common/kr_reset_sync.sv
-rtl/common/kr_pulse_sync.sv
 rtl/common/kr_handshake_sync.sv
 rtl/common/kr_async_fifo.sv
 rtl/common/kr_ram_1rw.sv

@@ -1850,8 +1850,6 @@ task automatic read_through_reset(input string what);
 endtask
 
 // Channel registers at reset, host registers kept, the interrupted WRITE lost
-// CH_ERROR for a gate error as the channel leaves reset is left to
-// host_reset_irq, which tries it at many phases.
 task automatic expect_after_reset(input bit gate_high, input int queued, input logic [31:0] cnt_cpl,
                                   input bit check_ch_error, input string what);
   reg_expect(REG_HOST_STATUS, 0, {what, ": HOST_STATUS"});
@@ -1999,7 +1997,7 @@ task automatic test_host_reset_short();
       end
     join
     wait_ports_open(what);
-    expect_after_reset(1'b1, 0, cnt_cpl, 1'b0, what);
+    expect_after_reset(1'b1, 0, cnt_cpl, 1'b1, what);
   end
   write_then_read(16'h0720, 1'b0, "after the short pulses");
 endtask
@@ -2033,7 +2031,7 @@ task automatic test_host_stop_write();
       end
     join
     wait_ports_open(what);
-    expect_after_reset(1'b1, 0, cnt_cpl, 1'b0, what);
+    expect_after_reset(1'b1, 0, cnt_cpl, 1'b1, what);
   end
   write_then_read(16'h0740, 1'b0, "after the resets with clk_host stopped");
 endtask
@@ -2112,7 +2110,7 @@ task automatic test_host_reset_gate();
       end
     join
     wait_ports_open(what);
-    expect_after_reset(1'b1, 0, cnt_cpl, 1'b0, what);
+    expect_after_reset(1'b1, 0, cnt_cpl, 1'b1, what);
   end
   write_then_read(16'h0770, 1'b0, "after the resets under a write gate");
 endtask
