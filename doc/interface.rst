@@ -542,8 +542,9 @@ QUEUE_RESTART and a gate in the same cycle             The gate is seen as halte
 QUEUE_RESTART and a packet accepted in the same cycle  The packet is treated as accepted after the restart
 Both gates rise in the same cycle                      Both ignored, GATE_CONFLICT, the queue halts
 Drive key write and a descriptor accepted together     The descriptor's seed uses the old key
-APB write to a zone's ZONE_FREQ during a read of that  The software value stands. The read runs on the
- zone, or in the cycle the read starts                 value it started with, and its write-back is dropped
+APB write to a zone's ZONE_FREQ during the record of   The software value stands. The read runs on the
+ a read of that zone, up to the cycle of its           value it started with, and its write-back is dropped
+ write-back, or in the cycle the read starts
 APB write to a zone's ZONE_FREQ and the write-back of  Both are stored
  a read of another zone in the same cycle
 Command packet and completion on the same entry        Order is free, the entry is freed only after its

@@ -297,7 +297,10 @@ Timing recovery        ``tr``: RMS timing error against the plant's true phase f
                        1 to 12 cycles, every adaptation-port decision and error against a
                        reference Viterbi and slicer on its own record's target, and the second
                        record's timing error; ``tr_viterbi``: decisions bit-exact with the model's
-                       windowed Viterbi, including records that change target
+                       windowed Viterbi, including records that change target; ``tr_gate_long``:
+                       gates held 4,300 cycles past their records, the written frequency equal to
+                       the integrator at the record's end and within 0.08 codes a word of the
+                       plant's offset, nothing written after an early fall or a replay
 Framer                 ``sync*``: mark decisions and every output LLR against its media index
 Detector bank          ``det*``: noiseless decisions and branch metrics; ``det_exact*``: every LLR and
                        decision against the bit-exact detector model, and the pass length bound

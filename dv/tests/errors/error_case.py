@@ -22,7 +22,7 @@ import write_case  # noqa: E402
 
 # Error operations, shared with kr_error_tests.svh
 write_case.OPS.update(
-    {"calibrate": 0x60, "aim_start": 0x61, "gate_open": 0x62, "aim_writeback": 0x63, "seen": 0x64,
+    {"calibrate": 0x60, "aim_start": 0x61, "aim_writeback": 0x63, "seen": 0x64,
      "seen_clear": 0x65, "pulse_gate": 0x66}
 )
 
@@ -292,8 +292,6 @@ def case_err_freq_write(case):
     case.wait_ch(100)
     case.load(plain)
     case.pulse()
-    case.op("gate_open")
-    case.wait_ch(read_case.READ_GATE - 200)
     case.op("calibrate", calibration, 0)
     case.op("aim_writeback", ZONE_FREQ, at_writeback, read_case.READ_GATE)
     case.expect(read, read_case.ST_OK, plain)

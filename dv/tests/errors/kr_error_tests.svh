@@ -4,7 +4,6 @@
 // from 0x60 on below and hands all others to the mixed-test interpreter.
 localparam logic [7:0] EOP_CALIBRATE = 8'h60;
 localparam logic [7:0] EOP_AIM_START = 8'h61;
-localparam logic [7:0] EOP_GATE_OPEN = 8'h62;
 localparam logic [7:0] EOP_AIM_WRITEBACK = 8'h63;
 localparam logic [7:0] EOP_SEEN = 8'h64;
 localparam logic [7:0] EOP_SEEN_CLEAR = 8'h65;
@@ -33,19 +32,15 @@ int error_start_offset = -1;
 int error_writeback_offset = -1;
 int error_apb_offset = -1;
 longint unsigned error_rise_cycle;
-longint unsigned error_fall_cycle;
 longint unsigned error_apb_cycle;
 longint unsigned error_freq_write_cycle;
 bit error_apb_pending;
-bit error_gate_high;
-longint unsigned error_gate_open_cycle;
 bit error_cpl_open_q;
 int error_seen[SEEN_KINDS];
 
 // Every gate edge is driven just after a clk_ch edge
 always @(read_gate) begin
   if (read_gate === 1'b1) error_rise_cycle = ch_cycle;
-  else if (read_gate === 1'b0) error_fall_cycle = ch_cycle;
 end
 
 // A completion packet open at the port, from its handshakes
@@ -67,7 +62,7 @@ always @(posedge clk_ch) begin
   if (error_test_exists(test_name) && rst_ch_n === 1'b1) begin
     if (dut.u_seq.u_regs.seq_rx_start === 1'b1 && dut.u_seq.u_regs.seq_rx_replay !== 1'b1)
       error_start_offset <= int'(ch_cycle - error_rise_cycle);
-    if (dut.tr_seq_freq_valid === 1'b1) error_writeback_offset <= int'(ch_cycle - error_fall_cycle);
+    if (dut.tr_seq_freq_valid === 1'b1) error_writeback_offset <= int'(ch_cycle - error_rise_cycle);
     if (dut.u_seq.u_regs.zone_freq_write === 1'b1) begin
       error_freq_write_cycle <= ch_cycle;
       if (error_apb_pending) begin
@@ -223,21 +218,63 @@ task automatic error_aim_start(input int index, input logic [11:0] addr, input l
   join_none
 endtask
 
-// The gate stays high until EOP_AIM_WRITEBACK lowers it
-task automatic error_gate_open();
-  @(posedge clk_ch);
-  #(DRIVE_SKEW);
-  read_gate <= 1'b1;
-  error_gate_high = 1'b1;
-  error_gate_open_cycle = ch_cycle;
-endtask
+// The write-back comes a fixed number of edges after the gate's rise, at the
+// end of the read record, and the host clock's period is not exactly two
+// channel periods, so the two clocks drift by about a channel cycle over a
+// record. The rise is therefore placed from the edge times of both clocks, so
+// that the APB write started at the chosen host edge lands in the cycle of
+// the write-back.
+longint error_ch_edge_time;
+
+always @(posedge clk_ch) error_ch_edge_time = $time;
 
 task automatic error_aim_writeback(input int index, input logic [11:0] addr,
                                    input logic [31:0] data, input int cycles);
-  if (!error_gate_high) $fatal(1, "error op %0d: no open read gate", index);
-  while (ch_cycle < error_gate_open_cycle + longint'(cycles)) @(posedge clk_ch);
-  error_aim(index, addr, data, 1'b0, error_writeback_offset);
-  error_gate_high = 1'b0;
+  longint host_edge_time;
+  longint unsigned now;
+  longint unsigned target;
+  longint unsigned rise;
+  int host_waits;
+  if (error_apb_offset < 0 || error_writeback_offset < 0)
+    $fatal(
+        1,
+        "error op %0d: offsets not measured (APB %0d, write-back %0d)",
+        index,
+        error_apb_offset,
+        error_writeback_offset
+    );
+  @(posedge clk_host);
+  host_edge_time = $time;
+  #(DRIVE_SKEW);
+  now = ch_cycle;
+  host_waits = 0;
+  do begin
+    host_waits++;
+    target = now + longint'(error_apb_offset) + longint'((host_edge_time + host_waits * HOST_PERIOD +
+        DRIVE_SKEW - error_ch_edge_time) / CH_PERIOD);
+    rise = target - longint'(error_writeback_offset);
+  end while (rise < now + 2);
+  mixed_read_gate_busy = 1'b1;
+  fork
+    error_gate_at(rise, 1'b1);
+  join_none
+  repeat (host_waits) @(posedge clk_host);
+  #(DRIVE_SKEW);
+  error_apb_write(index, addr, data);
+  wait_ch(4);
+  $display("kr_tb: aimed write of 0x%03h taken at cycle %0d, write-back planned for cycle %0d",
+           addr, error_freq_write_cycle, target);
+  if (error_freq_write_cycle != target)
+    write_fail(index, $sformatf(
+               "the write of 0x%03h reached the channel at cycle %0d, not at the write-back in %0d",
+               addr,
+               error_freq_write_cycle,
+               target
+               ));
+  while (ch_cycle < error_rise_cycle + longint'(cycles)) @(posedge clk_ch);
+  #(DRIVE_SKEW);
+  read_gate <= 1'b0;
+  mixed_read_gate_busy = 1'b0;
 endtask
 
 // Sector pulse and read gate driven pulse_delay and gate_delay edges after the
@@ -281,7 +318,6 @@ task automatic error_run_op(input int index, input write_op_t op, output bit don
     EOP_CALIBRATE: error_calibrate(index, op.a[11:0], op.b);
     // Address a, value b, gate of c cycles
     EOP_AIM_START: error_aim_start(index, op.a[11:0], op.b, int'(op.c));
-    EOP_GATE_OPEN: error_gate_open();
     // Address a, value b, gate high at least c cycles
     EOP_AIM_WRITEBACK: error_aim_writeback(index, op.a[11:0], op.b, int'(op.c));
     // Event a seen from b to c times
