@@ -79,7 +79,25 @@ module kr_fe
   logic [3:0] update_q;
   logic in_valid;
 
-  assign in_valid = read_gate || adapt_fe_replay_valid;
+  // Replay start. The receiver is idle at a replay start, so the words in
+  // flight then belong to no record and are dropped, and a read gate feeds no
+  // words until the first replayed word, so that a replay record holds
+  // replayed words only.
+  logic replay_start;
+  logic replay_wait_q;
+
+  assign replay_start = seq_rx_start && seq_rx_replay;
+  assign in_valid = adapt_fe_replay_valid || (read_gate && !replay_start && !replay_wait_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replay_wait_q <= 1'b0;
+    end else if (replay_start) begin
+      replay_wait_q <= 1'b1;
+    end else if (adapt_fe_replay_valid) begin
+      replay_wait_q <= 1'b0;
+    end
+  end
 
   // Record word count for the AGC preset. We count from the first valid word
   // rather than from the start, because a read starts two words after its
@@ -116,7 +134,7 @@ module kr_fe
       valid_q  <= '0;
       update_q <= '0;
     end else begin
-      valid_q <= {valid_q[LATENCY-2:0], in_valid};
+      valid_q <= replay_start ? '0 : {valid_q[LATENCY-2:0], in_valid};
       if (seq_rx_start) begin
         update_q <= {3'b000, in_valid};
       end else begin

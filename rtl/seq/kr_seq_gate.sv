@@ -115,10 +115,24 @@ module kr_seq_gate (
   assign write_can_start = wrf_seq_cw_ready && drop_quiet && head_write_good && !writing_q &&
       !wrf_seq_busy;
 
+  // Replay tail. A read gate that rises with the last replayed word or in
+  // the cycle after it is still taken as a conflict, so that a READ's first
+  // word never follows a replayed word without an empty cycle between them.
+  logic [1:0] replay_tail_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replay_tail_q <= '0;
+    end else begin
+      replay_tail_q <= {replay_tail_q[0], rx_seq_replay_busy};
+    end
+  end
+
   // Receive state seen by the gate. The receiver and the scheduler take our
   // start pulse one edge after it leaves its flop, so their busy and admit
   // flags lag a start by one cycle, and the pulse itself stands in for them.
-  assign replay_busy = rx_seq_replay_busy || (seq_rx_start && seq_rx_cmd.replay);
+  assign replay_busy = rx_seq_replay_busy || (seq_rx_start && seq_rx_cmd.replay) ||
+      (replay_tail_q != '0);
   assign receiver_busy = rx_seq_busy || seq_rx_start;
   assign slot_admit = sched_seq_admit && !seq_rx_start;
 
