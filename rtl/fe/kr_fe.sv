@@ -79,23 +79,32 @@ module kr_fe
   logic [3:0] update_q;
   logic in_valid;
 
-  // Replay start. The receiver is idle at a replay start, so the words in
-  // flight then belong to no record and are dropped, and a read gate feeds no
-  // words until the first replayed word, so that a replay record holds
-  // replayed words only.
+  // Replay hold. The receiver is idle at a replay start, so the words still in
+  // the pipeline belong to no record and are dropped. The read gate feeds no
+  // words from the start until it is seen low after the replay, so that a
+  // replay record holds replayed words only and a gate that the sequencer
+  // ignored during the replay opens no words behind it.
   logic replay_start;
   logic replay_wait_q;
+  logic replay_hold_q;
 
   assign replay_start = seq_rx_start && seq_rx_replay;
-  assign in_valid = adapt_fe_replay_valid || (read_gate && !replay_start && !replay_wait_q);
+  assign in_valid = adapt_fe_replay_valid || (read_gate && !replay_start && !replay_hold_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       replay_wait_q <= 1'b0;
+      replay_hold_q <= 1'b0;
     end else if (replay_start) begin
       replay_wait_q <= 1'b1;
-    end else if (adapt_fe_replay_valid) begin
-      replay_wait_q <= 1'b0;
+      replay_hold_q <= 1'b1;
+    end else begin
+      if (adapt_fe_replay_valid) begin
+        replay_wait_q <= 1'b0;
+      end
+      if (!replay_wait_q && !adapt_fe_replay_valid && !read_gate) begin
+        replay_hold_q <= 1'b0;
+      end
     end
   end
 
@@ -154,6 +163,7 @@ module kr_fe
   logic [LATENCY-1:0] replay_first_q;
   logic first_armed_q;
   logic first_replay_q;
+  logic out_take;
   logic first_take;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -170,7 +180,8 @@ module kr_fe
     end
   end
 
-  assign first_take = valid_q[LATENCY-1] && first_armed_q &&
+  assign out_take = valid_q[LATENCY-1] && !replay_start;
+  assign first_take = out_take && first_armed_q &&
       (first_replay_q ? replay_first_q[LATENCY-1] : gate_first_q[LATENCY-1]);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -274,9 +285,9 @@ module kr_fe
       out_first_q <= 1'b0;
       out_flag_q  <= 1'b0;
     end else begin
-      out_valid_q <= valid_q[LATENCY-1];
+      out_valid_q <= out_take;
       out_first_q <= first_take;
-      out_flag_q  <= valid_q[LATENCY-1] && ta_out_flag;
+      out_flag_q  <= out_take && ta_out_flag;
     end
   end
 

@@ -28,14 +28,48 @@ module kr_fe_checker #(
   // Assertions sample the reset that the design uses asynchronously
   // verilator lint_off SYNCASYNCNET
 
-  // Input valid bits, newest first
+  // Expected input valid bits, newest first. A replay start drops every word
+  // still inside the unit, and from the start the read gate adds no words
+  // until it is seen low after the replayed words.
+  typedef enum logic [1:0] {
+    GATE_OPEN,
+    GATE_HELD_BEFORE_WORDS,
+    GATE_HELD_IN_WORDS
+  } gate_state_t;
+
+  gate_state_t gate_state_q;
+  logic replay_start;
+  logic gate_word;
   logic [LATENCY:0] input_valid_q;
+  logic [LATENCY:0] input_replayed_q;
+
+  assign replay_start = seq_rx_start && seq_rx_replay;
+  assign gate_word = read_gate && !replay_start && (gate_state_q == GATE_OPEN);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      input_valid_q <= '0;
+      gate_state_q <= GATE_OPEN;
+    end else if (replay_start) begin
+      gate_state_q <= GATE_HELD_BEFORE_WORDS;
     end else begin
-      input_valid_q <= {input_valid_q[LATENCY-1:0], read_gate || adapt_fe_replay_valid};
+      case (gate_state_q)
+        GATE_HELD_BEFORE_WORDS: if (adapt_fe_replay_valid) gate_state_q <= GATE_HELD_IN_WORDS;
+        GATE_HELD_IN_WORDS: if (!adapt_fe_replay_valid && !read_gate) gate_state_q <= GATE_OPEN;
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      input_valid_q    <= '0;
+      input_replayed_q <= '0;
+    end else if (replay_start) begin
+      input_valid_q    <= '0;
+      input_replayed_q <= '0;
+    end else begin
+      input_valid_q    <= {input_valid_q[LATENCY-1:0], adapt_fe_replay_valid || gate_word};
+      input_replayed_q <= {input_replayed_q[LATENCY-1:0], adapt_fe_replay_valid};
     end
   end
 
@@ -47,7 +81,7 @@ module kr_fe_checker #(
 
   a_latency :
   assert property (@(posedge clk) disable iff (!rst_n) fe_eq_valid == input_valid_q[LATENCY])
-  else $error("fe_eq_valid is not the input valid %0d cycles earlier", LATENCY);
+  else $error("fe_eq_valid is not the valid bit of the word taken %0d cycles earlier", LATENCY);
 
   a_flag_whole_word :
   assert property (@(posedge clk) disable iff (!rst_n) fe_eq_erasure == {kr_pkg::LANES{fe_ta_flag}})
@@ -110,6 +144,34 @@ module kr_fe_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
     seq_rx_start && !seq_rx_replay |-> ##[1:LATENCY] fe_eq_first)
   else $error("read start without its record mark");
+
+  // Replay records. After a replay start the first word out is the replay's
+  // first word, and the run of words that it opens holds replayed words only.
+  logic replay_quiet_q;
+  logic replay_run_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replay_quiet_q <= 1'b0;
+      replay_run_q   <= 1'b0;
+    end else begin
+      if (replay_start) begin
+        replay_quiet_q <= 1'b1;
+      end else if (fe_eq_first) begin
+        replay_quiet_q <= 1'b0;
+      end
+      replay_run_q <= fe_eq_valid && (replay_run_q || (fe_eq_first && record_replay_q));
+    end
+  end
+
+  a_replay_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) replay_quiet_q && fe_eq_valid |-> fe_eq_first)
+  else $error("a word left between a replay start and the replay's first word");
+
+  a_replay_record_words :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fe_eq_valid && (replay_run_q || (fe_eq_first && record_replay_q)) |-> input_replayed_q[LATENCY])
+  else $error("a word of a replay record that was not replayed");
 
   a_baseline_hold :
   assert property (@(posedge clk) disable iff (!rst_n) !seq_rx_start && !loop_update_s3 |=> $stable(

@@ -101,11 +101,30 @@ module kr_fe_tb;
   bit first_word[MAX_WORDS];
   int starts;
 
+  // Valid words. A replay start drops the words that have not left, and the
+  // read gate adds no words from a replay start until an edge after the first
+  // replayed word samples the gate and the replay both low.
+  bit gate_held;
+  bit replay_words_seen;
+
   always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      gate_held = 1'b0;
+    end else if (seq_rx_start && rx_replay) begin
+      for (int word = edge_count - LATENCY; word < edge_count; word++) begin
+        if (word >= 0) word_valid[word] = 1'b0;
+      end
+      gate_held = 1'b1;
+      replay_words_seen = 1'b0;
+    end
     if (edge_count < MAX_WORDS) begin
       word_in[edge_count] = replay_valid ? replay_sample : adc_sample;
-      word_valid[edge_count] = read_gate || replay_valid;
+      word_valid[edge_count] = replay_valid || (read_gate && !gate_held);
       plant_word[edge_count] = gate_edge < 0 ? -1 : edge_count - gate_edge - 1;
+    end
+    if (gate_held && !(seq_rx_start && rx_replay)) begin
+      if (replay_words_seen && !replay_valid && !read_gate) gate_held = 1'b0;
+      if (replay_valid) replay_words_seen = 1'b1;
     end
     if (edge_count >= 2) begin
       for (int lane = 0; lane < LANES; lane++) begin
@@ -943,6 +962,37 @@ module kr_fe_tb;
     read_gate = 1'b0;
   endtask
 
+  // Replay of `words` random words whose first word is taken `delay` + 1 edges
+  // after its start edge, with a read gate that the sequencer ignores sampled
+  // high from `gate_on` to `gate_off` - 1 edges after the start edge (negative
+  // before it). The gate's words must not leave. The task returns after the
+  // edge that follows both the last replayed word and the gate.
+  task automatic replay_gated(input int words, input int delay, input int gate_on,
+                              input int gate_off);
+    int first;
+    int last;
+    first = delay + 1;
+    last  = delay + words;
+    for (int k = gate_on < 0 ? gate_on : 0; k <= (gate_off > last ? gate_off : last + 1); k++) begin
+      seq_rx_start = k == 0;
+      rx_replay = k == 0;
+      starts += int'(k == 0);
+      replay_valid = k >= first && k <= last;
+      for (int lane = 0; lane < LANES; lane++) begin
+        replay_sample[lane] = replay_valid ? 7'($urandom) : 7'd0;
+      end
+      read_gate = k >= gate_on && k < gate_off;
+      @(posedge clk);
+      if (k == first) first_word[edge_count] = 1'b1;
+      @(negedge clk);
+    end
+    seq_rx_start = 1'b0;
+    rx_replay = 1'b0;
+    replay_valid = 1'b0;
+    replay_sample = '0;
+    read_gate = 1'b0;
+  endtask
+
   task automatic test_first();
     profile = default_profile();
     check_input_is_agc = 1'b0;
@@ -961,12 +1011,32 @@ module kr_fe_tb;
     gate_for(40, 3, 1'b0);
     gate_for(50, LATENCY + 4, 1'b1);
 
-    // Replay right behind a read's words, a read right behind the replay's
-    // words, and a replay with an ignored read gate inside it
+    // Replay right behind a read's words, a read from the second edge after
+    // the replay's last word, and a replay with an ignored read gate inside it
     gate_for(80, 1, 1'b1);
     replay_for(200, 3, 1000);
+    tick(1);
     gate_for(60, 2, 1'b1);
     replay_for(150, 5, 40);
+    tick(1);
+    gate_for(70, LATENCY + 4, 1'b1);
+
+    // Gates around a replay: over its start and first words, from its middle
+    // past its end, and rising with its last word and the edge after it. A
+    // read follows each from the second edge after the replay's last word or
+    // the first edge after the gate is seen low, the earliest that the
+    // sequencer starts one.
+    replay_gated(120, 3, -20, 10);
+    gate_for(60, 1, 1'b1);
+    replay_gated(120, 3, 1, 2);
+    gate_for(60, 1, 1'b1);
+    replay_gated(150, 3, 60, 190);
+    gate_for(60, 1, 1'b1);
+    replay_gated(100, 3, 103, 140);
+    gate_for(60, 1, 1'b1);
+    replay_gated(100, 3, 104, 110);
+    gate_for(60, 1, 1'b1);
+    replay_gated(100, 3, 120, 130);
     tick(1);
     gate_for(70, LATENCY + 4, 1'b1);
 
