@@ -56,10 +56,11 @@ module kr_seq_checker (
   localparam int unsigned DEPTH = CMD_QUEUE_DEPTH;
 
   logic [    DEPTH-1:0] reading_q;
-  logic [         15:0] shadow_id_q   [DEPTH];
+  logic [         15:0] shadow_id_q        [DEPTH];
   logic [CMD_TAG_W-1:0] shadow_head_q;
   logic [CMD_TAG_W-1:0] shadow_tail_q;
   logic                 reg_open_q;
+  logic [          3:1] replay_busy_past_q;
 
   // Shadow of reads in flight and of allocation order
   always_ff @(posedge clk or negedge rst_n) begin
@@ -68,7 +69,9 @@ module kr_seq_checker (
       shadow_head_q <= '0;
       shadow_tail_q <= '0;
       reg_open_q <= 1'b0;
+      replay_busy_past_q <= '0;
     end else begin
+      replay_busy_past_q <= {replay_busy_past_q[2:1], rx_seq_replay_busy};
       if (sched_seq_cpl_valid && seq_sched_cpl_ready) begin
         reading_q[sched_seq_cpl.tag] <= 1'b0;
       end
@@ -133,6 +136,11 @@ module kr_seq_checker (
   assert property (seq_rx_start |=> !seq_rx_start);
   a_no_start_in_replay :
   assert property (seq_rx_start |-> !rx_seq_replay_busy && !$past(rx_seq_replay_busy));
+  // A READ's first word must follow the last replayed word with an empty
+  // cycle, so no READ start is judged in the two cycles after the replay ends.
+  a_read_after_replay :
+  assert property (seq_rx_start && !seq_rx_cmd.replay |->
+                   !replay_busy_past_q[2] && !replay_busy_past_q[3]);
   a_replay_start_idle :
   assert property (seq_rx_start && seq_rx_cmd.replay |-> !$past(rx_seq_busy));
   a_start_admitted :

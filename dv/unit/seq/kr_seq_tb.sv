@@ -873,8 +873,13 @@ module kr_seq_tb;
     if (rx_seq_replay_busy) replay_pending <= 0;
   end
 
+  // A replay also counts as running for two cycles after its flag falls, so
+  // that a READ's first word follows the last replayed word with an empty cycle
+  bit [1:0] replay_tail = 0;
+  always @(posedge clk) replay_tail <= {replay_tail[0], rx_seq_replay_busy};
+
   function automatic bit replay_running();
-    return rx_seq_replay_busy || replay_pending;
+    return rx_seq_replay_busy || replay_pending || replay_tail != 0;
   endfunction
 
   function automatic bit receiver_running();
