@@ -23,7 +23,7 @@ import write_case  # noqa: E402
 # Error operations, shared with kr_error_tests.svh
 write_case.OPS.update(
     {"calibrate": 0x60, "aim_start": 0x61, "gate_open": 0x62, "aim_writeback": 0x63, "seen": 0x64,
-     "seen_clear": 0x65, "pulse_gate": 0x66}
+     "seen_clear": 0x65, "pulse_gate": 0x66, "replay_timing": 0x67}
 )
 
 # Events counted by the testbench's probes
@@ -71,6 +71,26 @@ HARD_FLIPS = 300
 # Edges of a sector pulse, and of a pulse and a full read gate
 PULSE_EDGES = 2
 GATE_EDGES = 3 + read_case.READ_GATE
+
+# Replay timing in edges after the edge that samples the sector pulse that
+# starts a REDECODE. The pulse is judged in the next cycle and the start is
+# sampled at edge 2, and a capture of N words reaches the front end from edge
+# 6 to edge N + 5 (adaptation and statistics, section Replay). A read gate
+# first sampled high from edge 1 to edge N + 6 is ignored with GATE_CONFLICT
+# (interface specification, section Gates and the sector pulse).
+REPLAY_START_EDGE = 2
+REPLAY_FIRST_WORD = REPLAY_START_EDGE + 4
+CAPTURE_LENGTH_LSB = 16
+CAPTURE_LENGTH_MASK = 0x1FFF << CAPTURE_LENGTH_LSB
+
+
+def replay_last_word(words):
+    return REPLAY_FIRST_WORD + words - 1
+
+
+def conflict_last_edge(words):
+    return replay_last_word(words) + 1
+
 
 # Result buffers. With the completion stream held, every read that decodes
 # keeps its buffer, and a read is admitted only while the free buffers
@@ -420,6 +440,47 @@ def case_err_redecode_gate(case):
         case.apb_write(mixed_case.IRQ_STATUS, mixed_case.IRQ_ALL)
         case.apb_write(mixed_case.CH_CTRL, mixed_case.QUEUE_RESTART)
         case.apb_expect(mixed_case.CH_STATUS, 0, CH_HALTED)
+        case.wait_ch(100)
+
+    # A REDECODE at the head and a READ behind it, with the read gate first
+    # sampled high at the replay's last word, one edge after it and two edges
+    # after it. The first two fall inside the replay's GATE_CONFLICT window and
+    # halt the queue. The third is the first edge after the window, so its
+    # READ starts and its first word follows the last replayed word with one
+    # empty cycle.
+    words = min(read_case.READ_GATE, model.FULL_RATE_CYCLES)
+    case.apb_expect(mixed_case.ADAPT_STATUS, words << CAPTURE_LENGTH_LSB, CAPTURE_LENGTH_MASK)
+    last_word = replay_last_word(words)
+    for lag in (last_word, last_word + 1, last_word + 2):
+        conflict = lag <= conflict_last_edge(words)
+        print(f"read gate first sampled {lag} edges after the sector pulse, replay of {words} words "
+              f"ending at edge {last_word}: {'GATE_CONFLICT' if conflict else 'READ'}")
+        case.load(sector)
+        redecode = case.push_redecode(0, sector["lba"])
+        queued = case.push_read(0, sector["lba"])
+        case.cmd_idle()
+        case.wait_ch(100)
+        pulse_gate(case, 0, lag)
+        case.op("read_gate_wait")
+        case.op("replay_timing", last_word, lag - last_word)
+        status, user, mark, erased = case.redecode_outcome(redecode)
+        case.expect_result(redecode, status, user, mark, erased)
+        if conflict:
+            ignored += 1
+            flushed += 1
+            case.expect_result(queued, ST_FLUSHED, None, read_case.MARK_NONE, 0)
+            case.apb_expect(write_case.ERR_STATUS, ERR_GATE_CONFLICT | ERR_HALTED, write_case.ERR_ALL)
+            case.apb_expect(mixed_case.CH_STATUS, CH_HALTED, CH_HALTED | CH_REPLAYING)
+            case.apb_expect(mixed_case.IRQ_STATUS, IRQ_CH_ERROR, IRQ_CH_ERROR)
+            case.apb_write(write_case.ERR_STATUS, write_case.ERR_ALL)
+            case.apb_write(mixed_case.IRQ_STATUS, mixed_case.IRQ_ALL)
+            case.apb_write(mixed_case.CH_CTRL, mixed_case.QUEUE_RESTART)
+        else:
+            case.expect(queued, read_case.ST_OK, sector)
+            case.apb_expect(write_case.ERR_STATUS, 0, write_case.ERR_ALL)
+        case.apb_expect(mixed_case.CH_STATUS, 0, CH_HALTED)
+        case.apb_expect(CNT_GATE_IGNORED, ignored)
+        case.apb_expect(CNT_FLUSHED, flushed)
         case.wait_ch(100)
 
     # A READ at the head and a REDECODE behind it, with the sector pulse one

@@ -9,6 +9,7 @@ localparam logic [7:0] EOP_AIM_WRITEBACK = 8'h63;
 localparam logic [7:0] EOP_SEEN = 8'h64;
 localparam logic [7:0] EOP_SEEN_CLEAR = 8'h65;
 localparam logic [7:0] EOP_PULSE_GATE = 8'h66;
+localparam logic [7:0] EOP_REPLAY_TIMING = 8'h67;
 
 // Events counted by the probes, for EOP_SEEN
 localparam int SEEN_DEADLINE_RECEIVING = 0;
@@ -114,6 +115,22 @@ always @(negedge rst_host_n) begin
     $display("kr_tb: host reset with decoders busy %b and a completion packet open %b",
              error_decoding_q, error_cpl_open_q);
   end
+end
+
+// Edges that sample the sector pulse, the last replayed word at the front
+// end's input and the read gate's first high cycle
+longint unsigned error_pulse_edge;
+longint unsigned error_last_word_edge;
+longint unsigned error_gate_edge;
+bit error_gate_sampled_q;
+
+always @(posedge clk_ch) begin
+  if (error_test_exists(test_name) && rst_ch_n === 1'b1) begin
+    if (servo_sector_pulse === 1'b1) error_pulse_edge = ch_cycle;
+    if (dut.adapt_fe_replay_valid === 1'b1) error_last_word_edge = ch_cycle;
+    if (read_gate === 1'b1 && !error_gate_sampled_q) error_gate_edge = ch_cycle;
+  end
+  error_gate_sampled_q = read_gate === 1'b1;
 end
 
 // Job states for tuning a case, with +job_log
@@ -267,6 +284,26 @@ task automatic error_pulse_gate(input int pulse_delay, input int gate_delay, inp
   join_none
 endtask
 
+// The last replayed word taken last_word edges after the pulse, and the gate
+// first sampled high gate_lag edges after that word
+task automatic error_replay_timing(input int index, input int last_word, input int gate_lag);
+  longint measured_word;
+  longint measured_gate;
+  measured_word = longint'(error_last_word_edge) - longint'(error_pulse_edge);
+  measured_gate = longint'(error_gate_edge) - longint'(error_last_word_edge);
+  $display(
+      "kr_tb: last replayed word %0d edges after the sector pulse, read gate %0d edges after it",
+      measured_word, measured_gate);
+  if (measured_word != longint'(last_word) || measured_gate != longint'(gate_lag))
+    write_fail(index, $sformatf(
+               "last replayed word %0d edges after the pulse and gate %0d after it, expected %0d and %0d",
+               measured_word,
+               measured_gate,
+               last_word,
+               gate_lag
+               ));
+endtask
+
 task automatic error_expect_seen(input int index, input int kind, input int low, input int high);
   $display("kr_tb: event %0d seen %0d times", kind, error_seen[kind]);
   if (error_seen[kind] < low || error_seen[kind] > high)
@@ -289,6 +326,8 @@ task automatic error_run_op(input int index, input write_op_t op, output bit don
     EOP_SEEN_CLEAR: error_seen[int'(op.a)] = 0;
     // Pulse after a edges, read gate after b edges for c cycles
     EOP_PULSE_GATE: error_pulse_gate(int'(op.a), int'(op.b), int'(op.c));
+    // Last replayed word a edges after the pulse, gate b edges after that word
+    EOP_REPLAY_TIMING: error_replay_timing(index, int'(op.a), int'(op.b));
     default: mixed_run_op(index, op, done);
   endcase
 endtask
