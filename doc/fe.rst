@@ -59,8 +59,9 @@ Words and timing
 
 A word is taken at a rising edge of ``clk``. If ``adapt_fe_replay_valid`` is
 high at that edge the word is ``adapt_fe_replay_sample``, otherwise it is
-``adc_sample``. The word is valid if ``read_gate`` or
-``adapt_fe_replay_valid`` is high at the same edge.
+``adc_sample``. The word is valid if ``adapt_fe_replay_valid`` is high at
+the same edge, or if ``read_gate`` is high and not held by a replay (see
+Replay below).
 
 The output of a word taken at edge ``e`` is driven from flops at edge
 ``e + 12``: ``fe_eq_sample``, ``fe_eq_erasure``, ``fe_ta_flag`` and
@@ -275,12 +276,30 @@ so one output word never mixes two tap sets.
 Replay
 ------
 
-A REDECODE replays captured ADC words through ``adapt_fe_replay_sample`` with
-``read_gate`` low. The sequencer pulses ``seq_rx_start`` for it as for a read,
-so the loops reload and run on the replayed words exactly as they did on the
-live ones. For the result to match the live read, the replay should be
-continuous, because a cycle without a replayed word still moves the pipeline
-and the FIR history.
+A REDECODE replays captured ADC words through ``adapt_fe_replay_sample``.
+The sequencer pulses ``seq_rx_start`` for it as for a read, so the loops
+reload and run on the replayed words exactly as they did on the live ones.
+For the result to match the live read, the replay should be continuous,
+because a cycle without a replayed word still moves the pipeline and the FIR
+history.
+
+A replay record holds replayed words only. The receiver is idle at a replay
+start, so the words still in the pipeline belong to no record, and the start
+drops them, the word leaving at the start edge included. From the start,
+``read_gate`` adds no words until an edge after the first replayed word
+samples ``read_gate`` and ``adapt_fe_replay_valid`` both low. ``fe_eq_valid``
+is therefore low from the start until the first replayed word leaves with
+``fe_eq_first``, and a read gate that the sequencer ignores during the replay
+adds no words, even when it stays high past the last replayed word.
+
+For example, take a replay whose last word is taken at edge ``L``. A gate
+first sampled high at ``L`` or ``L + 1`` feeds no words until it has been
+seen low, and the sequencer ignores it. A gate first sampled high at
+``L + 2`` finds the hold ended at ``L + 1`` and its first word is taken at
+``L + 2``, after one empty cycle. That is the earliest READ that the
+sequencer starts after a replay (interface specification, section Gates and
+the sector pulse), and timing recovery needs the empty cycle before a
+record's first word.
 
 Pipeline
 --------
@@ -365,9 +384,9 @@ The unit testbench ``dv/unit/fe`` instantiates the unit with ``FIR_TAPS`` 8,
 behind the ADC port and ``pi_code`` held at 0. In every test, each output
 sample of each size is compared with a direct convolution computed in the
 testbench from the AGC output and the taps the testbench loaded, every
-``fe_eq_valid`` with the input valid bit 12 cycles earlier, and every
-``fe_eq_first`` with the words that the stimulus gives as the first of a
-started read or replay.
+``fe_eq_valid`` with the valid bit that the rules above give the word taken
+12 cycles earlier, and every ``fe_eq_first`` with the words that the stimulus
+gives as the first of a started read or replay.
 
 ================  ===============================================================
 Test              What it checks
@@ -396,9 +415,12 @@ Test              What it checks
                   and the replay
 ``fe_first``      Back-to-back reads at every low time from 1 to 12 cycles,
                   gates that start nothing, a replay right behind a read's
-                  words, a read right behind a replay's words and a replay with
-                  an ignored read gate inside it: one mark per start, on the
-                  gate's or the replay's first word
+                  words, a read from the second edge after a replay's last
+                  word, and ignored read gates inside a replay, over its start,
+                  from its middle past its end and rising with its last word
+                  or the edge after it: one mark per start, on the gate's or
+                  the replay's first word, and no gate word inside a replay
+                  record
 ``fe_reset_mid``  A reset inside a flagged asperity, then the same sector from
                   the first cycle after the reset, with the ADC quiet up to its
                   gate as before the fresh read: every output, flag, ``b``,

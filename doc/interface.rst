@@ -211,6 +211,17 @@ finds the receiver idle. The pulse is judged like a gate, in the cycle after
 the edge that samples it high. The receiver counts as busy, and a REDECODE as
 replaying, from the cycle in which its start is judged.
 
+A REDECODE replays N words, the capture length in ``ADAPT_STATUS`` or 4,736
+with no capture held. A read gate first sampled high from 1 to N + 6 edges
+after the edge that samples the sector pulse that starts the REDECODE is
+ignored with GATE_CONFLICT. The last replayed word enters the front end N + 5
+edges after that pulse edge, and the window ends one edge later so that a
+READ's first word always follows the replay with an empty cycle. For example,
+after a READ whose gate was held for 4,724 cycles the capture holds 4,724
+words. A gate first sampled 4,729 or 4,730 edges after the pulse edge is then
+ignored, and one first sampled 4,731 edges after it starts the READ at the
+head.
+
 ``sector_pulse`` comes before the gate of its sector. It counts deadlines.
 
 A READ takes its read record, 4,724 words, from the first word that
@@ -243,14 +254,14 @@ that finds no free slot waits for the next sector pulse and raises no error.
 
 A gate that cannot start the head command is ignored and raises an error bit:
 
-====================================================  ===================
-Case                                                  Error bit
-====================================================  ===================
-No command waiting to start, or head is a REDECODE    GATE_EMPTY
-Head is a command of the other type                   GATE_TYPE
-Read gate during a replay, or both gates at once      GATE_CONFLICT
-Read gate with no free slot or result buffer          OVERFLOW
-====================================================  ===================
+=======================================================  ===================
+Case                                                     Error bit
+=======================================================  ===================
+No command waiting to start, or head is a REDECODE       GATE_EMPTY
+Head is a command of the other type                      GATE_TYPE
+Read gate in a REDECODE's window, or both gates at once  GATE_CONFLICT
+Read gate with no free slot or result buffer             OVERFLOW
+=======================================================  ===================
 
 Halt after an ignored gate or a refused command
 -----------------------------------------------
@@ -363,7 +374,7 @@ Bit   Name             Set when
 ====  ===============  ==============================================================
 0     GATE_EMPTY       A gate finds the queue empty or a REDECODE at its head
 1     GATE_TYPE        A gate finds a command of the other type at the head
-2     GATE_CONFLICT    Read gate during a replay, or both gates rise together
+2     GATE_CONFLICT    Read gate in a REDECODE's window, or both gates rise together
 3     OVERFLOW         Read gate with no free slot or result buffer
 4     BAD_COMMAND      A packet is refused
 5     WRITE_UNDERRUN   A write completes WRITE_UNDERRUN
@@ -545,9 +556,11 @@ Command packet and completion on the same entry        Order is free, the entry 
 Read gate judged in the cycle in which the sector      The gate is judged first. It is ignored with
  pulse would start a REDECODE at the head              GATE_EMPTY, the queue halts, and the halt flushes
                                                        the REDECODE
-Read gate judged from the cycle after the one in       Ignored with GATE_CONFLICT, and the queue halts.
- which the sector pulse starts a REDECODE, until the   The REDECODE completes, and the commands behind
- replay ends                                           it are flushed
+Read gate first sampled 1 to N + 6 edges after the     Ignored with GATE_CONFLICT, and the queue halts.
+ edge that samples the sector pulse starting a         The REDECODE completes, and the commands behind
+ REDECODE of N words                                   it are flushed
+Read gate first sampled N + 7 edges after that pulse   The READ starts, and both complete in order
+ edge, with a READ behind the REDECODE
 Sector pulse judged in the cycle after a read gate     The REDECODE waits for the first sector pulse
  starts a READ, with a REDECODE next                   after the READ's reception
 =====================================================  ======================================================
