@@ -1697,6 +1697,32 @@ module kr_seq_tb;
     checkpoint("pulse meets");
   endtask
 
+  // REDECODE at the head and a READ behind it, with the replay flag's last
+  // high cycle just before the read gate's sampling edge E, one cycle earlier
+  // and two cycles earlier. The first two are conflicts, the third starts the
+  // READ. gate() raises the gate GATE_QUIET + 1 negedges after it is called,
+  // and the flag stays high for replay_hold - 1 more edges.
+  task automatic test_replay_tail();
+    $display("test: read gate at the end of a replay");
+    for (int tail = 0; tail <= 2; tail++) begin
+      send_redecode(16'(16'h0A01 + 2 * tail), 48'(48'hA01 + 2 * tail));
+      send_read(16'(16'h0A02 + 2 * tail), 48'(48'hA02 + 2 * tail));
+      wait_sent();
+      pulse_sector();
+      check(rx_seq_replay_busy, $sformatf("tail %0d: replay not running", tail));
+      replay_hold = GATE_QUIET + 2 - tail;
+      gate(1, 0, 40);
+      check(halted_model == (tail < 2), $sformatf("tail %0d: gate ignored %0d", tail, halted_model
+            ));
+      if (halted_model) begin
+        while (rx_seq_busy) @(negedge clk);
+        restart_queue();
+      end
+      repeat (250) @(negedge clk);
+    end
+    checkpoint("replay tail");
+  endtask
+
   task automatic test_host_reset();
     $display("test: host reset with a started write and queued commands");
     send_read(16'h0701, 48'h701);
@@ -2004,6 +2030,7 @@ module kr_seq_tb;
     test_backpressure();
     test_meets();
     test_pulse_meets();
+    test_replay_tail();
     test_host_reset();
     test_random(400);
 
