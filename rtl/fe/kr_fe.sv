@@ -80,10 +80,10 @@ module kr_fe
   logic in_valid;
 
   // Replay hold. The receiver is idle at a replay start, so the words still in
-  // the pipeline belong to no record and are dropped. The read gate feeds no
-  // words from the start until it is seen low after the replay, so that a
-  // replay record holds replayed words only and a gate that the sequencer
-  // ignored during the replay opens no words behind it.
+  // the pipeline, and the one leaving at the start, belong to no record and
+  // are dropped. The read gate feeds no words from the start until it is seen
+  // low after the replayed words, so that a replay record holds replayed words
+  // only, even when a gate that the sequencer ignored stays high past them.
   logic replay_start;
   logic replay_wait_q;
   logic replay_hold_q;
