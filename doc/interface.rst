@@ -212,15 +212,15 @@ the edge that samples it high. The receiver counts as busy, and a REDECODE as
 replaying, from the cycle in which its start is judged.
 
 A REDECODE replays N words, the capture length in ``ADAPT_STATUS`` or 4,736
-with no capture held. A read gate first sampled high from 1 to N + 6 edges
-after the edge that samples the sector pulse that starts the REDECODE is
-ignored with GATE_CONFLICT. The last replayed word enters the front end N + 5
-edges after that pulse edge, and the window ends one edge later so that a
-READ's first word always follows the replay with an empty cycle. For example,
-after a READ whose gate was held for 4,724 cycles the capture holds 4,724
-words. A gate first sampled 4,729 or 4,730 edges after the pulse edge is then
-ignored, and one first sampled 4,731 edges after it starts the READ at the
-head.
+with no capture held. Its window runs from the 1st to the (N + 6)th edge after
+the edge that samples the sector pulse that starts it, and a read gate first
+sampled high in the window is ignored with GATE_CONFLICT. The last replayed
+word enters the front end at edge N + 5, and the window ends one edge later
+so that a READ's first word always follows the replay with an empty cycle.
+For example, after a READ whose gate was held for 4,724 cycles the capture
+holds 4,724 words. A gate first sampled 4,729 or 4,730 edges after the pulse
+edge is then ignored, and one first sampled 4,731 edges after it starts the
+READ at the head.
 
 ``sector_pulse`` comes before the gate of its sector. It counts deadlines.
 
