@@ -64,6 +64,15 @@ endfunction
 `ifndef KR_GATE_LEVEL
 logic [DECODERS-1:0] error_decoding_q;
 
+// Edges that sample the sector pulse, the last replayed word at the front
+// end's input and the read gate's first high cycle. They are taken in the
+// block below, because a process of their own would shift the random stream
+// of every process declared after it.
+longint unsigned error_pulse_edge;
+longint unsigned error_last_word_edge;
+longint unsigned error_gate_edge;
+bit error_gate_sampled_q;
+
 always @(posedge clk_ch) begin
   if (error_test_exists(test_name) && rst_ch_n === 1'b1) begin
     if (dut.u_seq.u_regs.seq_rx_start === 1'b1 && dut.u_seq.u_regs.seq_rx_replay !== 1'b1)
@@ -85,7 +94,11 @@ always @(posedge clk_ch) begin
           dut.u_seq.u_regs.zone_freq_zone !== dut.u_seq.u_regs.writeback_zone_q)
         error_seen[SEEN_FREQ_OTHER_ZONE]++;
     end
+    if (servo_sector_pulse === 1'b1) error_pulse_edge = ch_cycle;
+    if (dut.adapt_fe_replay_valid === 1'b1) error_last_word_edge = ch_cycle;
+    if (read_gate === 1'b1 && !error_gate_sampled_q) error_gate_edge = ch_cycle;
   end
+  error_gate_sampled_q = read_gate === 1'b1;
 end
 
 // Deadline outcomes and slot releases, as the scheduler's cover points see them
@@ -115,22 +128,6 @@ always @(negedge rst_host_n) begin
     $display("kr_tb: host reset with decoders busy %b and a completion packet open %b",
              error_decoding_q, error_cpl_open_q);
   end
-end
-
-// Edges that sample the sector pulse, the last replayed word at the front
-// end's input and the read gate's first high cycle
-longint unsigned error_pulse_edge;
-longint unsigned error_last_word_edge;
-longint unsigned error_gate_edge;
-bit error_gate_sampled_q;
-
-always @(posedge clk_ch) begin
-  if (error_test_exists(test_name) && rst_ch_n === 1'b1) begin
-    if (servo_sector_pulse === 1'b1) error_pulse_edge = ch_cycle;
-    if (dut.adapt_fe_replay_valid === 1'b1) error_last_word_edge = ch_cycle;
-    if (read_gate === 1'b1 && !error_gate_sampled_q) error_gate_edge = ch_cycle;
-  end
-  error_gate_sampled_q = read_gate === 1'b1;
 end
 
 // Job states for tuning a case, with +job_log
