@@ -643,9 +643,14 @@ module kr_tb;
     end
   end
 
-  // Both stream ports stay closed while the host domain is in reset
+  // Both stream ports stay closed while the host domain is in reset. A reset
+  // that falls in the same time step as a clk_host edge is judged from the
+  // next edge, because the order of the two within that step is free.
+  bit host_reset_seen_q;
+
   always @(posedge clk_host) begin
-    if (rst_host_n === 1'b0 && host_cycle != 0) begin
+    host_reset_seen_q <= (rst_host_n === 1'b0);
+    if (rst_host_n === 1'b0 && host_reset_seen_q && host_cycle != 0) begin
       if (cmd_axis_tready !== 1'b0)
         tb_error($sformatf("cmd_axis_tready=%b during a host reset", cmd_axis_tready));
       if (cpl_axis_tvalid !== 1'b0)
