@@ -279,12 +279,17 @@ Host interface         ``hif``: smoke test of registers, streams and resets, wit
                        edges after 744 channel resets at every sixteenth of the host period,
                        and events while ``clk_host`` is stopped, each setting CH_ERROR once
 Sequencer              ``seq_s1``, ``seq_s2``: a model of the interface specification in the testbench,
-                       with read gates and sector pulses 0 to 3 cycles apart in either order
+                       with read gates and sector pulses 0 to 3 cycles apart in either order,
+                       and read gates sampled with the replay flag's last high cycle and one and
+                       two cycles later
 Write formatter        ``wrf``: H·c, CRC and fields of the captured sectors, checked in Python;
                        ``wrf_port_hold``: the port held in reset while the formatter runs on
 Front end              ``fe_*``: FIR against a direct convolution, AGC, baseline, asperity flag span;
                        ``fe_first``: the record mark on the first word of each gate or replay,
-                       after low times of 1 to 12 cycles, ignored gates and replays
+                       after low times of 1 to 12 cycles, ignored gates and replays, and read
+                       gates held over a replay start, from the middle of a replay past its end,
+                       and at its last word and the edge after it, none of whose words reach the
+                       replay record
 Timing recovery        ``tr``: RMS timing error against the plant's true phase from 32 starting
                        phases at each offset limit, over preamble bits 128 to 191 without jitter
                        and through the sector with 2% jitter; ``tr_uc3_0`` to ``tr_uc3_7``: use
@@ -1151,7 +1156,9 @@ Test                    What it checks                                          
                         QUEUE_RESTART. A sector pulse in the cycle after a gate
                         that starts a READ with a REDECODE behind it: no replay
                         during the reception, and the REDECODE runs on the next
-                        pulse.
+                        pulse. Read gates first sampled at the last replayed word
+                        and one edge later are ignored with GATE_CONFLICT, and one
+                        two edges later starts the READ, which completes.
 ``err_overflow``        Seven READs at full rate with the completion stream held:   Interface: Gates and the
                         six bind every result buffer, so the seventh gate finds     sector pulse, Halt; design
                         one free buffer for one read in flight. OVERFLOW and        review R5
