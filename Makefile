@@ -306,6 +306,12 @@ mixed-long:
 	$(PYTHON) scripts/run_tests.py --kind top --top-list dv/tests/mixed/long_tests.txt \
 	  --build $(BUILD)/mixed-long --jobs $(JOBS)
 
+# Every read-gate low time at every lead after a read of each zone, outside CI
+.PHONY: system-long
+system-long:
+	$(PYTHON) scripts/run_tests.py --kind top --top-list dv/tests/system/long_tests.txt \
+	  --build $(BUILD)/system-long --jobs $(JOBS)
+
 # Use case 1 outside CI: UC1_SECTORS reads at each of the three SNR points in
 # UC1_SNR (by default those of make operating-points), in runs of UC1_RUN_READS
 # reads that each start from reset with the plant at +0.2% or -0.2%, each read

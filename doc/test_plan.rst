@@ -646,8 +646,8 @@ Test                              What it checks                                
                                   10,000 cycles, each gate held 9,000 cycles, far past its    sector pulse, zone
                                   record. Every read must decode with the written data,       frequencies
                                   keep the lock rule and stay below 5% of T, so the zone
-                                  frequency that a read writes back at its gate fall must
-                                  serve the next read.
+                                  frequency that a read writes back at its record's end
+                                  must serve the next read.
 ================================  ==========================================================  ==============================
 
 In the three gate-gap tests the testbench plans every pulse and gate of the
@@ -661,8 +661,7 @@ does not complete OK is also read by the floating-point read model on its
 own ADC words under its zone's target, and the outcome is printed beside it.
 Every low time from 1 to 12 cycles at each of the three leads, after a read
 of each zone (73 reads, 70 to 90 s of simulation), runs outside ``make
-test`` as ``sys_gate_gap_sweep``, through the test runner with ``--kind top
---top-list dv/tests/system/long_tests.txt``.
+test`` as ``sys_gate_gap_sweep`` (``make system-long``).
 
 Two long runs stay outside ``make test``. Both read as a drive does after
 power-up. Every run is one simulation that starts from reset, so the zone

@@ -57,7 +57,9 @@ its CRC and delivers no data.
 - Each clock domain can be reset alone. The ports close from registers before
   the channel enters reset, a cut command packet is dropped up to its `tlast`,
   a cut completion packet is closed with a `tuser` beat, and a host reset
-  discards the completions of commands started before it.
+  discards the completions of commands started before it. The write driver
+  outputs stay at zero from `rst_ch_n` falling until a new write starts, also
+  while `clk_host` is stopped.
 - Write formatter with CRC-32, LBA tag, per-sector scrambler seed, QC-LDPC
   encoder at two circulants per cycle, interleave, dual sync marks and
   precompensation, with the next sector encoding while the current one is
@@ -84,7 +86,11 @@ its CRC and delivers no data.
   16-state Viterbi, keeps the loop frequency per zone and pulls in on it
   after a lost preamble. The preamble start threshold is a zone profile field.
 - Read record of 4,724 words from the read gate, so the gate may rise up to
-  64 bits before the preamble.
+  64 bits before the preamble. The front end marks each record's first word,
+  and every unit begins the record there, so back-to-back reads may have any
+  gate low time from one cycle. The detector target travels with the words
+  through timing recovery's decisions, and the zone frequency is written
+  back at the record's end, whatever the gate does after it.
 - LMS of the FIR taps and the detector target, LLR histogram and sample
   capture with REDECODE.
 
