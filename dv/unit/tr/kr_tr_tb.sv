@@ -205,16 +205,26 @@ module kr_tr_tb #(
     return profile;
   endfunction
 
+  // A replay starts before its first word, which the capture's read pipeline
+  // gives four cycles later
+  task automatic replay_lead();
+    seq_rx_start = 1'b1;
+    @(negedge clk);
+    seq_rx_start = 1'b0;
+    repeat (3) @(negedge clk);
+  endtask
+
   // Gate, then the start pulse in the cycle the sequencer would give it
   task automatic read_sector(input real phase, input real ppm, input real jitter, input int cycles);
     plant.start_phase = phase;
     plant.freq_ppm    = ppm;
     plant.jitter_pct  = jitter;
     @(negedge clk);
+    if (seq_rx_cmd.replay) replay_lead();
     read_gate = 1'b1;
     @(negedge clk);
     @(negedge clk);
-    seq_rx_start = 1'b1;
+    seq_rx_start = !seq_rx_cmd.replay;
     @(negedge clk);
     seq_rx_start = 1'b0;
     repeat (cycles) @(negedge clk);
@@ -1307,10 +1317,11 @@ module kr_tr_tb #(
     record_end_integ  = 'x;
     writebacks        = 0;
     @(negedge clk);
+    if (seq_rx_cmd.replay) replay_lead();
     read_gate = 1'b1;
     for (int cycle = 1; cycle <= gate_cycles || cycle <= int'(RECORD_WORDS); cycle++) begin
       @(negedge clk);
-      seq_rx_start = cycle == 2;
+      seq_rx_start = cycle == 2 && !seq_rx_cmd.replay;
       if (cycle == int'(RECORD_WORDS)) record_end_integ = dut.integrator;
       if (cycle == gate_cycles) begin
         fall_integ = dut.integrator;
