@@ -14,8 +14,61 @@ create_clock -name clk_host -period $host_period [get_ports clk_host]
 # them, instead of timing such nets unbuffered until layout.
 set_max_fanout 12 [current_design]
 
-# The domains meet only through synchronizers and asynchronous FIFOs
-set_clock_groups -asynchronous -group [get_clocks clk_ch] -group [get_clocks clk_host]
+# Clock-domain crossings. The domains meet only in the host interface,
+# through synchronizers, handshakes and asynchronous FIFOs. The two clocks
+# have no fixed phase, so no path between them is timed against the other
+# clock's edges, and hold is not checked there. Each path gets a limit on its
+# own delay instead, so that neither synthesis nor layout can stretch it past
+# the cycles that its synchronizer allows. Without a finer rule below, a path
+# gets one destination period: the first flop of a two-flop synchronizer then
+# sees its input in the cycle after the change, as the reset and port logic
+# counts on.
+set_false_path -hold -from [get_clocks clk_host] -to [get_clocks clk_ch]
+set_false_path -hold -from [get_clocks clk_ch] -to [get_clocks clk_host]
+set_max_delay -ignore_clock_latency $channel_period -from [get_clocks clk_host] -to [get_clocks clk_ch]
+set_max_delay -ignore_clock_latency $host_period -from [get_clocks clk_ch] -to [get_clocks clk_host]
+
+# The finer rules name pins of the host interface that only crossings pass,
+# and each keeps its source and destination clocks, so that no path inside
+# one domain takes a limit.
+
+# Gray-coded FIFO pointers, at the first stage of their synchronizers. A
+# pointer steps at most once a source cycle and the destination samples once
+# a cycle of its own, so the bits of one step must arrive within the shorter
+# of the two periods, or a sample can mix two steps. We name the capturing
+# flops, because synthesis merges a pointer's top Gray bit with its binary
+# twin.
+set gray_sync_inputs [get_pins u_hif.*_ptr_sync.meta_q*/D]
+set_max_delay -ignore_clock_latency $channel_period \
+  -from [get_clocks clk_host] -through $gray_sync_inputs -to [get_clocks clk_ch]
+set_max_delay -ignore_clock_latency $channel_period \
+  -from [get_clocks clk_ch] -through $gray_sync_inputs -to [get_clocks clk_host]
+
+# FIFO storage. An entry is written at the same edge as the write pointer
+# moves, and the reader takes it through its read multiplexer three
+# destination edges after the pointer's first synchronizer stage has seen
+# that move. One destination period from the storage flops to every reader
+# (the sequencer's parser, queue and seed flops, and the completion port's
+# output register) keeps two cycles of that to spare.
+set fifo_storage_outputs [get_pins u_hif.*_fifo.mem*/Q*]
+set_max_delay -ignore_clock_latency $channel_period \
+  -from [get_clocks clk_host] -through $fifo_storage_outputs -to [get_clocks clk_ch]
+set_max_delay -ignore_clock_latency $host_period \
+  -from [get_clocks clk_ch] -through $fifo_storage_outputs -to [get_clocks clk_host]
+
+# Handshake data of the register bridge. The destination captures the held
+# source word two cycles after the request's first synchronizer stage has
+# seen it, so the word gets one destination period.
+set handshake_capture_inputs [get_pins u_hif.*_sync.dst_data*/D]
+set_max_delay -ignore_clock_latency $channel_period \
+  -from [get_clocks clk_host] -through $handshake_capture_inputs -to [get_clocks clk_ch]
+set_max_delay -ignore_clock_latency $host_period \
+  -from [get_clocks clk_ch] -through $handshake_capture_inputs -to [get_clocks clk_host]
+
+# The raw host reset reaches the channel clock only to assert the channel
+# core reset. Its rise there is held back by a host flop that the
+# synchronized host reset keeps set, so this path takes no limit.
+set_false_path -from [get_ports rst_host_n] -to [get_clocks clk_ch]
 
 # Port groups
 set channel_inputs [get_ports {rst_ch_n adc_sample* read_gate write_gate sector_pulse}]
