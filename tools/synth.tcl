@@ -160,3 +160,22 @@ report_worst_slack -max -as_given > $report/worst_slack.txt
 report_tns -max -as_given > $report/tns.txt
 report_checks -path_count 20 -format end -as_given > $report/endpoints.txt
 report_checks -path_count 20 -as_given > $report/paths.txt
+
+# Paths between clocks, each endpoint with its slack against the delay limit
+# that the constraints give it, and the worst path in full. A pair of clocks
+# whose paths no constraint times shows no path.
+set channel [open $report/crossings.txt w]
+close $channel
+foreach source [all_clocks] {
+  foreach destination [all_clocks] {
+    if {[get_name $source] eq [get_name $destination]} {
+      continue
+    }
+    set channel [open $report/crossings.txt a]
+    puts $channel "# from [get_name $source] to [get_name $destination]"
+    close $channel
+    report_checks -from $source -to $destination -format end -path_count 1000000 -as_given \
+      >> $report/crossings.txt
+    report_checks -from $source -to $destination -as_given >> $report/crossings.txt
+  }
+}
