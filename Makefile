@@ -154,6 +154,10 @@ PNR_LIST = $(or $(PNR_LIST_$(1)),rtl/common/common.f rtl/$(1)/$(1).f)
 
 PNR_CLOCKS_hif := clk_host clk_ch
 PNR_CLOCKS_fifo := wr_clk rd_clk
+# Kinds of clock-domain crossing that each two-clock unit holds, each of
+# which the layout summary requires to be timed under its delay limit
+PNR_CROSSINGS_hif := gray storage handshake
+PNR_CROSSINGS_fifo := gray storage
 PNR_CLOCKS = $(or $(PNR_CLOCKS_$(1)),clk)
 PNR_ROUTED = $(PNR_DIR)/$(1)/flow/results/asap7/$(call PNR_TOP,$(1))/base/6_final.v
 EQUIV_BUDGET ?= 1800
@@ -181,7 +185,8 @@ $(addprefix pnr-,$(PNR_KNOWN)): pnr-%:
 	@$(BIG_JOB) $(call layout_run,$(PNR_SETTINGS)/config.mk,finish,\
 	  WORK_HOME=$(abspath $(PNR_DIR)/$*/flow) NUM_CORES=$(PNR_CORES) PNR_TOP=$(call PNR_TOP,$*) \
 	  PNR_NETLIST=$(abspath $(PNR_DIR)/$*/synth/$(call PNR_TOP,$*).v) PNR_SDC=$(abspath $(PNR_SDC)) \
-	  PNR_SETTINGS_DIR=$(abspath $(PNR_SETTINGS)) PNR_MACROS="$$(cat $(PNR_DIR)/$*/macros.txt)") \
+	  PNR_SETTINGS_DIR=$(abspath $(PNR_SETTINGS)) PNR_MACROS="$$(cat $(PNR_DIR)/$*/macros.txt)" \
+	  PNR_CROSSINGS="$(PNR_CROSSINGS_$*)") \
 	  > $(PNR_DIR)/$*/flow.log 2>&1 || { tail -n 40 $(PNR_DIR)/$*/flow.log; exit 1; }
 
 # Each routed netlist against the RTL of its unit, at the same parameters

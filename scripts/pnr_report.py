@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Summary of the unit layouts: cells, area, slack per corner, router DRC and unrouted nets."""
+"""Summary of the unit layouts: cells, area, slack per corner, router DRC, unrouted nets and clock-domain crossings."""
 
 import argparse
 import re
@@ -9,10 +9,14 @@ from pathlib import Path
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
 SLACK_LINE = re.compile(r"^(setup|hold) (\w+) worst slack (-?\d+(?:\.\d+)?)$")
-COUNT_LINE = re.compile(r"^(cells|routed_nets|unrouted_nets) (\d+)$")
+COUNT_LINE = re.compile(r"^(clocks|cells|routed_nets|unrouted_nets) (\d+)$")
 AREA_LINE = re.compile(r"^area (\d+(?:\.\d+)?)$")
 DESIGN_LINE = re.compile(r"^design (\w+)$")
 DRC_START = re.compile(r"^\s*violation type:")
+CROSSING_KINDS_LINE = re.compile(r"^crossing_kinds ((?:\w+ ?)+)$")
+CROSSING_LINE = re.compile(
+    r"^crossing (\w+) (\w+) worst slack (none|-?\d+(?:\.\d+)?) endpoints (\d+) unbounded (\d+)$"
+)
 
 
 class ReportError(Exception):
@@ -36,10 +40,24 @@ def read_signoff(path):
             figures["area"] = float(match.group(1))
         elif match := DESIGN_LINE.match(line):
             figures["design"] = match.group(1)
+        elif match := CROSSING_KINDS_LINE.match(line):
+            figures["crossing_kinds"] = match.group(1).split()
+        elif match := CROSSING_LINE.match(line):
+            kind, corner, slack, endpoints, unbounded = match.groups()
+            figures[("crossing", kind, corner)] = (
+                None if slack == "none" else float(slack),
+                int(endpoints),
+                int(unbounded),
+            )
         else:
             raise ReportError(f"{path}:{number}: cannot read '{line}'")
-    needed = ["design", "cells", "area", "routed_nets", "unrouted_nets"]
+    needed = ["design", "clocks", "cells", "area", "routed_nets", "unrouted_nets"]
     needed += [(check, corner) for check in CHECKS for corner in CORNERS]
+    if figures.get("clocks", 0) > 1:
+        kinds = figures.get("crossing_kinds", [])
+        if "all" not in kinds:
+            raise ReportError(f"{path}: a unit with two clocks needs its crossing figures")
+        needed += [("crossing", kind, corner) for kind in kinds for corner in CORNERS]
     missing = [str(key) for key in needed if key not in figures]
     if missing:
         raise ReportError(f"{path}: no figure for {', '.join(missing)}")
@@ -59,6 +77,21 @@ def count_drc(path):
     return count
 
 
+def crossing_faults(figures):
+    """Kinds of crossing with no bounded path, an unbounded one, or negative slack, each with its kind."""
+    faults = []
+    for kind in figures["crossing_kinds"]:
+        for corner in CORNERS:
+            slack, endpoints, unbounded = figures[("crossing", kind, corner)]
+            if endpoints == 0 or slack is None:
+                faults.append((kind, f"no {kind} crossing timed at {corner}"))
+            elif unbounded:
+                faults.append((kind, f"{unbounded} {kind} crossing endpoints without a limit at {corner}"))
+            elif slack < 0:
+                faults.append((kind, f"{kind} crossings miss their limit at {corner}"))
+    return faults
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--dir", type=Path, default=Path("build/pnr"), help="the pnr build folder")
@@ -72,6 +105,7 @@ def main():
     print("slack in ps")
     print(header)
     status = 0
+    crossings = []
     for unit in args.units:
         flow = args.dir / unit / "flow"
         try:
@@ -94,6 +128,33 @@ def main():
         print(row)
         if not clean:
             status = 1
+        if figures["clocks"] > 1:
+            crossings.append((unit, figures))
+
+    # Worst slack of the paths between the clocks against their delay limits
+    if crossings:
+        print()
+        print("clock-domain crossings, worst slack in ps against the delay limits, and endpoints")
+        header = f"{'unit':<8} {'kind':<10}"
+        for corner in CORNERS:
+            header += f" {'slack ' + corner:>9}"
+        header += f" {'endpoints':>9}  result"
+        print(header)
+        for unit, figures in crossings:
+            faults = crossing_faults(figures)
+            for kind in figures["crossing_kinds"]:
+                row = f"{unit:<8} {kind:<10}"
+                for corner in CORNERS:
+                    slack = figures[("crossing", kind, corner)][0]
+                    row += f" {'none' if slack is None else f'{slack:.1f}':>9}"
+                endpoints = figures[("crossing", kind, CORNERS[0])][1]
+                failed = any(faulty == kind for faulty, _ in faults)
+                row += f" {endpoints:>9}  {'FAIL' if failed else 'met'}"
+                print(row)
+            for _, fault in faults:
+                print(f"{unit:<8} {fault}")
+            if faults:
+                status = 1
     return status
 
 

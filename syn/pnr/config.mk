@@ -38,5 +38,7 @@ export PLACE_DENSITY ?= 0.60
 export HOLD_SLACK_MARGIN ?= 5
 export SETUP_SLACK_MARGIN ?= 0
 
-# Slack per corner, cell count and unrouted nets after the final report
+# Slack per corner, cell count and unrouted nets after the final report, and
+# in a two-clock unit the crossings of the kinds in PNR_CROSSINGS
+export PNR_CROSSINGS ?=
 export POST_FINAL_REPORT_TCL = $(PNR_SETTINGS_DIR)/signoff_report.tcl

@@ -39,8 +39,62 @@ foreach corner $::env(CORNERS) {
   puts $channel [format "setup %s worst slack %.1f" $corner [worst_slack -max -corner $corner]]
   puts $channel [format "hold %s worst slack %.1f" $corner [worst_slack -min -corner $corner]]
 }
+puts $channel "clocks [llength [all_clocks]]"
 puts $channel "cells $cells"
 puts $channel [format "area %.1f" $area]
 puts $channel "routed_nets $routed"
 puts $channel "unrouted_nets $unrouted"
+
+# Clock-domain crossings of a unit with two clocks. For every path between
+# the clocks, and for each kind of crossing in PNR_CROSSINGS that the
+# constraints bound, we give the endpoints, those that no delay limit times,
+# and the worst slack per corner, and print the worst path of each in full.
+# A kind whose pins are not found has no endpoints, which fails the summary.
+set clocks [all_clocks]
+if {[llength $clocks] == 2} {
+  lassign $clocks first second
+  set crossing_report $::env(REPORTS_DIR)/6_crossings.rpt
+  file delete $crossing_report
+  set crossing_pins [dict create \
+    gray [get_pins -quiet *_ptr_sync.meta_q*/D] \
+    storage [get_pins -quiet *mem*/Q*] \
+    handshake [get_pins -quiet *_sync.dst_data*/D]]
+  set kinds [concat all $::env(PNR_CROSSINGS)]
+  puts $channel "crossing_kinds $kinds"
+  foreach corner $::env(CORNERS) {
+    foreach kind $kinds {
+      set ends {}
+      foreach {source destination} [list $first $second $second $first] {
+        set points [list -from $source -to $destination]
+        if {$kind ne "all"} {
+          lappend points -through [dict get $crossing_pins $kind]
+        }
+        # An empty list of pins would select every path
+        if {[lsearch -exact $points {}] >= 0} {
+          continue
+        }
+        lappend ends {*}[find_timing_paths {*}$points -path_delay max -corner $corner -unconstrained \
+          -group_path_count 1000000 -endpoint_path_count 1]
+      }
+      set unbounded 0
+      set worst ""
+      foreach end $ends {
+        if {![$end is_path_delay]} {
+          incr unbounded
+        } elseif {$worst eq "" || [get_property $end slack] < [get_property $worst slack]} {
+          set worst $end
+        }
+      }
+      set slack [expr {$worst eq "" ? "none" : [format %.1f [get_property $worst slack]]}]
+      puts $channel "crossing $kind $corner worst slack $slack endpoints [llength $ends] unbounded $unbounded"
+      if {$worst ne ""} {
+        set report [open $crossing_report a]
+        puts $report "# $kind crossings, $corner corner, worst path"
+        close $report
+        report_checks -from [get_property $worst startpoint] -to [get_property $worst endpoint] \
+          -path_delay max -corner $corner -format full >> $crossing_report
+      }
+    }
+  }
+}
 close $channel
