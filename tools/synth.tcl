@@ -162,20 +162,37 @@ report_checks -path_count 20 -format end -as_given > $report/endpoints.txt
 report_checks -path_count 20 -as_given > $report/paths.txt
 
 # Paths between clocks, each endpoint with its slack against the delay limit
-# that the constraints give it, and the worst path in full. A pair of clocks
-# whose paths no constraint times shows no path.
+# that the constraints give it, and the worst path in full. Endpoints at
+# asynchronous set and reset pins are left out, as above. A pair of clocks
+# whose paths no constraint times shows no endpoint.
 set channel [open $report/crossings.txt w]
-close $channel
 foreach source [all_clocks] {
   foreach destination [all_clocks] {
     if {[get_name $source] eq [get_name $destination]} {
       continue
     }
-    set channel [open $report/crossings.txt a]
-    puts $channel "# from [get_name $source] to [get_name $destination]"
-    close $channel
-    report_checks -from $source -to $destination -format end -path_count 1000000 -as_given \
-      >> $report/crossings.txt
-    report_checks -from $source -to $destination -as_given >> $report/crossings.txt
+    report_checks -from $source -to $destination -format end -path_count 100000000 -as_given \
+      > $report/crossings.tmp
+    set input [open $report/crossings.tmp r]
+    set kept {}
+    foreach line [split [read $input] "\n"] {
+      if {[regexp {^Endpoint (\S+), slack} $line -> name] && ![dict exists $async $name]} {
+        lappend kept $line $name
+      }
+    }
+    close $input
+    file delete $report/crossings.tmp
+    puts $channel "# from [get_name $source] to [get_name $destination], [expr {[llength $kept] / 2}] endpoints"
+    foreach {line name} $kept {
+      puts $channel $line
+    }
+    if {[llength $kept] > 0} {
+      set worst [lindex $kept 1]
+      set end [expr {[string first / $worst] >= 0 ? [get_pins $worst] : [get_ports $worst]}]
+      close $channel
+      report_checks -from $source -to $end -as_given >> $report/crossings.txt
+      set channel [open $report/crossings.txt a]
+    }
   }
 }
+close $channel
