@@ -163,7 +163,7 @@ Gates and the sector pulse
 --------------------------
 
 A rising edge of ``write_gate`` starts the oldest command that has not
-started, if it is a WRITE. If that WRITE's codeword is not yet encoded, the
+started, if it is a WRITE. If that WRITE's codeword is not yet ready, the
 gate is not ignored: the command completes WRITE_UNDERRUN. The first NRZ bit of the sector leaves on
 ``write_nrz[0]`` exactly 6 cycles after the first clock edge that samples
 ``write_gate`` high (``WRITE_LATENCY``). The sector then runs for 4,714 cycles
@@ -175,23 +175,41 @@ same latency, and the command completes with WRITE_SHORT. A gate held longer
 than the sector sends zeros after it. A gate held high for 4,714 cycles,
 counted from the first edge that samples it high, writes the whole sector. A
 gate that is high when the channel leaves reset is taken as rising in the
-first cycle after the reset. After an early fall the gate must stay
-low for at least 8 cycles before it rises again. Precompensation is defined
+first cycle after the reset. Precompensation is defined
 in the sector format specification, and at an early fall the last bit sent
 keeps the code computed with the real next bit of the sector.
 
-A WRITE's codeword is ready about 220 cycles after its last data beat has
-reached the channel. While another sector is being written, the next codeword
-finishes about 4,130 cycles after that write started, which leaves about 500
-cycles of margin before the next write gate at full rate.
+A codeword is ready once it is encoded and its first group is staged for the
+output. With the formatter otherwise idle (no sector being written and no
+older codeword waiting), a WRITE's codeword is ready for a write gate first
+sampled high at least 228 ``clk_ch`` cycles after the ``clk_host`` edge that
+takes the WRITE's last data beat. It is ready from the 227th ``clk_ch`` edge
+after that edge, and the extra cycle allows for a synchronizer that resolves
+late. While another sector is being written, the next codeword, if it is
+encoded, is ready for a gate first sampled high 4,228 edges or more after the
+first edge that samples that sector's gate high. This leaves 508 cycles before
+the next write gate at full rate (4,736 cycles).
+
+An early fall also stops the staging of the sector's next group, and the
+formatter then stages the next codeword's first group again. The next
+codeword, if it is encoded, is then ready for a write gate first sampled high
+at least 107 edges after the first edge that samples the fall, and a gate that
+comes sooner completes the head WRITE with WRITE_UNDERRUN. A fall first
+sampled 4,122 edges or more after the first edge that samples the sector's
+gate high, which includes every fall in the last group, leaves the staging
+alone, and the 4,228 edges above apply. The full-rate sector spacing always
+meets these rules, because an earlier fall leaves more than 600 cycles before
+the next gate.
 
 A rising edge of ``read_gate`` starts the oldest queued command if it is a
 READ and a slot and a result buffer are free (see the architecture). The read
 gate may rise up to 64 bits (8 cycles) before the first preamble bit, and the
 slot and the capture buffer hold 4,724 words from the gate, which is the
 sector, that lead and the 16-bit SM1 search half-width. A
-REDECODE starts at the head of the queue with no gate, once the receiver is
-idle, just after the next sector pulse.
+REDECODE starts at the head of the queue with no gate when a sector pulse
+finds the receiver idle. The pulse is judged like a gate, in the cycle after
+the edge that samples it high. The receiver counts as busy, and a REDECODE as
+replaying, from the cycle in which its start is judged.
 
 ``sector_pulse`` comes before the gate of its sector. It counts deadlines.
 
@@ -205,8 +223,12 @@ the start pulse to the formatter or receiver leaves a flop one edge later. The
 block expects the controller to keep these timing rules, which any real sector
 spacing meets:
 
-* A command must reach the channel at least 3 cycles before the gate that is
-  meant to start it, or the gate sees an empty queue.
+* The last beat of a command packet must be taken on ``cmd_axis`` at least 7
+  ``clk_ch`` cycles before the edge that first samples the gate meant to start
+  it high, or the gate can find the queue empty. The command is at the head
+  from the sixth ``clk_ch`` edge after the ``clk_host`` edge that takes that
+  beat, and the seventh allows for a synchronizer that resolves late. A
+  command taken 5 cycles or less before the gate edge is never seen by it.
 * Gates must be at least 24 cycles apart, and a gate must come at least 24
   cycles after a QUEUE_RESTART or the end of a host reset. The queue passes
   completed entries at one per cycle, so within that window a gate can find
@@ -269,7 +291,8 @@ about ten ``clk_host`` cycles. An access to an unmapped address, or with
 ``apb_paddr[1:0]`` not zero, completes with ``apb_pslverr``. A write to a
 read-only register is ignored without error. ``apb_pstrb`` masks writes byte
 by byte, also for write-one-to-clear bits. Only one APB access is in flight at
-a time, as APB4 requires.
+a time, as APB4 requires. In every register, including the profile words and
+the adaptation registers, bits outside the listed fields read as zero.
 
 Host domain
 ~~~~~~~~~~~
@@ -281,20 +304,30 @@ Address     Name                 Type  Reset          Fields
 0x004       HOST_STATUS          RO    0              [0] channel down, [1] dropping input to ``tlast``
 0x008       IRQ_STATUS           W1C   0              Interrupt events, bits below
 0x00C       IRQ_ENABLE           RW    0              Enables for IRQ_STATUS bits
-0x010       CNT_CMD              RO    0              Command packets passed to the channel
-0x014       CNT_CPL              RO    0              Completion packets delivered
-0x018       CNT_IN_DROP          RO    0              Input beats dropped after a channel reset
+0x010       CNT_CMD              RO    0              Command packets, each counted when its ``tlast``
+                                                      beat is passed to the channel. A packet cut by
+                                                      a channel reset is not counted.
+0x014       CNT_CPL              RO    0              Completion packets whose status beat the host
+                                                      has taken, including one closed with a
+                                                      ``tuser`` beat
+0x018       CNT_IN_DROP          RO    0              Beats of a packet cut by a channel reset that
+                                                      the host side drops after the ports reopen.
+                                                      Beats taken before the ports closed are lost
+                                                      with the command FIFO and are not counted.
 0x01C       CNT_OUT_CUT          RO    0              Completion packets cut by a channel reset
 ==========  ===================  ====  =============  =================================================
 
-Bits outside the listed fields read as zero. Counters are 32 bits and wrap. ``irq`` is the OR of ``IRQ_STATUS`` and
-``IRQ_ENABLE``, bit by bit, from a flop.
+Counters are 32 bits and wrap. ``irq`` is driven from a flop and is high while
+any ``IRQ_STATUS`` bit is set whose ``IRQ_ENABLE`` bit is also set.
 
 ====  ===========  =============================================================
 Bit   Name         Set when
 ====  ===========  =============================================================
 0     CPL          A completion's status beat is taken by the host
-1     CH_ERROR     The channel sets a bit in ERR_STATUS
+1     CH_ERROR     An ERR_STATUS bit goes from 0 to 1. An event whose bit is
+                   still set raises no interrupt, so software must clear the
+                   ERR_STATUS bits it has handled, BAD_COMMAND above all, or
+                   it misses a repeated error.
 2     CH_DOWN      A channel reset is seen
 3     OUT_CUT      A completion packet is cut by a channel reset
 4     IN_DROP      Input beats are dropped after a channel reset
@@ -335,7 +368,8 @@ Bit   Name             Set when
 4     BAD_COMMAND      A packet is refused
 5     WRITE_UNDERRUN   A write completes WRITE_UNDERRUN
 6     WRITE_SHORT      A write completes WRITE_SHORT
-7     HALTED           The queue halts
+7     HALTED           The queue goes from running to halted. A packet refused
+                       while the queue is already halted sets BAD_COMMAND alone.
 ====  ===============  ==============================================================
 
 Zone frequencies
@@ -348,9 +382,12 @@ offset the code falls by 2.048 codes a cycle and FREQ reads about -8,389
 (0x3DF3B). KNOWN (bit 31) says that FREQ holds a measured value.
 
 A READ takes its zone's word as it starts and, if the timing loop's lock
-monitor passes it, writes its integrator back into FREQ with KNOWN set one
-cycle after the timing loop sees the read gate fall. Any other read leaves the
-word as it was. How a read uses FREQ and the monitor's exact rule are given in
+monitor passes it, writes the loop's integrator back into FREQ with KNOWN set
+one cycle after the last word of its read record is on ``adc_sample``, with
+the integrator of that cycle. What the loop does while the read gate stays
+high past the record never reaches the word, and a read whose gate falls
+before the record ends writes nothing. Any other read leaves the word as it
+was. How a read uses FREQ and the monitor's exact rule are given in
 the timing recovery specification (sections Zone frequency and Lock). A
 write-back says that the read ended with a usable frequency, not that the
 read itself kept lock. A REDECODE neither
@@ -391,12 +428,27 @@ The FIR taps reset to a nominal equalizer, the Wiener taps from the AGC
 output to the reset target on the nominal channel (PW50/T 2.5, white noise at
 24 dB), one set for each ``FIR_TAPS``. They are the package constant
 ``FIR_NOMINAL_TAPS``, which ``scripts/gen_fir_taps.py`` computes, and their
-largest tap sits at index ``FIR_TAPS/2``, so the signal has the same delay as
-through a single unit tap there. For 12 taps they are (tap 0 first) -1, -1,
--2, -1, -47, 31, 148, 32, -47, -1, -1, -2. The target
-resets to (16, 32, 0, -32, -16), the shape 1, 2, 0, -2, -1. A longitudinal
-read-back signal has no DC content, so a target with DC gain could not be
-reached by any equalizer.
+largest tap sits at index ``FIR_TAPS/2``, rounded down, so the signal has the
+same delay as through a single unit tap there. Taps at or above ``FIR_TAPS``
+reset to 0.
+
+==========  ================================================================
+FIR_TAPS    Reset values, tap 0 first
+==========  ================================================================
+8           -2, 0, -47, 32, 149, 32, -45, -2
+9           -3, 0, -47, 33, 148, 33, -47, 0, -3
+10          -2, -1, -1, -46, 32, 148, 33, -47, 0, -3
+11          -2, -1, -2, -46, 31, 148, 32, -47, -1, -1, -2
+12          -1, -1, -2, -1, -47, 31, 148, 32, -47, -1, -1, -2
+13          -1, -1, -2, -1, -47, 32, 148, 32, -47, -1, -2, -1, -1
+14          -1, 0, -2, -2, -2, -47, 31, 148, 32, -47, -1, -2, -1, -1
+15          -1, 0, -2, -2, -2, -47, 31, 148, 31, -47, -2, -2, -2, 0, -1
+16          -1, -1, -1, -2, -2, -2, -47, 31, 148, 31, -47, -2, -2, -2, 0, -1
+==========  ================================================================
+
+The target resets to (16, 32, 0, -32, -16), the shape 1, 2, 0, -2, -1. A
+longitudinal read-back signal has no DC content, so a target with DC gain
+could not be reached by any equalizer.
 
 The TIMING_ACQ shifts are the tracking loop's pull-in gains, and its length
 sets the step of the gain schedule (see Gain schedule in Timing recovery).
@@ -490,6 +542,14 @@ APB write to a zone's ZONE_FREQ and the write-back of  Both are stored
  a read of another zone in the same cycle
 Command packet and completion on the same entry        Order is free, the entry is freed only after its
                                                        completion has entered the completion FIFO
+Read gate judged in the cycle in which the sector      The gate is judged first. It is ignored with
+ pulse would start a REDECODE at the head              GATE_EMPTY, the queue halts, and the halt flushes
+                                                       the REDECODE
+Read gate judged from the cycle after the one in       Ignored with GATE_CONFLICT, and the queue halts.
+ which the sector pulse starts a REDECODE, until the   The REDECODE completes, and the commands behind
+ replay ends                                           it are flushed
+Sector pulse judged in the cycle after a read gate     The REDECODE waits for the first sector pulse
+ starts a READ, with a REDECODE next                   after the READ's reception
 =====================================================  ======================================================
 
 The seed of a command is derived when its descriptor is accepted, from the
@@ -515,20 +575,26 @@ and APB accesses to channel registers complete with ``apb_pslverr`` after one
 wait state, like a host register.
 The channel logic is held out of reset until the host side has closed its
 ports (or while the host domain is itself in reset), so no transfer is taken
-by logic in reset. The write driver outputs are cleared asynchronously by
-``rst_ch_n`` itself, so the NRZ stops at once. While ``clk_host`` runs, the
-channel logic enters reset within 4 ``clk_host`` cycles of ``rst_ch_n``
-falling. ``pi_code`` returns to 0 as the channel logic enters reset. The
-channel logic leaves reset exactly 8 ``clk_ch`` edges after the release
-reaches its reset synchronizer (the PI's latency of 6 cycles plus two), so
-the short cycle that the PI takes after the code jump always falls inside the
-reset.
+by logic in reset. While ``clk_host`` runs, the channel logic enters reset
+within 4 ``clk_host`` cycles of ``rst_ch_n`` falling. While ``clk_host`` is
+stopped, the channel logic keeps running, and it enters reset within 4
+``clk_host`` cycles of the clock starting again. ``pi_code`` returns to 0 as
+the channel logic enters reset. The channel logic leaves reset exactly 8
+``clk_ch`` edges after the release reaches its reset synchronizer (the PI's
+latency of 6 cycles plus two), so the short cycle that the PI takes after the
+code jump always falls inside the reset.
+
+The write driver outputs are cleared asynchronously by ``rst_ch_n`` itself,
+so the NRZ stops at once. ``write_nrz`` and ``write_precomp`` then stay at
+zero until the channel logic leaves reset, and after that until the next
+write starts. The sector that was on the port never resumes, even where the
+channel logic runs on while ``clk_host`` is stopped.
 
 After a channel reset:
 
 * A command packet cut by the reset is dropped on the host side up to and
-  including its ``tlast`` beat, and the beats are counted in CNT_IN_DROP. The
-  next packet goes to the channel.
+  including its ``tlast`` beat, and the beats dropped after the ports reopen
+  are counted in CNT_IN_DROP. The next packet goes to the channel.
 * A completion packet cut by the reset is closed by the host side with one
   extra beat that has ``tlast`` and ``tuser`` set and all-zero data. Software
   discards a packet whose last beat has ``tuser`` set. The cut is counted in
@@ -544,12 +610,16 @@ both stream ports closed. The channel sees the host reset through a
 synchronizer and then drops every queued command that has not started, resets
 its packet parser and advances its epoch. Commands already started (a write
 under its gate, a read being received or decoded) run to their end, but their
-completions are discarded in the channel and counted in CNT_EPOCH_DROP.
-Commands that never started are dropped without a completion and without a
-count, including ones already completed (FLUSHED or BAD_COMMAND) and not yet
-sent. The channel keeps its registers, including the profiles and the drive key. New
-commands after the host reset complete normally, even if they reuse command
-IDs.
+completions are discarded in the channel and counted in CNT_EPOCH_DROP. A
+completion whose status beat has left the queue before the channel sees the
+host reset, for example one already in the completion FIFO, is lost with the
+FIFO and is not counted. Commands that never started are dropped without a
+completion and without a count, including ones already completed (FLUSHED or
+BAD_COMMAND) and not yet sent. The channel keeps its registers, including the
+profiles and the drive key. Commands sent after the host reset complete
+normally, even if they reuse command IDs. A halt survives the host reset,
+however, so while the queue is halted they complete FLUSHED until software
+writes QUEUE_RESTART.
 
 After ``rst_host_n`` rises, the host side does not yet know whether the
 channel is up, and the channel learns only some cycles later that the host is
@@ -560,3 +630,10 @@ only if the channel is really down. The same hold applies at power-up and
 after a channel reset once the channel logic has left reset. The ports reopen
 only after the channel logic itself is out of reset, so no access is taken
 while its release is held back.
+
+Stopped host clock
+~~~~~~~~~~~~~~~~~~
+
+``clk_host`` may stop while ``clk_ch`` runs. Transfers between the two
+domains then wait, and the channel goes on with the sectors it has. A channel
+reset in that time is applied as Channel reset alone describes.

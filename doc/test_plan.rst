@@ -28,6 +28,8 @@ Part                     What it does
 =======================  ==============================================================
 Clocks and resets        ``clk_ch`` 2,083 ps and ``clk_host`` 4,167 ps with a seed-dependent
                          offset. Each reset is asserted and released at a random phase.
+                         A test can hold ``clk_host`` low, and it resumes on its own
+                         grid.
 APB master               One access at a time, random idle cycles before it, random
                          ``PPROT``. Counts the wait states of each access.
 Command master           Sends queued beats in order with random gaps
@@ -45,7 +47,9 @@ Port monitors            A stalled completion beat stays offered and unchanged. 
                          from the fourth host cycle of a channel reset on, and no new
                          completion beat starts then. Both stream ports are closed
                          during a host reset. The write outputs are zero 1 ps after
-                         ``rst_ch_n`` falls.
+                         ``rst_ch_n`` falls. The reset tests also check them in the
+                         middle of every ``clk_ch`` cycle from the fall to the next
+                         write.
 Watchdog                 ``+max_cycles`` channel cycles, then an error.
 =======================  ==============================================================
 
@@ -131,6 +135,35 @@ Test                    What it checks                                          
                         predicts every completion and its status, and at quiet
                         points CNT_FLUSHED, CNT_GATE_IGNORED, ERR_STATUS and the
                         halt. This is the long test of the set.
+``host_reset_short``    Pulses of ``rst_ch_n`` of 50, 300 and 550 ps, 200, 1,500    Interface: Channel reset
+                        and 3,800 cycles into a WRITE with its gate held high, at   alone, Gates and the sector
+                        three phases of ``clk_ch``. The write port reads zero on    pulse
+                        every ``clk_ch`` cycle from the fall to the next write.
+                        Channel reads from the pulse on see the old value,
+                        PSLVERR and the reset value, in that order. The WRITE is
+                        lost without a completion, CH_DOWN is set, CNT_OUT_CUT
+                        and CNT_IN_DROP stay zero, the channel registers are at
+                        reset, and the gate still high as the channel leaves
+                        reset halts the queue with GATE_EMPTY. Then a WRITE,
+                        and a READ that returns its data.
+``host_stop_write``     ``clk_host`` held low from before a reset of 1 and of 50    Interface: Channel reset
+                        ``clk_ch`` cycles under a write gate until 3,000 cycles     alone
+                        after the release. The checks of ``host_reset_short``,
+                        with the reset taken once ``clk_host`` runs again and
+                        the channel reads starting as it resumes.
+``host_stop_idle``      ``clk_host`` held low through a 50-cycle reset with no      Interface: Channel reset
+                        traffic and resumed 2,000 cycles after the release. Once    alone, Host reset alone
+                        CH_DOWN is set, a WRITE is offered at the port and
+                        channel reads run back to back. The first read not
+                        refused sees the reset value, the WRITE is taken whole
+                        when the ports reopen, and it and a READ of it complete.
+``host_reset_gate``     The gate of ``host_reset_short`` through resets of 4 and    Interface: Channel reset
+                        24 ``clk_host`` cycles, with the same checks.               alone
+``host_reset_irq``      A write gate high through eight resets of 2 to 40           Interface: Channel reset
+                        ``clk_host`` cycles at random phases, its first error       alone, Registers
+                        cleared before each. GATE_EMPTY as the channel leaves
+                        reset sets CH_ERROR, with the checks of
+                        ``host_reset_short``.
 ======================  ==========================================================  ==============================
 
 Readings of the specification
@@ -148,6 +181,13 @@ leaves a choice.
   start, because one behind a queued WRITE holds that WRITE until the next
   QUEUE_RESTART. The reset tests drain such a queue by restarting it, as
   software would on the BAD_COMMAND error bit.
+* A WRITE under its gate when ``rst_ch_n`` falls is a sector in flight. It
+  is lost without a completion, and CNT_OUT_CUT does not count it, because no
+  completion packet was cut.
+* An error bit that the channel sets in the first cycle after a reset, such as
+  GATE_EMPTY for a write gate still high, sets CH_ERROR like any other. Only
+  ``host_reset_irq`` and ``host_stop_idle`` check CH_ERROR after a reset, so
+  that a lost event does not hide the other results.
 
 Write path
 ----------
@@ -234,10 +274,18 @@ Units
 Unit                   Unit tests and what they compare against
 =====================  ==============================================================================
 Common                 ``async_fifo``: random traffic on two clocks, reset of each side mid-traffic
-Host interface         ``hif``: smoke test of registers, streams and resets
-Sequencer              ``seq_s1``, ``seq_s2``: a model of the interface specification in the testbench
-Write formatter        ``wrf``: H·c, CRC and fields of the captured sectors, checked in Python
-Front end              ``fe_*``: FIR against a direct convolution, AGC, baseline, asperity flag span
+Host interface         ``hif``: smoke test of registers, streams and resets, with the write port's
+                       reset order checked on every edge; ``hif_host_stopped``: a channel reset
+                       with ``clk_host`` stopped, taken once it runs again; ``hif_reset_order``:
+                       sub-cycle pulses, two pulses before the core reset, pulses inside the
+                       release hold and host resets during a pending channel reset
+Sequencer              ``seq_s1``, ``seq_s2``: a model of the interface specification in the testbench,
+                       with read gates and sector pulses 0 to 3 cycles apart in either order
+Write formatter        ``wrf``: H·c, CRC and fields of the captured sectors, checked in Python;
+                       ``wrf_port_hold``: the port held in reset while the formatter runs on
+Front end              ``fe_*``: FIR against a direct convolution, AGC, baseline, asperity flag span;
+                       ``fe_first``: the record mark on the first word of each gate or replay,
+                       after low times of 1 to 12 cycles, ignored gates and replays
 Timing recovery        ``tr``: RMS timing error against the plant's true phase from 32 starting
                        phases at each offset limit, over preamble bits 128 to 191 without jitter
                        and through the sector with 2% jitter; ``tr_uc3_0`` to ``tr_uc3_7``: use
@@ -245,7 +293,12 @@ Timing recovery        ``tr``: RMS timing error against the plant's true phase f
                        ``tr_zone_freq``: the written frequency against the plant's offset, none
                        after a fallback, a replay or a tripped monitor, a write-back after cold
                        reads at 17.75 dB that the plant shows in lock and whose integrator sat at
-                       ``FREQ_LIMIT`` for a while, and none at +0.25%, beyond the limit
+                       ``FREQ_LIMIT`` for a while, and none at +0.25%, beyond the limit;
+                       ``tr_back_to_back``: two records with different targets after low times of
+                       1 to 12 cycles, every adaptation-port decision and error against a
+                       reference Viterbi and slicer on its own record's target, and the second
+                       record's timing error; ``tr_viterbi``: decisions bit-exact with the model's
+                       windowed Viterbi, including records that change target
 Framer                 ``sync*``: mark decisions and every output LLR against its media index
 Detector bank          ``det*``: noiseless decisions and branch metrics; ``det_exact*``: every LLR and
                        decision against the bit-exact detector model, and the pass length bound
@@ -254,11 +307,14 @@ Detector bank          ``det*``: noiseless decisions and branch metrics; ``det_e
                        cores, with the pass length and the rate of records back to back
 Interleave buffer      ``ilv``: every LLR at its circulant and offset, erasures, export, global pass,
                        two receptions at full rate, loads and exports of both decoders at once,
-                       two overlapping global passes and an abort of either
+                       two overlapping global passes and an abort of either, records whose start
+                       comes while the previous record's trailing words still arrive, and a gate
+                       that falls inside its record
 Decoder                ``ldpc*``: random codewords; ``ldpc_exact*``: every decision, extrinsic value
                        and cycle count against the bit-exact decoder model
 Scheduler              ``sched``, ``sched_s2``: admission, grants in deadline order to the bank and
-                       both decoders, two global passes in flight, deadlines, output checks
+                       both decoders, two global passes in flight, deadlines, output checks, and
+                       each completion's erasure count over its record's 4,724 words
 Adaptation             ``adapt_*``: capture and replay, histogram counts
 Plant                  ``plant_*``: the SystemVerilog plant against its Python twin
 =====================  ==============================================================================
@@ -557,7 +613,49 @@ Test                              What it checks                                
                                   read back at 30 dB: data correct. The write is compared
                                   bit-exact with the write model, and the check shows that
                                   the payload taken with a zero seed would differ.
+``sys_gate_gap``                  25 reads at 30 dB at full rate, alternating between zone    Interface: Gates and the
+                                  1, whose target is mis-set to (16, 24, 0, -24, -8), and     sector pulse; zone
+                                  zone 0 at the reset target. Each gate rises 3 cycles        profiles; use case 3
+                                  after its sector pulse and stays high until 1 to 12
+                                  cycles before the next one rises, and the plant puts the
+                                  preamble 0, 16 or 64 bits after the gate. Every low time
+                                  occurs once after a read of each zone, and every lead four
+                                  times. Every read must complete OK with the data written,
+                                  and every zone 0 read must keep the lock rule and stay
+                                  below 5% of T over record bits 192 to 37,711. The check
+                                  also verifies from the ports that the pulses were 4,736
+                                  cycles apart and each low time was as planned.
+``sys_gate_gap_small``            Seven reads of the same kind on the smallest build          As above; design review U5
+                                  (``LLR_W`` 5, ``FIR_TAPS`` 8, 6 and 6 cores, one
+                                  circulant per cycle) with a sector pulse every 10,000
+                                  cycles. Each gate stays high (up to 9,999 cycles) until
+                                  1 to 12 cycles before the next one, which the interface
+                                  specification allows, as it sets no longest gate.
+                                  Software clears the frequency word of the zone read next
+                                  but one during each read, so every read starts cold and a
+                                  frequency written back after a long gate (see
+                                  ``sys_gate_long``) cannot decide the outcome.
+``sys_gate_long``                 Four reads of zone 0 at 30 dB with a sector pulse every     Interface: Gates and the
+                                  10,000 cycles, each gate held 9,000 cycles, far past its    sector pulse, zone
+                                  record. Every read must decode with the written data,       frequencies
+                                  keep the lock rule and stay below 5% of T, so the zone
+                                  frequency that a read writes back at its gate fall must
+                                  serve the next read.
 ================================  ==========================================================  ==============================
+
+In the three gate-gap tests the testbench plans every pulse and gate of the
+run ahead and drives them from one process that counts ``clk_ch`` edges, and
+a monitor records when the block sampled each pulse and each rise and fall
+of the gate. The plant is loaded for the next read in the cycles between one
+gate's fall and the next one's rise, and each read's phase record is taken
+at its fall. The timing of zone 1 reads is printed but not judged, because a
+mis-set target also misleads the decisions of the timing loop. A read that
+does not complete OK is also read by the floating-point read model on its
+own ADC words under its zone's target, and the outcome is printed beside it.
+Every low time from 1 to 12 cycles at each of the three leads, after a read
+of each zone (73 reads, 70 to 90 s of simulation), runs outside ``make
+test`` as ``sys_gate_gap_sweep``, through the test runner with ``--kind top
+--top-list dv/tests/system/long_tests.txt``.
 
 Two long runs stay outside ``make test``. Both read as a drive does after
 power-up. Every run is one simulation that starts from reset, so the zone
@@ -1042,6 +1140,16 @@ Test                    What it checks                                          
                         one round of four). Each is the status beat alone, the
                         slot is freed once for each of the first three, and the
                         easy sectors after them decode.
+``err_redecode_gate``   A REDECODE at the head and a READ behind it. The read       Interface: Gates and the
+                        gate judged in the sector pulse's cycle gets GATE_EMPTY     sector pulse, Halt, Requests
+                        and both complete FLUSHED. Judged one and two cycles        that meet
+                        later it gets GATE_CONFLICT, the REDECODE completes from
+                        the capture and the READ is FLUSHED. Each time HALTED,
+                        the CH_ERROR interrupt and the counters, then
+                        QUEUE_RESTART. A sector pulse in the cycle after a gate
+                        that starts a READ with a REDECODE behind it: no replay
+                        during the reception, and the REDECODE runs on the next
+                        pulse.
 ``err_overflow``        Seven READs at full rate with the completion stream held:   Interface: Gates and the
                         six bind every result buffer, so the seventh gate finds     sector pulse, Halt; design
                         one free buffer for one read in flight. OVERFLOW and        review R5

@@ -7,7 +7,9 @@ toward the nearest bit centre, and fits a line to the preamble's phase while
 the code follows the fit. After the preamble it tracks with an 8-way
 Mueller-Muller detector on the equalized samples, whose decisions come from a
 short windowed Viterbi detector on the profile's target. The same decisions and
-their errors go to adaptation.
+their errors go to adaptation. A record (the words of one read or replay)
+begins with the word that the front end marks with ``fe_eq_first``, and
+every word is decided and measured on the target of its own record.
 
 Ports
 -----
@@ -27,11 +29,14 @@ Port                       Dir  Width       Description
                                             sampled with ``seq_rx_start``
 ``seq_rx_freq_known``      in   1           KNOWN of the same word
 ``fe_eq_valid``            in   1           Equalized word valid
+``fe_eq_first``            in   1           With ``fe_eq_valid``, the first word of the record that
+                                            the last ``seq_rx_start`` began
 ``fe_eq_sample``           in   8 x 8       Equalized word, two's complement
 ``fe_ta_flag``             in   1           Asperity flag of the equalized word
 ``pi_code``                out  7           PI code, from a flop
 ``tr_seq_freq_valid``      out  1           One-cycle pulse, write ``tr_seq_freq`` back to the zone
-``tr_seq_freq``            out  18          Loop integrator at the end of a read that the monitor passed
+``tr_seq_freq``            out  18          Loop integrator at the end of the record of a read that
+                                            the monitor passed
 ``tr_adapt_valid``         out  1           Decisions and errors valid
 ``tr_adapt_decision``      out  8           Tentative bits, 1 for NRZ 1
 ``tr_adapt_error``         out  8 x 8       Equalized sample less the ideal sample, saturated
@@ -427,11 +432,32 @@ metric is at most 768^2 = 589,824 and a window of 24 steps at most
 every window and never wrap, so the unit needs no normalization and its
 decisions are exactly those of the model on integer inputs.
 
-A cycle without a valid word enters the window as a word of zero samples. A
-target load changes the ideal samples from the next cycle on, so no word may
-arrive in the 9 cycles before ``target_load``, in its cycle or in the cycle
-after. Reset clears the sample line, the ideal samples and the valid
-pipeline, and drops the words in flight.
+A cycle without a valid word enters the window as a word of zero samples.
+The window of a word runs on the target of the word's record, also when the
+previous record's last words are still in the pipeline. Each stage has its
+own table of the 32 ideal samples, which moves on with its window. The
+target taken at ``seq_rx_start`` is loaded into a table for the next record
+a cycle later, and a window entering stage 0 takes that table if it starts
+on an empty cycle between the start and the record's first word. Any other
+window keeps the table of the window before it, so the window of the first
+word, which always starts on an empty cycle, and every later window of the
+record run on the new table. Stage 0 takes the differences of an empty cycle
+straight from its window's table, so the port's valid bit selects only at
+the difference register. This rests on three rules for the front end's
+output, which the bound checkers assert:
+
+* ``fe_eq_first`` comes at least three cycles after its ``seq_rx_start``
+  (the front end's latency gives ten or more),
+* the cycle before a first word has no valid word,
+* once a cycle without a word follows a start, no word comes until the
+  first word.
+
+For example, with the gate low for one cycle between two reads, the
+window of read A's last word holds A's last two words and the empty cycle
+and runs on A's target, and the window of read B's first word holds the
+empty cycle and B's first two words, and runs on B's target. Reset clears the
+sample line, every table and the valid pipeline, and drops the words in
+flight.
 
 The Mueller-Muller error of word ``w`` is ready 17 cycles after the equalized
 word ``w`` arrives, 29 cycles after its raw word:
@@ -476,10 +502,13 @@ word's own window, so the adaptation unit forms exactly the same error from
 the decisions it receives. The Mueller-Muller error keeps the bits of the
 word's own window.
 
-Words of the last read that are still in the pipeline when ``seq_rx_start``
-arrives leave with ``tr_adapt_valid`` low. The first word that can be valid
-after a start is the new read's word 0, which leaves ``FE_LATENCY + 15``
-cycles after the edge that samples the start (27 by default).
+The Mueller-Muller taps, its ideal-sample table and the target of the first
+four lanes' adaptation error switch to the new record when its first word
+reaches them. Words of the last record that leave after ``seq_rx_start``
+leave with ``tr_adapt_valid`` low, and the first word that can be valid after
+a start is the one marked by ``fe_eq_first``, 15 cycles after it came in. No
+``seq_rx_start`` may come in the 14 cycles after a first word, which a read
+gate of a whole sector gives.
 
 Lock
 ----
@@ -497,20 +526,22 @@ whose ``|y - yhat|`` is 32 or more. In lock at the 30% point a block counts
 about 17 (the noise alone passes 32 in 3.3% of the samples), and a slipping
 loop counts 35 to 55.
 
-The monitor's only output is the zone frequency write-back. A read writes
-its integrator back with ``tr_seq_freq_valid`` at the fall of the read gate
-when all of these hold:
+The monitor's only output is the zone frequency write-back. A read takes its
+integrator at the end of its record, in the cycle in which the record's last
+word (word 4,723) is on ``adc_sample``, and writes it back with
+``tr_seq_freq_valid`` a cycle later when all of these hold:
 
 - it did not fall back,
 - no block counted more than 32 large errors,
-- the integrator is below ``FREQ_LIMIT`` in magnitude in the read's last
-  tracking cycle.
+- the integrator is below ``FREQ_LIMIT`` in magnitude in that cycle.
 
-Any other read writes nothing, and a replay never writes. The integrator may
-sit at ``FREQ_LIMIT`` earlier in the read. A cold fit at 2,000 ppm often
-takes it there for a while before the loop pulls it back, and such a read
-still ends with a good frequency for the zone (see Lock monitor under
-Results). The guard is meant for the next read of the zone and does not say
+Any other read writes nothing, and neither does a read whose gate falls
+before its record ends, or a replay. The loop runs on while the gate stays
+high past the record, and nothing it does there reaches the zone. The
+integrator may sit at ``FREQ_LIMIT`` earlier in the read. A cold fit at
+2,000 ppm often takes it there for a while before the loop pulls it back,
+and such a read still ends with a good frequency for the zone (see Lock
+monitor under Results). The guard is meant for the next read of the zone and does not say
 that the read itself kept the lock rule.
 
 Zone frequency
@@ -585,8 +616,16 @@ Assertions
 
 ``kr_tr_checker`` asserts that ``pi_code`` never moves by more than 16 codes
 in a cycle, counting the wrap, that it holds while the loop is idle or in a
-replay, and that it is never unknown. It also asserts that no word of the last read leaves
-with ``tr_adapt_valid`` high after ``seq_rx_start``. The adaptation unit's
+replay, and that it is never unknown. It also asserts that the ideal-sample
+table, the taps and the adaptation error target of every word out of the
+Viterbi detector are those of its record, that no word of the last record
+leaves with ``tr_adapt_valid`` high after ``seq_rx_start``, the timing of
+``fe_eq_first`` against ``seq_rx_start``, and that a write-back comes only a
+cycle after a read's record ends, counted from ``fe_eq_first``, with the
+integrator of that cycle. ``kr_tr_viterbi_checker`` asserts
+the other front-end rules of the section Decision device and that every
+stage deciding a valid word holds the ideal samples of that word's record.
+The adaptation unit's
 checker asserts that its slicer error equals ``tr_adapt_error`` for every word
 it uses while its error target is the sector's target.
 
@@ -1078,7 +1117,7 @@ drift on a cold read at 2,000 ppm goes past ``FREQ_LIMIT`` (2.5 codes a
 cycle, 22% above the drift) for a while, and the loop pulls it back. A
 different block limit or a rule of two blocks in a row changes little.
 
-The present rule looks at the integrator only at the end of the read. It
+The present rule looks at the integrator only at the end of the record. It
 trips on at most one in-lock read of 400, so 347 to 355 of 400 cold reads
 write their zone back instead of 235 to 245. It keeps more of the reads that
 broke the lock rule (105 to 118 against 57 to 61), but those had pulled in by

@@ -33,6 +33,7 @@ module kr_adapt
     // equalizer and target adaptation
     input  logic     [       LANES-1:0][     ADC_W+1:0] fe_adapt_sample,
     input  logic                                        fe_eq_valid,
+    input  logic                                        fe_eq_first,
     input  logic     [       LANES-1:0][      EQ_W-1:0] fe_eq_sample,
     input  logic                                        fe_ta_flag,
     input  logic                                        tr_adapt_valid,
@@ -192,6 +193,7 @@ module kr_adapt
       .target_mu            (target_mu),
       .fe_adapt_sample      (fe_adapt_sample),
       .fe_eq_valid          (fe_eq_valid),
+      .fe_eq_first          (fe_eq_first),
       .fe_eq_sample         (fe_eq_sample),
       .fe_ta_flag           (fe_ta_flag),
       .tr_adapt_valid       (tr_adapt_valid),

@@ -26,6 +26,7 @@ module kr_tr
     input  logic     [ZONE_FREQ_W-1:0]            seq_rx_freq,
     input  logic                                  seq_rx_freq_known,
     input  logic                                  fe_eq_valid,
+    input  logic                                  fe_eq_first,
     input  logic     [      LANES-1:0][ EQ_W-1:0] fe_eq_sample,
     input  logic                                  fe_ta_flag,
     output logic     [       PI_W-1:0]            pi_code,
@@ -41,8 +42,6 @@ module kr_tr
   localparam int unsigned BLOCK_COUNT_W = BLOCK_WORDS_W + LANE_COUNT_W;
   localparam int unsigned LOCK_LIMIT = 32;
   localparam int unsigned KICK_LIMIT = 24;
-  localparam int unsigned TARGET_QUIET = VITERBI_STAGES - 3;
-  localparam int unsigned QUIET_W = $clog2(TARGET_QUIET + 1);
   localparam int unsigned KICK_ERROR_CODES = 8;
   localparam int unsigned USED_W = 13;
   localparam int unsigned THRESHOLD_W = USED_W + 1;
@@ -58,7 +57,7 @@ module kr_tr
   localparam int unsigned KICK_WAIT = TRK_DELAY + 1;
   localparam int unsigned KICK_WAIT_W = $clog2(KICK_WAIT + 1);
   localparam int unsigned HISTORY = TARGET_TAPS - 1;
-  localparam int unsigned START_DEPTH = FE_LATENCY + VITERBI_LATENCY + 1;
+  localparam int unsigned RECORD_COUNT_W = $clog2(RECORD_WORDS);
 
   typedef struct packed {
     logic [3:0]  acq_kp_shift;
@@ -99,13 +98,12 @@ module kr_tr
   logic receiving;
   logic [3:0] kp_shift;
   logic [3:0] ki_shift;
-  logic target_pending_q;
   logic [TARGET_TAPS-1:0][TARGET_W-1:0] target_q;
-  logic [QUIET_W-1:0] quiet_q;
-  logic viterbi_load;
-  logic [VITERBI_LATENCY-1:0] ideal_load_q;
+  logic target_load_q;
   logic [VITERBI_LATENCY-1:0][LANES-1:0][EQ_W-1:0] sample_line_q;
   logic [VITERBI_LATENCY-1:0] flag_line_q;
+  logic [VITERBI_LATENCY-1:0] first_line_q;
+  logic first_out;
   logic viterbi_valid;
   logic [LANES-1:0] viterbi_decision;
   logic [TARGET_TAPS-2:0] viterbi_history;
@@ -116,7 +114,6 @@ module kr_tr
   logic [LANES-1:0] word_decision;
   // verilator lint_on UNUSEDSIGNAL
   logic [LANES-1:0][EQ_W-1:0] word_error;
-  logic [START_DEPTH-1:0] start_line_q;
   logic old_words_q;
   logic new_word;
   logic [TARGET_TAPS-1:0][TARGET_W-1:0] adapt_target_q;
@@ -133,7 +130,7 @@ module kr_tr
   logic signed [ZONE_FREQ_W-1:0] zone_integ_q;
   logic signed [ZONE_FREQ_W-1:0] integrator;
   logic integ_at_limit;
-  logic track_end;
+  logic record_end;
   logic estimate_lost;
   logic pull_in;
   logic fell_back_q;
@@ -256,7 +253,6 @@ module kr_tr
       .integ_load      (integ_load),
       .integ_value     (integ_value),
       .receiving       (receiving),
-      .track_end       (track_end),
       .estimate_lost   (estimate_lost),
       .pull_in         (pull_in)
   );
@@ -325,40 +321,28 @@ module kr_tr
     end
   end
 
-  // Target of the decisions. At full rate a read starts while the last
-  // read's final words are still in the Viterbi window, so the new target
-  // waits until the window has seen no word for TARGET_QUIET cycles, which
-  // still comes before the new read's first word. The ideal-sample table
-  // follows once those last words have left the window.
+  // Target of the decisions. It travels with the words through the Viterbi
+  // stages, the ideal-sample table and the adaptation error, which take a
+  // record's target when its first word (fe_eq_first) reaches them. Words of
+  // the last record still in flight finish on their own target.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      target_pending_q <= 1'b0;
-      target_q         <= '0;
-      quiet_q          <= QUIET_W'(TARGET_QUIET);
-      ideal_load_q     <= '0;
+      target_q      <= '0;
+      target_load_q <= 1'b0;
     end else begin
-      if (seq_rx_start) begin
-        target_pending_q <= 1'b1;
-        target_q         <= seq_rx_profile.target;
-      end else if (viterbi_load) begin
-        target_pending_q <= 1'b0;
-      end
-      if (fe_eq_valid) quiet_q <= '0;
-      else if (quiet_q != QUIET_W'(TARGET_QUIET)) quiet_q <= quiet_q + 1'b1;
-      ideal_load_q <= {ideal_load_q[VITERBI_LATENCY-2:0], viterbi_load};
+      if (seq_rx_start) target_q <= seq_rx_profile.target;
+      target_load_q <= seq_rx_start;
     end
   end
-
-  assign viterbi_load = target_pending_q && !seq_rx_start && !fe_eq_valid &&
-      quiet_q == QUIET_W'(TARGET_QUIET);
 
   // Decisions. The samples and flags wait beside the Viterbi window.
   kr_tr_viterbi u_viterbi (
       .clk         (clk),
       .rst_n       (rst_n),
-      .target_load (viterbi_load),
+      .target_load (target_load_q),
       .target      (target_q),
       .in_valid    (fe_eq_valid),
+      .in_first    (fe_eq_first),
       .in_sample   (fe_eq_sample),
       .out_valid   (viterbi_valid),
       .out_decision(viterbi_decision),
@@ -371,18 +355,23 @@ module kr_tr
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      flag_line_q <= '0;
+      flag_line_q  <= '0;
+      first_line_q <= '0;
     end else begin
-      flag_line_q <= {flag_line_q[VITERBI_LATENCY-2:0], fe_eq_valid && fe_ta_flag};
+      flag_line_q  <= {flag_line_q[VITERBI_LATENCY-2:0], fe_eq_valid && fe_ta_flag};
+      first_line_q <= {first_line_q[VITERBI_LATENCY-2:0], fe_eq_valid && fe_eq_first};
     end
   end
+
+  assign first_out = first_line_q[VITERBI_LATENCY-1];
 
   kr_tr_mm #(
       .PD_W(PD_W)
   ) u_mm (
       .clk          (clk),
       .rst_n        (rst_n),
-      .target_load  (ideal_load_q[VITERBI_LATENCY-1]),
+      .tap_load     (first_line_q[VITERBI_LATENCY-3]),
+      .table_load   (first_line_q[VITERBI_LATENCY-2]),
       .target       (target_q),
       .in_valid     (viterbi_valid),
       .in_flag      (flag_line_q[VITERBI_LATENCY-1]),
@@ -519,12 +508,32 @@ module kr_tr
     end
   end
 
+  // Record words from the gate's first word. The record ends in the cycle
+  // in which its last word is on adc_sample, which is where a gate of exactly
+  // the record's length is seen low.
+  logic [RECORD_COUNT_W-1:0] record_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_count_q <= '1;
+    end else if (read_gate_rise) begin
+      record_count_q <= '0;
+    end else if (record_count_q != '1) begin
+      record_count_q <= record_count_q + 1'b1;
+    end
+  end
+
+  assign record_end  = record_count_q == RECORD_COUNT_W'(RECORD_WORDS - 1);
+
   // Frequency write-back. A read whose estimate was never lost to an
   // asperity and whose monitor never tripped writes its integrator to the
-  // zone's register at the end of its tracking, unless the integrator sits at
+  // zone's register at the end of its record, unless the integrator sits at
   // its limit there. A cold fit at the offset limit often takes the
   // integrator to the limit for a while before the loop pulls it back, and
-  // such a read is still a good source for the zone.
+  // such a read is still a good source for the zone. The loop keeps running
+  // while the gate stays high past the record, on media that is not the
+  // sector's, so nothing is written after the record's end, and a read whose
+  // gate falls before it writes nothing.
   assign lock_broken = estimate_lost || monitor_tripped_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -534,27 +543,26 @@ module kr_tr
       tr_seq_freq <= '0;
     end else begin
       if (loop_sync) lock_held_q <= 1'b1;
-      else if (lock_broken || track_end) lock_held_q <= 1'b0;
-      tr_seq_freq_valid <= track_end && lock_held_q && !lock_broken && !integ_at_limit;
-      if (track_end) tr_seq_freq <= integrator;
+      else if (lock_broken || record_end) lock_held_q <= 1'b0;
+      tr_seq_freq_valid <= record_end && use_track_gains && lock_held_q && !lock_broken &&
+          !integ_at_limit;
+      if (record_end) tr_seq_freq <= integrator;
     end
   end
 
-  // Words of the last read still in the pipeline at a start are dropped from
-  // the adaptation port. The start marks the raw word on adc_sample, so it
-  // reaches the Viterbi output together with the new read's first word.
+  // Words of the last record that leave after a start are dropped from the
+  // adaptation port, up to the new record's first word
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      start_line_q <= '0;
-      old_words_q  <= 1'b0;
-    end else begin
-      start_line_q <= {start_line_q[START_DEPTH-2:0], seq_rx_start};
-      if (seq_rx_start) old_words_q <= 1'b1;
-      else if (start_line_q[START_DEPTH-1]) old_words_q <= 1'b0;
+      old_words_q <= 1'b0;
+    end else if (seq_rx_start) begin
+      old_words_q <= 1'b1;
+    end else if (first_out) begin
+      old_words_q <= 1'b0;
     end
   end
 
-  assign new_word = !seq_rx_start && (!old_words_q || start_line_q[START_DEPTH-1]);
+  assign new_word = !seq_rx_start && (!old_words_q || first_out);
 
   // Adaptation outputs, held off while an asperity is flagged
   always_ff @(posedge clk or negedge rst_n) begin
@@ -572,7 +580,7 @@ module kr_tr
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       adapt_target_q <= '0;
-    end else if (ideal_load_q[VITERBI_LATENCY-1]) begin
+    end else if (first_line_q[VITERBI_LATENCY-2]) begin
       adapt_target_q <= target_q;
     end
   end
@@ -585,10 +593,8 @@ module kr_tr
     end
   end
 
-  // The history starts from zero at each read. Words that arrive between the
-  // start and the read's first word belong to no read, and their samples
-  // depend on what the ADC saw before the gate, so they must not reach the
-  // first word's history.
+  // The history starts from zero at each record, and the words of the last
+  // record that leave after the start do not reach it
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       adapt_decision_q <= '0;
