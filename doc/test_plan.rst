@@ -184,10 +184,6 @@ leaves a choice.
 * A WRITE under its gate when ``rst_ch_n`` falls is a sector in flight. It
   is lost without a completion, and CNT_OUT_CUT does not count it, because no
   completion packet was cut.
-* An error bit that the channel sets in the first cycle after a reset, such as
-  GATE_EMPTY for a write gate still high, sets CH_ERROR like any other. Only
-  ``host_reset_irq`` and ``host_stop_idle`` check CH_ERROR after a reset, so
-  that a lost event does not hide the other results.
 
 Write path
 ----------
@@ -278,7 +274,10 @@ Host interface         ``hif``: smoke test of registers, streams and resets, wit
                        reset order checked on every edge; ``hif_host_stopped``: a channel reset
                        with ``clk_host`` stopped, taken once it runs again; ``hif_reset_order``:
                        sub-cycle pulses, two pulses before the core reset, pulses inside the
-                       release hold and host resets during a pending channel reset
+                       release hold and host resets during a pending channel reset;
+                       ``hif_error_events``: one channel error event at each of the first 30
+                       edges after 744 channel resets at every sixteenth of the host period,
+                       and events while ``clk_host`` is stopped, each setting CH_ERROR once
 Sequencer              ``seq_s1``, ``seq_s2``: a model of the interface specification in the testbench,
                        with read gates and sector pulses 0 to 3 cycles apart in either order
 Write formatter        ``wrf``: H·c, CRC and fields of the captured sectors, checked in Python;
@@ -298,7 +297,10 @@ Timing recovery        ``tr``: RMS timing error against the plant's true phase f
                        1 to 12 cycles, every adaptation-port decision and error against a
                        reference Viterbi and slicer on its own record's target, and the second
                        record's timing error; ``tr_viterbi``: decisions bit-exact with the model's
-                       windowed Viterbi, including records that change target
+                       windowed Viterbi, including records that change target; ``tr_gate_long``:
+                       gates held 4,300 cycles past their records, the written frequency equal to
+                       the integrator at the record's end and within 0.08 codes a word of the
+                       plant's offset, nothing written after an early fall or a replay
 Framer                 ``sync*``: mark decisions and every output LLR against its media index
 Detector bank          ``det*``: noiseless decisions and branch metrics; ``det_exact*``: every LLR and
                        decision against the bit-exact detector model, and the pass length bound

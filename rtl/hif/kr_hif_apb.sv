@@ -120,7 +120,7 @@ module kr_hif_apb
   always_comb begin
     irq_set               = '0;
     irq_set[IRQ_CPL]      = cpl_first_event;
-    irq_set[IRQ_CH_ERROR] = ch_error_event && host_settled && !host_ch_reset && !host_ch_down_q;
+    irq_set[IRQ_CH_ERROR] = ch_error_event && host_settled;
     irq_set[IRQ_CH_DOWN]  = host_ch_down_event;
     irq_set[IRQ_OUT_CUT]  = cpl_cut_event;
     irq_set[IRQ_IN_DROP]  = cmd_drop_event;
