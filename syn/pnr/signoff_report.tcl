@@ -39,7 +39,15 @@ foreach corner $::env(CORNERS) {
   puts $channel [format "setup %s worst slack %.1f" $corner [worst_slack -max -corner $corner]]
   puts $channel [format "hold %s worst slack %.1f" $corner [worst_slack -min -corner $corner]]
 }
-puts $channel "clocks [llength [all_clocks]]"
+
+# Clocks with a source, as a virtual clock of port delays has no domain
+set clocks {}
+foreach clock [all_clocks] {
+  if {![get_property $clock is_virtual]} {
+    lappend clocks $clock
+  }
+}
+puts $channel "clocks [llength $clocks]"
 puts $channel "cells $cells"
 puts $channel [format "area %.1f" $area]
 puts $channel "routed_nets $routed"
@@ -50,7 +58,6 @@ puts $channel "unrouted_nets $unrouted"
 # constraints bound, we give the endpoints, those that no delay limit times,
 # and the worst slack per corner, and print the worst path of each in full.
 # A kind whose pins are not found has no endpoints, which fails the summary.
-set clocks [all_clocks]
 if {[llength $clocks] == 2} {
   lassign $clocks first second
   set crossing_report $::env(REPORTS_DIR)/6_crossings.rpt
