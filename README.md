@@ -183,9 +183,12 @@ outside CI.
 | Engine loads from the bit-exact chain's iteration counts, 64 sectors at the 1% point (17.92 dB), plan's job times | at most 85% | global bank 48.2%, decoders 35.9% and 36.2% at `LLR_W` 5, 6 and 7 alike, 132 rounds | `make engine-load` |
 | Smallest build (`DET_CORES` 6, `GLOBAL_CORES` 6, `DEC_CPC` 1), a sector needing three global iterations, pulses 10,000 cycles apart | decodes | decodes in round 3, 34,328 cycles after its gate | `make test` (`top/sys_small_spaced`) |
 | Hard sector among easy ones at full rate | three global iterations, slot and result buffer owned once | three, no ownership assertion fired | `make test` (`top/sys_hard_sector`, `top/sys_late_converge`) |
+| Back-to-back reads at full rate with read-gate low times of 1 to 12 cycles and gates 0, 16 and 64 bits before the preamble, alternating between a zone at the reset target and one with the target (16, 24, 0, -24, -8) | every read OK with its data, below 5% of T through the sector, no checker firing | 25 reads on the default build and 7 on the smallest (pulses 10,000 cycles apart), every read OK with its data and no checker firing; the reset-target reads at 0.64% to 0.75% of T (default) and 0.78% to 0.96% (smallest) through the sector; every low time at every lead after a read of each zone, 73 reads, every read OK | `make test` (`top/sys_gate_gap`, `top/sys_gate_gap_small`); `make system-long` |
+| Zone frequency written back with read gates held about 4,300 cycles past their records | the next read keeps the lock rule | written with the integrator at the record's end, within 0.03 codes a word of the plant's offset; every following read keeps the lock rule, worst 1,024-bit window 4.14% of T | `make test` (`unit/tr_gate_long`, `top/sys_gate_long`) |
+| Write driver outputs after a channel reset, pulses of 50 to 550 ps and resets with `clk_host` stopped, under a held write gate | zero until a new write starts | zero on every `clk_ch` edge from the fall of `rst_ch_n` to the next write, the interrupted sector never resumed, no checker firing | `make test` (`top/host_reset_short`, `top/host_stop_write`, `unit/hif_reset_order`) |
 | Formal proofs | proved at small sizes | all six unbounded: interleave bijection, bank maps of the detector, global and decoder accesses and the 24-lane media map (k-induction, depth 3); descriptor queue (k-induction, depth 4); asynchronous FIFO (PDR); slot ownership and the job records' bookkeeping over both decoders and both global pass contexts at 8 jobs (k-induction, depth 2); path-metric bound of the add-compare-select, forward and backward (induction step and base case) | `make formal` |
-| Mutants killed, 30 rows, 18 in control logic | all, at most 2 waived | 30 of 30 killed, none waived | `make mutants` |
-| Line and branch coverage of the design files, chosen unit and top-level tests, every test from random flop values | 90% | 98.1% of lines, 99.3% of branches with the listed exclusions, from 11 unit and 22 top-level tests; lowest unit timing recovery, 94.1% and 98.2% | `make coverage` |
+| Mutants killed, 30 rows, 18 in control logic | all, at most 2 waived | 30 of 30 killed, none waived (one interleave-buffer row drawn again where its line was removed) | `make mutants` |
+| Line and branch coverage of the design files, chosen unit and top-level tests, every test from random flop values | 90% | 98.1% of lines, 99.3% of branches with the listed exclusions, from 11 unit and 22 top-level tests; lowest unit timing recovery, 94.4% and 98.3% | `make coverage` |
 | Cover points of the test plan | hit or listed | 55 of 56 hit; the deadline while a job waits for an engine is listed, because the bank now takes every waiting job | `make coverage` |
 | Setup slack, whole design, slow corner, `clk_ch` at 2,046 ps | 0 or more | -243.7 ps with the default balanced goal, 43 failing endpoints of 1,314,469: 39 in timing recovery (octant-table phase -243.7, acquisition fit -140.1, loop -6.6 ps) and 4 in the interleave buffer's receive transposer (-4.7 ps); the front end meets; not run with the speed goal | `make synth` |
 | Setup slack, whole design, slow corner, `clk_host` at 4,167 ps | 0 or more | +1,064.6 ps | `make synth` |
@@ -385,6 +388,22 @@ target. Failing tests are listed with their reasons in
 - `top/host_random`, `top/host_queue_full` and `top/host_reset_phase` run
   past their time limits in the coverage build and are left out of it, so
   what they alone reach is not measured.
+- Reads under the mis-set target (16, 24, 0, -24, -8) of the gate-gap tests
+  decode, but track at 6.8% to 7.1% of T through the sector, and their worst
+  1,024-bit window reaches 8.5% to 12.4% of T, beyond the lock rule's 10% on
+  5 of 17 such reads (`top/sys_gate_gap`, `top/sys_gate_gap_small`). The
+  target misleads the loop's decisions. The tests judge the timing of the
+  reset-target reads only.
+- Found by reasoning and not tested: a raw channel reset that comes while the
+  channel core counts out its release hold, after the host side has dropped
+  its grant, lets the core out of reset for about 5 cycles before it enters
+  reset again (the ports and the write port stay closed throughout). The
+  handshake synchronizer asks for a source reset of three destination cycles,
+  which does not hold when `clk_host` stops within two edges of the grant of
+  a channel reset. For error events that only merges events, and the register
+  response crossing under that condition has not been examined. A REDECODE of
+  a capture shorter than the record (a capturing READ whose gate fell early)
+  has not been run.
 - A channel reset returns `pi_code` to 0 in one step, beyond the 16-code slew
   limit; the channel logic stays in reset through the short cycle that follows.
 - The decoder at its smallest sizes (`DEC_CPC` 1, `LLR_W` 5, 167,592 cells and
