@@ -130,21 +130,13 @@ or listed as known.
 proof. `make mutants` plants each fault of `dv/mutants/table.tsv` in a
 copy of the RTL and requires its test to fail. `.ci/run` installs the Python
 packages it needs into a virtual environment while lint runs, and calls the
-same command. On 2 cores (taskset -c 0,1), with the machine's other cores
-loaded by other work, the steps took 83 minutes in all, measured on clean
-clones: lint 339 s, test 2,955 s (329 passed, 9 known) and elab 26 s in one
-`.ci/run` of commit ca18eab, and coverage 1,380 s, formal 139 s and mutants
-157 s as `make coverage`, `make formal` and `make mutants` of commit 37316ec.
-An earlier tree took 101 minutes. The top level's coverage build took
-14 minutes of the coverage step. The test step is nearly all simulation: its
-tests add up to 5,903 s on one core, 5,195 s of it in the 73 top-level tests,
-and the runner keeps both cores busy to its end. The landed tree adds the
-eight use case 3 unit tests (about 11 minutes on one core) and two top-level
-use case 3 tests, and it has not been measured on 2 cores. On 8 cores with
-nothing else running, one `.ci/run` of the landed code on a clean clone with
-an empty `HOME` took 32 minutes: lint 124 s, test 912 s (333 passed,
-0 failed, 18 known), elab 12 s, coverage 750 s, formal 99 s and mutants
-47 s. The tools are named in `tools/`.
+same command. On 2 cores (taskset -c 0,1), with other work on the machine's
+other cores, one `.ci/run` of commit 50153fd on a clean clone with an empty
+`HOME` took 42 minutes: lint 164 s, test 1,386 s (349 passed, 0 failed,
+18 known), elab 14 s, coverage 821 s, formal 81 s and mutants 72 s. On
+8 cores with little else running, one `.ci/run` of commit ea31492, whose
+design and tests are those of 50153fd, took 17 minutes: lint 56 s, test
+372 s, elab 4 s, coverage 486 s, formal 47 s and mutants 27 s. The tools are named in `tools/`.
 
 ## Measured results
 
@@ -385,11 +377,6 @@ target. Failing tests are listed with their reasons in
 - The unit synthesis constraints (`syn/kr_*.sdc`) were written unit by unit
   and give the neighbours 20% or 40% of the cycle; layout uses
   `syn/pnr/kr_unit.sdc` for every unit.
-- `.ci/run` took about 83 minutes on 2 cores (`taskset -c 0,1`), measured
-  step by step on a tree before the use case 3 tests were added (see Build
-  and test), where the requirements aim at half an hour, and the landed tree
-  has not been measured on 2 cores. Its test step alone takes 49 minutes, nearly all of it in the
-  top-level tests in the simulator.
 - `top/host_random`, `top/host_queue_full` and `top/host_reset_phase` run
   past their time limits in the coverage build and are left out of it, so
   what they alone reach is not measured.
