@@ -212,17 +212,17 @@ not rerun.
 
 | Unit | Sizes | Cells | Area (um²) | Setup WC | Hold WC | Setup BC | Hold BC | Router DRC | Unrouted nets | Routed netlist equal to RTL | Tree |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| `kr_hif` | defaults | 22,233 | 2,958.5 | 612.0 | 46.2 | 920.1 | 18.1 | 0 | 0 | proved | earlier |
-| `kr_seq` | `FIR_TAPS` 12 | 36,626 | 4,926.6 | 37.2 | 72.6 | 237.0 | 28.8 | 0 | 0 | proved | earlier |
-| `kr_wrf` | defaults, 12 RAM macros | 161,140 | 24,712.5 | 397.4 | 58.5 | 855.9 | 22.7 | 0 | 0 | proved | earlier |
+| `kr_hif` | defaults | 22,543 | 2,971.8 | 584.6 | 52.6 | 900.7 | 19.0 | 0 | 0 | proved | this |
+| `kr_seq` | `FIR_TAPS` 12 | 36,993 | 4,997.0 | 143.4 | 70.4 | 290.8 | 29.0 | 0 | 0 | proved | this |
+| `kr_wrf` | defaults, 12 RAM macros | 161,140 | 24,712.5 | 397.4 | 58.5 | 855.9 | 22.7 | 0 | 0 | proved | this |
 | `kr_sync` | `LLR_W` 6, two register-file macros | 7,411 | 1,494.1 | 251.2 | 69.5 | 763.3 | 24.2 | 0 | 0 | proved | this |
-| `kr_fe` | `FIR_TAPS` 12 | 38,848 | 5,384.1 | 297.2 | 50.8 | 789.2 | 21.3 | 0 | 0 | proved | earlier |
-| `kr_async_fifo` | 129 bits by 16, as in the host interface | 9,829 | 1,297.8 | 722.6 | 45.0 | 979.9 | 22.3 | 0 | 0 | proved | earlier |
+| `kr_fe` | `FIR_TAPS` 12 | 39,324 | 5,481.4 | 282.5 | 48.3 | 785.9 | 17.9 | 0 | 0 | proved | this |
+| `kr_async_fifo` | 129 bits by 16, as in the host interface | 9,948 | 1,305.8 | 704.5 | 24.4 | 968.1 | 16.3 | 0 | 0 | proved | this |
 | `kr_adapt` | `FIR_TAPS` 8, `LLR_W` 5, 19 RAM macros | 53,018 | 20,289.6 | 244.7 | 41.9 | 791.8 | 8.2 | 0 | 0 | proved | earlier |
 | `kr_det_core`, one detector core | `LLR_W` 5, three register-file macros | 150,328 | 20,539.1 | 155.0 | 46.3 | 741.2 | 17.3 | 0 | 0 | proved | earlier |
 | `kr_sched` | defaults (33,198 cells in synthesis), 36 RAM macros | 50,827 | 19,500.7 | 24.2 | 64.6 | 232.5 | 23.3 | 0 | 0 | proved | this |
-| `kr_tr_acq`, acquisition of timing recovery | as in `kr_tr` | 2,642 | 325.1 | 45.9 | 36.6 | 240.8 | 18.0 | 0 | 0 | proved | this |
-| `kr_tr_viterbi_stage`, stage 8 of the twelve of timing recovery's Viterbi | as in `kr_tr` | 37,417 | 4,742.9 | 27.2 | 50.6 | 661.7 | 19.4 | 0 | 0 | proved | this |
+| `kr_tr_acq`, acquisition of timing recovery | as in `kr_tr` | 2,657 | 325.2 | 48.0 | 33.1 | 241.1 | 17.3 | 0 | 0 | proved | this |
+| `kr_tr_viterbi_stage`, stage 8 of the twelve of timing recovery's Viterbi | as in `kr_tr` | 37,673 | 4,742.5 | 19.9 | 47.9 | 653.9 | 19.4 | 0 | 0 | proved | this |
 | `kr_ilv_slot`, one interleave-buffer slot | `LLR_W` 5, 78 RAM macros (8,868 cells in synthesis) | 40,583 | 53,327.8 | 36.6 | -305.0 | 631.6 | -187.9 | 0 | 0 | proved | this |
 | `kr_ldpc`, the decoder | `DEC_CPC` 1, `LLR_W` 5, 161 RAM macros (167,592 cells in synthesis) | no final report | | | | | | 23 | not counted | undecided | this |
 
@@ -245,6 +245,27 @@ track crossed a pin, the router put its via there, whose M4 reached past the
 pin and broke the wide-metal spacing to the stripe. This took the framer from
 317 router faults (earlier tree) to none. Macros whose M4 obstruction covers
 their pins (the single-port RAMs) stay where the placer put them.
+
+The paths between `clk_ch` and `clk_host` are not timed against the other
+clock's edges. Each has a limit on its own delay instead (`syn/kr_rdc.sdc`,
+`syn/pnr/kr_unit.sdc`): the Gray-coded FIFO pointers get the shorter of the
+two periods up to the first synchronizer stage, and the FIFO storage, the
+handshake data and every other crossing get one period of the destination
+clock. The layout summary times each kind and fails if a kind has no
+endpoint.
+
+| Unit | Crossing | Endpoints | Slack WC | Slack BC |
+|---|---|---|---|---|
+| `kr_hif` | Gray pointers | 20 | 1,843.5 | 1,957.5 |
+| `kr_hif` | FIFO storage | 259 | 931.1 | 1,083.9 |
+| `kr_hif` | handshake data | 82 | 1,862.9 | 1,961.7 |
+| `kr_hif` | all | 460 | 859.7 | 1,057.7 |
+| `kr_async_fifo` | Gray pointers | 10 | 1,882.6 | 1,971.1 |
+| `kr_async_fifo` | FIFO storage | 129 | 897.4 | 1,072.9 |
+| `kr_async_fifo` | all | 143 | 897.4 | 1,072.9 |
+
+The whole design's constraints carry the same limits, but the whole design
+has not been synthesized with them.
 
 The synthesized whole design of the tree before the 24-core global bank and
 the second decoder (`make synth`, 4,392,418 cells) passes
