@@ -108,6 +108,26 @@ set output_max_share 0.4
 set input_min 20
 set output_min -20
 
+# The neighbours launch and capture our ports with flops on the same clock
+# tree, so every port delay counts from the clock at one of our own flops
+# (the first by name that is not a RAM) rather than from the ideal edge.
+# Counted from the edge, each input would look early by the whole tree delay
+# and the hold repair would pad every input by that much. Until the tree is
+# built the clock is ideal, and both give the same delays.
+proc unit_reference_pin {clock} {
+  set flops {}
+  foreach pin [all_registers -clock $clock -edge_triggered -clock_pins] {
+    set cell [get_cells -of_objects $pin]
+    if {![get_property [get_lib_cells -of_objects $cell] is_memory]} {
+      lappend flops [get_full_name $pin]
+    }
+  }
+  if {[llength $flops] == 0} {
+    return {}
+  }
+  return [get_pins [lindex [lsort $flops] 0]]
+}
+
 foreach {clock period ports} [list clk_ch $channel_period $channel_ports clk_host $host_period $host_ports] {
   set inputs {}
   set outputs {}
@@ -118,12 +138,20 @@ foreach {clock period ports} [list clk_ch $channel_period $channel_ports clk_hos
       lappend outputs $port
     }
   }
+  if {[llength $inputs] + [llength $outputs] == 0} {
+    continue
+  }
+  set reference {}
+  set reference_pin [unit_reference_pin $clock]
+  if {[llength $reference_pin] > 0} {
+    set reference [list -reference_pin $reference_pin]
+  }
   if {[llength $inputs] > 0} {
-    set_input_delay -clock $clock -max [expr {$input_max_share * $period}] $inputs
-    set_input_delay -clock $clock -min $input_min $inputs
+    set_input_delay -clock $clock {*}$reference -max [expr {$input_max_share * $period}] $inputs
+    set_input_delay -clock $clock {*}$reference -min $input_min $inputs
   }
   if {[llength $outputs] > 0} {
-    set_output_delay -clock $clock -max [expr {$output_max_share * $period}] $outputs
-    set_output_delay -clock $clock -min $output_min $outputs
+    set_output_delay -clock $clock {*}$reference -max [expr {$output_max_share * $period}] $outputs
+    set_output_delay -clock $clock {*}$reference -min $output_min $outputs
   }
 }
