@@ -117,8 +117,14 @@ set output_min -20
 proc unit_reference_pin {clock} {
   set flops {}
   foreach pin [all_registers -clock $clock -edge_triggered -clock_pins] {
+    # Before mapping a register has no library cell to ask. The clock is
+    # ideal then, so any register will do, but an error here would drop
+    # every port delay below.
     set cell [get_cells -of_objects $pin]
-    if {![get_property [get_lib_cells -of_objects $cell] is_memory]} {
+    if {[catch {get_property [get_lib_cells -of_objects $cell] is_memory} memory]} {
+      set memory 0
+    }
+    if {!$memory} {
       lappend flops [get_full_name $pin]
     }
   }
