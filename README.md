@@ -203,28 +203,29 @@ OpenROAD flow, from one config and one set of unit constraints (`syn/pnr`),
 with `clk_ch` at 2,046 ps, `clk_host` at 4,167 ps and separate minimum and
 maximum delays on every port. A port of a unit laid out alone gets 40% of
 its clock's period as its outside delay, which for a submodule is often more
-than its neighbour really takes. Slack is the worst after routing at the slow
-(WC) and fast (BC) corners, in ps. The Tree column says whether a figure
-comes from this tree or from the earlier tree of the global-bank package
-change, before the later changes of the detector bank, the decoder, the
-scheduler, timing recovery and the adaptation unit. The earlier figures were
-not rerun.
+than its neighbour really takes, counted from the clock at one of the unit's
+own flops, because the neighbours' flops sit on the same clock tree. Slack is
+the worst after routing at the slow (WC) and fast (BC) corners, in ps. Every
+unit except the decoder was laid out on this tree with these constraints.
+The decoder's row is from the tree before the record mark and the reset
+changes, which left the decoder's RTL as it is, with the earlier constraints
+that counted port delays from the ideal clock edge.
 
-| Unit | Sizes | Cells | Area (um²) | Setup WC | Hold WC | Setup BC | Hold BC | Router DRC | Unrouted nets | Routed netlist equal to RTL | Tree |
-|---|---|---|---|---|---|---|---|---|---|---|---|
-| `kr_hif` | defaults | 22,543 | 2,971.8 | 584.6 | 52.6 | 900.7 | 19.0 | 0 | 0 | proved | this |
-| `kr_seq` | `FIR_TAPS` 12 | 36,993 | 4,997.0 | 143.4 | 70.4 | 290.8 | 29.0 | 0 | 0 | proved | this |
-| `kr_wrf` | defaults, 12 RAM macros | 161,140 | 24,712.5 | 397.4 | 58.5 | 855.9 | 22.7 | 0 | 0 | proved | this |
-| `kr_sync` | `LLR_W` 6, two register-file macros | 7,411 | 1,494.1 | 251.2 | 69.5 | 763.3 | 24.2 | 0 | 0 | proved | this |
-| `kr_fe` | `FIR_TAPS` 12 | 39,324 | 5,481.4 | 282.5 | 48.3 | 785.9 | 17.9 | 0 | 0 | proved | this |
-| `kr_async_fifo` | 129 bits by 16, as in the host interface | 9,948 | 1,305.8 | 704.5 | 24.4 | 968.1 | 16.3 | 0 | 0 | proved | this |
-| `kr_adapt` | `FIR_TAPS` 8, `LLR_W` 5, 19 RAM macros | 53,018 | 20,289.6 | 244.7 | 41.9 | 791.8 | 8.2 | 0 | 0 | proved | earlier |
-| `kr_det_core`, one detector core | `LLR_W` 5, three register-file macros | 150,328 | 20,539.1 | 155.0 | 46.3 | 741.2 | 17.3 | 0 | 0 | proved | earlier |
-| `kr_sched` | defaults (33,198 cells in synthesis), 36 RAM macros | 50,827 | 19,500.7 | 24.2 | 64.6 | 232.5 | 23.3 | 0 | 0 | proved | this |
-| `kr_tr_acq`, acquisition of timing recovery | as in `kr_tr` | 2,657 | 325.2 | 48.0 | 33.1 | 241.1 | 17.3 | 0 | 0 | proved | this |
-| `kr_tr_viterbi_stage`, stage 8 of the twelve of timing recovery's Viterbi | as in `kr_tr` | 37,673 | 4,742.5 | 19.9 | 47.9 | 653.9 | 19.4 | 0 | 0 | proved | this |
-| `kr_ilv_slot`, one interleave-buffer slot | `LLR_W` 5, 78 RAM macros (8,868 cells in synthesis) | 40,583 | 53,327.8 | 36.6 | -305.0 | 631.6 | -187.9 | 0 | 0 | proved | this |
-| `kr_ldpc`, the decoder | `DEC_CPC` 1, `LLR_W` 5, 161 RAM macros (167,592 cells in synthesis) | no final report | | | | | | 23 | not counted | undecided | this |
+| Unit | Sizes | Cells | Area (um²) | Setup WC | Hold WC | Setup BC | Hold BC | Router DRC | Unrouted nets | Routed netlist equal to RTL |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `kr_hif` | defaults | 19,904 | 2,765.5 | 697.7 | 16.9 | 963.9 | 15.5 | 0 | 0 | proved |
+| `kr_seq` | `FIR_TAPS` 12 | 33,074 | 4,648.1 | 127.1 | 20.8 | 300.8 | 19.0 | 0 | 0 | proved |
+| `kr_wrf` | defaults, 12 RAM macros | 158,253 | 24,437.9 | 658.9 | 30.2 | 953.3 | 22.6 | 0 | 0 | proved |
+| `kr_sync` | `LLR_W` 6, two register-file macros | 6,595 | 1,423.1 | 256.6 | 33.2 | 753.7 | 23.8 | 0 | 0 | proved |
+| `kr_fe` | `FIR_TAPS` 12 | 37,182 | 5,304.3 | 424.9 | 17.2 | 838.3 | 14.8 | 0 | 0 | proved |
+| `kr_async_fifo` | 129 bits by 16, as in the host interface | 8,773 | 1,210.4 | 698.1 | 12.4 | 972.5 | 12.4 | 0 | 0 | proved |
+| `kr_adapt` | `FIR_TAPS` 8, `LLR_W` 5, 19 RAM macros | 45,235 | 19,576.3 | 377.8 | 10.0 | 812.3 | 10.7 | 0 | 0 | proved |
+| `kr_det_core`, one detector core | `LLR_W` 5, three register-file macros | 140,741 | 19,795.6 | 686.6 | 25.9 | 965.1 | 20.4 | 0 | 0 | proved |
+| `kr_sched` | defaults, 36 RAM macros | 39,310 | 18,401.3 | 307.0 | 19.2 | 354.8 | 12.2 | 0 | 0 | proved |
+| `kr_tr_acq`, acquisition of timing recovery | as in `kr_tr` | 2,630 | 324.7 | 44.7 | 14.1 | 234.6 | 13.9 | 0 | 0 | proved |
+| `kr_tr_viterbi_stage`, stage 8 of the twelve of timing recovery's Viterbi | as in `kr_tr` | 31,723 | 4,301.4 | 110.5 | 34.1 | 680.7 | 23.3 | 0 | 0 | proved |
+| `kr_ilv_slot`, one interleave-buffer slot | `LLR_W` 5, 78 RAM macros | no final report | | | | | | 119 | not counted | proved |
+| `kr_ldpc`, the decoder | `DEC_CPC` 1, `LLR_W` 5, 161 RAM macros (167,592 cells in synthesis) | no final report | | | | | | 23 | not counted | undecided |
 
 Cells and area count logic, buffers and macros, not fill or tap cells. Slack,
 DRC and unrouted nets are from `make pnr` (one unit alone with
@@ -256,13 +257,13 @@ endpoint.
 
 | Unit | Crossing | Endpoints | Slack WC | Slack BC |
 |---|---|---|---|---|
-| `kr_hif` | Gray pointers | 20 | 1,843.5 | 1,957.5 |
-| `kr_hif` | FIFO storage | 259 | 931.1 | 1,083.9 |
-| `kr_hif` | handshake data | 82 | 1,862.9 | 1,961.7 |
-| `kr_hif` | all | 460 | 859.7 | 1,057.7 |
-| `kr_async_fifo` | Gray pointers | 10 | 1,882.6 | 1,971.1 |
-| `kr_async_fifo` | FIFO storage | 129 | 897.4 | 1,072.9 |
-| `kr_async_fifo` | all | 143 | 897.4 | 1,072.9 |
+| `kr_hif` | Gray pointers | 20 | 1,854.8 | 1,962.0 |
+| `kr_hif` | FIFO storage | 259 | 930.5 | 1,084.2 |
+| `kr_hif` | handshake data | 82 | 1,863.2 | 1,962.0 |
+| `kr_hif` | all | 460 | 860.3 | 1,058.3 |
+| `kr_async_fifo` | Gray pointers | 10 | 1,881.5 | 1,970.9 |
+| `kr_async_fifo` | FIFO storage | 129 | 896.3 | 1,071.6 |
+| `kr_async_fifo` | all | 143 | 896.3 | 1,071.6 |
 
 The whole design's constraints carry the same limits, but the whole design
 has not been synthesized with them.
@@ -449,17 +450,18 @@ target. Failing tests are listed with their reasons in
   the loop code (-214.7 ps). The worst path from a register ends in the word
   phase of `kr_tr_phase` (-137.3 ps), which is the known miss of timing
   recovery.
-- One interleave-buffer slot (`make pnr-ilvslot`, 78 RAM macros) routes but
-  misses hold by 305.0 ps at the slow corner and 187.9 ps at the fast one, at
-  the RAMs' data inputs, which come from the slot's ports with the 20 ps
-  minimum input delay of the unit constraints. 11,298 hold buffers after
-  global route did not close it (-334.5 ps there), and the cause in the clock
-  tree or the macros' own hold times has not been traced. Inside `kr_ilv`
-  these inputs are driven by the buffer's own logic, not by ports, so the slot
-  alone does not show whether the buffer meets hold. An earlier run with a
-  macro shift that also moved the single-port RAMs left 111 router faults
-  there.
-- `make pnr` fails while the decoder does not route and the slot misses
-  hold, and `make equiv` fails on the decoder. The units of the earlier tree (host interface, sequencer, write
-  formatter, front end, FIFO, adaptation unit, detector core) have not been
-  laid out again on this tree.
+- One interleave-buffer slot (`make pnr-ilvslot`, 78 RAM macros) now meets
+  hold and setup at global route (+20.4 ps hold, +119.7 ps setup at the slow
+  corner), but detailed routing leaves 119 router faults (24 shorts, 31
+  spacing, 55 end-of-line, 9 others), every one on or within 6 um of a
+  128-word register-file macro, nearly all at its pin edge on M4, so the flow
+  stops before its final report. Its routed netlist is proved equal to the
+  RTL. The slot's clock tree leaves a 324 ps gap between the RAM clock pins
+  and the flops, which 6,602 hold buffers cover. A skew cap of 100 ps (174
+  faults) and a lower density (142 faults) did not help. Before the port
+  delays counted from the unit's own clock, the slot routed but missed hold by
+  305.0 ps. The interleave buffer's own writer, which the record mark
+  changed, is outside the slot and is not laid out.
+- `make pnr` fails while the decoder and the interleave-buffer slot do not
+  route, and `make equiv` fails on the decoder. The decoder has not been laid
+  out with the present unit constraints.
