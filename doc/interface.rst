@@ -227,7 +227,10 @@ READ at the head.
 A READ takes its read record, 4,724 words, from the first word that
 ``read_gate`` admits, and a REDECODE takes the same number of replayed words.
 The read gate must therefore stay high for at least 4,724 cycles. Words after
-the record are not used by the read.
+the record are not used by the read, and the gate of the next read may rise
+after a single low cycle. For example, at the full-rate spacing of 4,736
+cycles a gate held 4,735 cycles is followed by the next one after one low
+cycle, and both reads take their own records.
 
 A gate is judged in the cycle after the edge that first samples it high, and
 the start pulse to the formatter or receiver leaves a flop one edge later. The
