@@ -182,11 +182,12 @@ outside CI.
 | Mutants killed, 30 rows, 18 in control logic | all, at most 2 waived | 30 of 30 killed, none waived (one interleave-buffer row drawn again where its line was removed) | `make mutants` |
 | Line and branch coverage of the design files, chosen unit and top-level tests, every test from random flop values | 90% | 98.1% of lines, 99.3% of branches with the listed exclusions, from 11 unit and 22 top-level tests; lowest unit timing recovery, 94.4% and 98.3% | `make coverage` |
 | Cover points of the test plan | hit or listed | 55 of 56 hit; the deadline while a job waits for an engine is listed, because the bank now takes every waiting job | `make coverage` |
-| Setup slack, whole design, slow corner, `clk_ch` at 2,046 ps | 0 or more | on the tree before the record mark and the reset changes: -243.7 ps with the default balanced goal, 43 failing endpoints of 1,314,469: 39 in timing recovery (octant-table phase -243.7, acquisition fit -140.1, loop -6.6 ps) and 4 in the interleave buffer's receive transposer (-4.7 ps); the front end meets; not run with the speed goal | `make synth` |
-| Setup slack, whole design, slow corner, `clk_host` at 4,167 ps | 0 or more | +1,064.6 ps on the tree before the record mark and the reset changes | `make synth` |
+| Setup slack, whole design, slow corner, `clk_ch` at 2,046 ps | 0 or more | -243.4 ps with the default balanced goal, 56 failing endpoints of 1,318,806, all in timing recovery (acquisition -243.4, word phase -206.8, loop -88.8 ps); not run with the speed goal | `make synth` |
+| Setup slack, whole design, slow corner, `clk_host` at 4,167 ps | 0 or more | +1,020.3 ps | `make synth` |
+| Crossings in the whole design against their delay limits | 0 or more | +1,872.5 ps at 183 endpoints from `clk_ch` to `clk_host`, +676.3 ps at 4,452 from `clk_host` to `clk_ch` | `make synth` (`reports/crossings.txt`) |
 | Setup slack of the front end and the scheduler, each synthesized alone, slow corner, `clk_ch` at 2,046 ps | 0 or more | front end +113.2 ps (35,194 cells) with the AGC product split; scheduler +314.3 ps (33,189 cells) | `make synth TOP=kr_fe RTL_LIST=syn/kr_fe.f SYN_SDC=syn/kr_fe.sdc`; `make synth TOP=kr_sched RTL_LIST=syn/kr_sched.f SYN_SDC=syn/kr_sched.sdc` |
 | Setup slack of timing recovery synthesized alone, slow corner, `clk_ch` at 2,046 ps | 0 or more | -126.0 ps at 40 of 37,233 endpoints (403,085 cells) with the default balanced goal; +343.3 ps, no failing endpoint (477,592 cells, 63,285 um²) with the speed goal | `make synth TOP=kr_tr RTL_LIST=syn/kr_tr.f SYN_SDC=syn/kr_tr.sdc`, and the same with `SYN_GOAL=speed` |
-| Whole design in synthesis, default parameters | none | on the tree before the record mark and the reset changes: 6,747,019 cells, 1,287,550 um², 2,468 s of CPU, 14 minutes on 8 threads and 20.3 GB peak memory | `make synth` |
+| Whole design in synthesis, default parameters | none | 6,736,324 cells, 1,288,356 um², 1,353 s of CPU, 10 minutes on 8 threads and 21.1 GB peak memory | `make synth` |
 
 `make synth`, `make uc1`, `make uc4`, `make uc6`, `make mixed-long` and the
 model's figure runs (`make operating-points`, `make operating-points-centres`,
@@ -265,8 +266,8 @@ endpoint.
 | `kr_async_fifo` | FIFO storage | 129 | 896.3 | 1,071.6 |
 | `kr_async_fifo` | all | 143 | 896.3 | 1,071.6 |
 
-The whole design's constraints carry the same limits, but the whole design
-has not been synthesized with them.
+The whole design's constraints carry the same limits, which its synthesis
+meets (see Measured results).
 
 The synthesized whole design of the tree before the 24-core global bank and
 the second decoder (`make synth`, 4,392,418 cells) passes
@@ -325,14 +326,11 @@ target. Failing tests are listed with their reasons in
   `make tr-pullin`), so the specification states no bound (finding R10), and
   `top/sys_asperity_preamble*` and `unit/tr_kick` fail.
 - Synthesis of the whole design with the default balanced goal misses the
-  channel clock by 243.7 ps at 43 endpoints (`make synth`): 39 in timing
-  recovery, in the octant table's phase (-243.7 ps), the acquisition fit
-  (-140.1 ps) and the loop (-6.6 ps), and 4 in the interleave buffer's
-  receive transposer (-4.7 ps). These slacks take ideal clocks and wires by
-  fan-out alone, before any repair. That run was made on the tree before the
-  record mark, the travelling detector target and the reset changes, and the
-  whole design has not been synthesized again. Synthesized alone with the
-  default balanced goal, timing recovery as it stands misses by 126.0 ps at 40
+  channel clock by 243.4 ps at 56 endpoints (`make synth`), all in timing
+  recovery: the acquisition (-243.4 ps), the word phase (-206.8 ps) and the
+  loop (-88.8 ps). These slacks take ideal clocks and wires by fan-out alone,
+  before any repair. Synthesized alone with the default
+  balanced goal, timing recovery misses by 126.0 ps at 40
   of 37,233 endpoints, all in the word phase (-126.0 ps), the acquisition
   (-124.0 ps) and the loop (-91.6 ps), with 403,085 cells (`make synth
   TOP=kr_tr RTL_LIST=syn/kr_tr.f SYN_SDC=syn/kr_tr.sdc`). The per-stage
@@ -344,14 +342,14 @@ target. Failing tests are listed with their reasons in
   endpoint, with 477,592 cells (18% more) and 63,285 um² (`make synth
   TOP=kr_tr RTL_LIST=syn/kr_tr.f SYN_SDC=syn/kr_tr.sdc SYN_GOAL=speed`). The
   whole design has not been synthesized with the speed goal, which takes two to
-  five times as long, while the balanced run already needs 20.3 GB of the
+  five times as long, while the balanced run already needs 21.1 GB of the
   machine's 23 GB. A retiming of the four-cycle path (prefix adders and
   carry-save trees for the fit, the loop's sums and the correlation, radix-4
   gain products with the gains looked up a cycle ahead) measured -178.6 to
   -389.5 ps with the balanced goal in five builds, so it was not taken. The
   front end's AGC product, which missed by 17.5 ps, is now split over two
-  stages, and the front end met the clock in that whole-design run and meets
-  it alone (113.2 ps to spare). The detector bank alone at 24 cores and 24 lanes missed by 55.7 ps in one
+  stages, and the front end meets the clock in the whole design and alone
+  (113.2 ps to spare). The detector bank alone at 24 cores and 24 lanes missed by 55.7 ps in one
   core's backward add-compare-select in its own synthesis, but met in the
   whole design.
 - A global pass alone takes 2,490 cycles at the top level against the plan's
