@@ -345,6 +345,40 @@ module tb_kr_ilv
              beats, wrong);
   endtask
 
+  // Read gates in a row into the given slots, each held its tail of words
+  // past the record and followed by its low time, then every record framed,
+  // loaded and checked
+  task automatic run_gates(string what, int gate_slots[], int gate_tails[], int gate_gaps[]);
+    int done_count;
+    int beats_before;
+    done_count   = 0;
+    beats_before = idet_beats;
+    fork
+      send_gates(gate_slots, gate_tails, gate_gaps);
+      begin
+        repeat (600) @(posedge clk);
+        foreach (gate_slots[k]) send_framed(1'(k % 2), 1'b1);
+      end
+      begin
+        while (done_count < gate_slots.size()) begin
+          @(posedge clk);
+          if (ilv_sched_rx_done) begin
+            done_count++;
+          end
+        end
+      end
+    join
+    if (idet_beats - beats_before != gate_slots.size() * PAIRS) begin
+      $error("gates %s: inline bank got %0d beats, expected %0d", what, idet_beats - beats_before,
+             gate_slots.size() * PAIRS);
+      errors++;
+    end
+    foreach (gate_slots[k]) begin
+      expect_framed(gate_slots[k], 1'(k % 2));
+      load_and_check($sformatf("gate %0d %s", k, what), k % 2, gate_slots[k]);
+    end
+  endtask
+
   // Decoder export of one slot. A round that has already given its slot away
   // (write off) has its beats taken and dropped.
   task automatic export_all(int decoder, int slot, int tag, bit write);
@@ -886,77 +920,13 @@ module tb_kr_ilv
     // 10 and 9 words past the record with low times of 1, 2 and 3 cycles, at
     // full rate, so each later start comes while those words still arrive.
     // Every record must start at its marked word.
-    begin
-      int gate_slots[] = '{2, 3, 0, 1};
-      int gate_tails[] = '{0, 11, 10, 9};
-      int gate_gaps[] = '{1, 1, 2, 3};
-      int done_count;
-      int beats_before;
-      done_count   = 0;
-      beats_before = idet_beats;
-      fork
-        send_gates(gate_slots, gate_tails, gate_gaps);
-        begin
-          repeat (600) @(posedge clk);
-          foreach (gate_slots[k]) send_framed(1'(k % 2), 1'b1);
-        end
-        begin
-          while (done_count < gate_slots.size()) begin
-            @(posedge clk);
-            if (ilv_sched_rx_done) begin
-              done_count++;
-            end
-          end
-        end
-      join
-      if (idet_beats - beats_before != gate_slots.size() * PAIRS) begin
-        $error("gates in a row: inline bank got %0d beats, expected %0d",
-               idet_beats - beats_before, gate_slots.size() * PAIRS);
-        errors++;
-      end
-      foreach (gate_slots[k]) begin
-        expect_framed(gate_slots[k], 1'(k % 2));
-        load_and_check($sformatf("gate %0d in a row", k), k % 2, gate_slots[k]);
-      end
-    end
+    run_gates("in a row", '{2, 3, 0, 1}, '{0, 11, 10, 9}, '{1, 1, 2, 3});
 
     // A read gate that falls 3,000 words into its record, then a full one.
     // The second record must still start at its mark, and the first one's
     // reception must end. Its slot keeps the earlier record's samples from
     // word 3,000 on, which are the same test samples.
-    begin
-      int gate_slots[] = '{2, 3};
-      int gate_tails[] = '{3000 - WORDS, 9};
-      int gate_gaps[] = '{5, 1};
-      int done_count;
-      int beats_before;
-      done_count   = 0;
-      beats_before = idet_beats;
-      fork
-        send_gates(gate_slots, gate_tails, gate_gaps);
-        begin
-          repeat (600) @(posedge clk);
-          foreach (gate_slots[k]) send_framed(1'(k % 2), 1'b1);
-        end
-        begin
-          while (done_count < gate_slots.size()) begin
-            @(posedge clk);
-            if (ilv_sched_rx_done) begin
-              done_count++;
-            end
-          end
-        end
-      join
-      if (idet_beats - beats_before != gate_slots.size() * PAIRS) begin
-        $error("short gate: inline bank got %0d beats, expected %0d", idet_beats - beats_before,
-               gate_slots.size() * PAIRS);
-        errors++;
-      end
-      foreach (gate_slots[k]) begin
-        expect_framed(gate_slots[k], 1'(k % 2));
-        load_and_check($sformatf("after a short gate, gate %0d", k), k % 2, gate_slots[k]);
-      end
-    end
+    run_gates("after a short gate", '{2, 3}, '{3000 - WORDS, 9}, '{5, 1});
 
     if (errors == 0) begin
       $display("PASS");
