@@ -214,11 +214,9 @@ module kr_tr_tb #(
     repeat (3) @(negedge clk);
   endtask
 
-  // Gate, then the start pulse in the cycle the sequencer would give it
-  task automatic read_sector(input real phase, input real ppm, input real jitter, input int cycles);
-    plant.start_phase = phase;
-    plant.freq_ppm    = ppm;
-    plant.jitter_pct  = jitter;
+  // Gate, then the start pulse in the cycle the sequencer would give it, and
+  // the gate's fall after the given cycles
+  task automatic gate_sector(input int cycles);
     @(negedge clk);
     if (seq_rx_cmd.replay) replay_lead();
     read_gate = 1'b1;
@@ -229,6 +227,13 @@ module kr_tr_tb #(
     seq_rx_start = 1'b0;
     repeat (cycles) @(negedge clk);
     read_gate = 1'b0;
+  endtask
+
+  task automatic read_sector(input real phase, input real ppm, input real jitter, input int cycles);
+    plant.start_phase = phase;
+    plant.freq_ppm    = ppm;
+    plant.jitter_pct  = jitter;
+    gate_sector(cycles);
     repeat (READ_GAP) @(negedge clk);
   endtask
 
@@ -826,30 +831,14 @@ module kr_tr_tb #(
       seq_rx_profile.target = MIS_SET_TARGET;
       plant.start_phase = 0.25;
       plant.freq_ppm = 2000.0;
-      @(negedge clk);
-      read_gate = 1'b1;
-      @(negedge clk);
-      @(negedge clk);
-      seq_rx_start = 1'b1;
-      @(negedge clk);
-      seq_rx_start = 1'b0;
-      repeat (SECTOR_CYCLES + 8) @(negedge clk);
-      read_gate = 1'b0;
+      gate_sector(SECTOR_CYCLES + 8);
       rms_first = plant.rms_phase_error(PREAMBLE_BITS, SECTOR_BITS - 1);
       repeat (low - 1) @(negedge clk);
 
       // Read B, its gate 16 bits before the preamble
       seq_rx_profile.target = TARGET;
       plant.start_phase = -0.125;
-      @(negedge clk);
-      read_gate = 1'b1;
-      @(negedge clk);
-      @(negedge clk);
-      seq_rx_start = 1'b1;
-      @(negedge clk);
-      seq_rx_start = 1'b0;
-      repeat (SECTOR_CYCLES + 8) @(negedge clk);
-      read_gate  = 1'b0;
+      gate_sector(SECTOR_CYCLES + 8);
       rms_second = plant.rms_phase_error(PREAMBLE_BITS, SECTOR_BITS - 1);
       repeat (READ_GAP) @(negedge clk);
       if (rms_second > worst_second) worst_second = rms_second;
