@@ -1157,14 +1157,19 @@ def check_gate_gap(case_dir, spec):
             f"zone {zone} 0x{timeline['regs'][ZONE_FREQ + 4 * zone][0]:08x}"
             for zone in (GAP_ZONE_RESET, GAP_ZONE_MISSET) if ZONE_FREQ + 4 * zone in timeline["regs"]))
     verdicts = check_registers(timeline)
+    report_verdicts(verdicts, problems)
+    print(f"{spec['name']}: {reads} reads, {len(failed)} failed ({failed}), {len(problems)} problems")
+    return problems
+
+
+def report_verdicts(verdicts, problems):
+    """Print each rule's verdict, add the faults to problems, and print every problem."""
     for rule, fault in verdicts.items():
         print(f"{'held' if not fault else 'NOT HELD':<8}  {rule}{': ' + fault if fault else ''}")
         if fault:
             problems.append(f"{rule}: {fault}")
     for problem in problems:
         print(f"FAIL: {problem}")
-    print(f"{spec['name']}: {reads} reads, {len(failed)} failed ({failed}), {len(problems)} problems")
-    return problems
 
 
 def check(case_dir, jobs):
@@ -1204,12 +1209,7 @@ def check(case_dir, jobs):
                  CNT_FLUSHED: "CNT_FLUSHED", IRQ_STATUS: "IRQ_STATUS", CH_STATUS: "CH_STATUS", ZONE_FREQ: "ZONE_FREQ"}
         print("end of run: " + ", ".join(f"{names[addr]} 0x{value:x}"
                                           for addr, (value, _) in sorted(timeline["regs"].items())))
-    for rule, fault in verdicts.items():
-        print(f"{'held' if not fault else 'NOT HELD':<8}  {rule}{': ' + fault if fault else ''}")
-        if fault:
-            problems.append(f"{rule}: {fault}")
-    for problem in problems:
-        print(f"FAIL: {problem}")
+    report_verdicts(verdicts, problems)
     print(f"{spec['name']}: {len(rows)} reads compared, {len(problems)} problems")
     return problems
 
