@@ -237,12 +237,16 @@ the start pulse to the formatter or receiver leaves a flop one edge later. The
 block expects the controller to keep these timing rules, which any real sector
 spacing meets:
 
-* The last beat of a command packet must be taken on ``cmd_axis`` at least 7
-  ``clk_ch`` cycles before the edge that first samples the gate meant to start
-  it high, or the gate can find the queue empty. The command is at the head
-  from the sixth ``clk_ch`` edge after the ``clk_host`` edge that takes that
-  beat, and the seventh allows for a synchronizer that resolves late. A
-  command taken 5 cycles or less before the gate edge is never seen by it.
+* The first beat of a command packet, its descriptor, must be taken on
+  ``cmd_axis`` at least 7 ``clk_ch`` cycles before the edge that first samples
+  the gate meant to start it high, or the gate can find the queue empty. With
+  no earlier beat waiting in the command FIFO and room in the queue, the
+  command is at the head from the sixth ``clk_ch`` edge after the ``clk_host``
+  edge that takes its descriptor, and the seventh allows for a synchronizer
+  that resolves late. A command whose descriptor is taken 5 cycles or less
+  before the gate edge is never seen by it. A WRITE at the head still needs
+  its codeword ready as described above, so a WRITE whose data is still
+  arriving at its gate completes WRITE_UNDERRUN.
 * Gates must be at least 24 cycles apart, and a gate must come at least 24
   cycles after a QUEUE_RESTART or the end of a host reset. The queue passes
   completed entries at one per cycle, so within that window a gate can find
