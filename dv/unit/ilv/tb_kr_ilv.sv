@@ -345,13 +345,23 @@ module tb_kr_ilv
              beats, wrong);
   endtask
 
+  // Receptions ended, counted on the clock edges that follow
+  task automatic wait_rx_done(int count);
+    int done_count;
+    done_count = 0;
+    while (done_count < count) begin
+      @(posedge clk);
+      if (ilv_sched_rx_done) begin
+        done_count++;
+      end
+    end
+  endtask
+
   // Read gates in a row into the given slots, each held its tail of words
   // past the record and followed by its low time, then every record framed,
   // loaded and checked
   task automatic run_gates(string what, int gate_slots[], int gate_tails[], int gate_gaps[]);
-    int done_count;
     int beats_before;
-    done_count   = 0;
     beats_before = idet_beats;
     fork
       send_gates(gate_slots, gate_tails, gate_gaps);
@@ -359,14 +369,7 @@ module tb_kr_ilv
         repeat (600) @(posedge clk);
         foreach (gate_slots[k]) send_framed(1'(k % 2), 1'b1);
       end
-      begin
-        while (done_count < gate_slots.size()) begin
-          @(posedge clk);
-          if (ilv_sched_rx_done) begin
-            done_count++;
-          end
-        end
-      end
+      wait_rx_done(gate_slots.size());
     join
     if (idet_beats - beats_before != gate_slots.size() * PAIRS) begin
       $error("gates %s: inline bank got %0d beats, expected %0d", what, idet_beats - beats_before,
@@ -802,8 +805,6 @@ module tb_kr_ilv
     begin
       int first_end;
       int second_start;
-      int done_count;
-      done_count = 0;
       fork
         begin
           sched_ilv_rx_start <= 1'b1;
@@ -827,14 +828,7 @@ module tb_kr_ilv
           send_framed(1'b1, 1'b1);
           second_start = framed_first_take;
         end
-        begin
-          while (done_count < 2) begin
-            @(posedge clk);
-            if (ilv_sched_rx_done) begin
-              done_count++;
-            end
-          end
-        end
+        wait_rx_done(2);
       join
       $display("back to back: second sector's first framed beat %0d cycles after the first's last",
                second_start - first_end);
