@@ -32,22 +32,9 @@ module kr_ram_macro_1r1w
           .rdata_out(read_data)
       );
     end
-    1: begin : g_64x64
-      fakeregfile_64x64 u_macro (
-          .wclk     (clk),
-          .wen_in   (write_en),
-          .waddr_in (write_addr),
-          .wdata_in (write_data),
-          .wmask_in (WRITE_MASK),
-          .rclk     (clk),
-          .ren_in   (read_en),
-          .raddr_in (read_addr),
-          .rdata_out(read_data)
-      );
-    end
     default:
-    begin : g_128x64
-      fakeregfile_128x64 u_macro (
+    begin : g_64x64
+      fakeregfile_64x64 u_macro (
           .wclk     (clk),
           .wen_in   (write_en),
           .waddr_in (write_addr),

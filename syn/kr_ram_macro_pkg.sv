@@ -41,10 +41,14 @@ package kr_ram_macro_pkg;
       8
   };
 
-  // Two-port macros (fakeregfile, one read and one write port)
-  localparam int unsigned DUAL_MACROS = 3;
-  localparam int unsigned DUAL_DEPTH[DUAL_MACROS] = '{32, 64, 128};
-  localparam int unsigned DUAL_WIDTH[DUAL_MACROS] = '{46, 64, 64};
+  // Two-port macros (fakeregfile, one read and one write port). The kit's
+  // 128-word register file is left out: its M4 power stripes start 0.024 um
+  // from its pin edge, where the wide-metal rule asks for 0.072 um, so a via
+  // that the router drops on a pin breaks spacing. Its depth goes as two
+  // 64-word macros, whose stripes keep 0.072 um.
+  localparam int unsigned DUAL_MACROS = 2;
+  localparam int unsigned DUAL_DEPTH[DUAL_MACROS] = '{32, 64};
+  localparam int unsigned DUAL_WIDTH[DUAL_MACROS] = '{46, 64};
 
   // Cost of one macro: its footprint from the LEF with the 2 um placement
   // halo on every side, in units of 0.01 um^2. Counting the halo keeps a
@@ -66,7 +70,7 @@ package kr_ram_macro_pkg;
       182336,
       37628
   };
-  localparam int unsigned DUAL_COST[DUAL_MACROS] = '{20966, 39552, 46474};
+  localparam int unsigned DUAL_COST[DUAL_MACROS] = '{20966, 39552};
 
   function automatic int unsigned tiles(int unsigned size, int unsigned tile);
     return (size + tile - 1) / tile;
