@@ -12,7 +12,7 @@ threads=$6
 budget=$7
 
 cd "$folder"
-rm -rf in/lib in/net.v job.yaml report.json equiv.log
+rm -rf in/lib in/net.v job.yaml report.json equiv.log equiv_free.log result
 mkdir -p in/lib
 cp "$netlist" in/net.v
 
