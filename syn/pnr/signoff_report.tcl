@@ -48,6 +48,114 @@ foreach clock [all_clocks] {
   }
 }
 puts $channel "clocks [llength $clocks]"
+set clock_ports {}
+foreach clock $clocks {
+  set sources [lmap source [get_property $clock sources] {get_full_name $source}]
+  lappend clock_ports {*}$sources
+  puts $channel [format "clock %s period %.1f ports %s" [get_name $clock] [get_property $clock period] \
+    [join $sources ,]]
+}
+
+# Registers that no clock with a source reaches are not timed at all
+set clocked [dict create]
+foreach clock $clocks {
+  foreach register [all_registers -cells -clock [get_name $clock]] {
+    dict set clocked [get_full_name $register] 1
+  }
+}
+set registers [all_registers -cells]
+set unclocked 0
+foreach register $registers {
+  if {![dict exists $clocked [get_full_name $register]]} {
+    incr unclocked
+  }
+}
+puts $channel "registers [llength $registers] unclocked $unclocked"
+
+# Port delays as the layout holds them. The constraints are written out and
+# read back in a bare interpreter, where only the port delay commands record
+# anything. Each data port needs a minimum and a maximum delay for both edges.
+set constraints $::env(REPORTS_DIR)/6_signoff.sdc
+write_sdc -no_timestamp $constraints
+set reader [interp create -safe]
+$reader eval {
+  proc unknown {args} {
+    return {}
+  }
+  proc get_ports {args} {
+    return [list ports [lsearch -all -inline -not -glob $args -*]]
+  }
+  proc record_delay {direction arguments} {
+    global delays
+    set edges {}
+    set limits {}
+    set ports {}
+    foreach argument $arguments {
+      switch -- $argument {
+        -rise { lappend edges rise }
+        -fall { lappend edges fall }
+        -min { lappend limits min }
+        -max { lappend limits max }
+        default {
+          if {[lindex $argument 0] eq "ports"} {
+            lappend ports {*}[lindex $argument 1]
+          }
+        }
+      }
+    }
+    if {[llength $edges] == 0} {
+      set edges {rise fall}
+    }
+    if {[llength $limits] == 0} {
+      set limits {min max}
+    }
+    foreach port $ports {
+      foreach edge $edges {
+        foreach limit $limits {
+          set delays($direction,$port,$edge,$limit) 1
+        }
+      }
+    }
+  }
+  proc set_input_delay {args} {
+    record_delay input $args
+  }
+  proc set_output_delay {args} {
+    record_delay output $args
+  }
+}
+set file [open $constraints r]
+$reader eval [read $file]
+close $file
+set port_counts [dict create input 0 output 0]
+set without [dict create min {} max {}]
+foreach {direction ports} [list input [all_inputs] output [all_outputs]] {
+  foreach port $ports {
+    set name [get_full_name $port]
+    if {$direction eq "input" && [lsearch -exact $clock_ports $name] >= 0} {
+      continue
+    }
+    dict incr port_counts $direction
+    foreach limit {min max} {
+      foreach edge {rise fall} {
+        if {![$reader eval [list info exists delays($direction,$name,$edge,$limit)]]} {
+          dict lappend without $limit $name
+          break
+        }
+      }
+    }
+  }
+}
+interp delete $reader
+puts $channel [format "port_delays inputs %d outputs %d without_min %d without_max %d" \
+  [dict get $port_counts input] [dict get $port_counts output] \
+  [llength [dict get $without min]] [llength [dict get $without max]]]
+foreach limit {min max} {
+  foreach name [dict get $without $limit] {
+    puts $channel "port_without_delay $limit $name"
+  }
+}
+
 puts $channel "cells $cells"
 puts $channel [format "area %.1f" $area]
 puts $channel "routed_nets $routed"
