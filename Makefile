@@ -98,7 +98,9 @@ SYN_GOAL ?= balanced
 # Layout of the units on ASAP7 at the slow and fast corners. Each unit is
 # synthesized alone against the unit constraints, then placed and routed by
 # the stock OpenROAD flow from the same constraints and settings. A unit goes
-# at its default sizes unless PNR_PARAMS_<unit> gives others.
+# at its default sizes unless PNR_PARAMS_<unit> gives others. make pnr is the
+# release check: every layout, then the equivalence of every routed netlist,
+# then the gate-level runs of the synthesized whole design, then the summary.
 PNR_UNITS ?= hif seq wrf sync fe fifo adapt detcore tracq trstage sched ilvslot ldpc
 PNR_DIR = $(BUILD)/pnr
 PNR_SETTINGS := syn/pnr
@@ -166,11 +168,26 @@ PNR_KNOWN := $(sort $(PNR_UNITS) $(patsubst PNR_TOP_%,%,$(filter PNR_TOP_%,$(.VA
 
 .PHONY: pnr equiv $(addprefix pnr-,$(PNR_KNOWN)) $(addprefix equiv-,$(PNR_KNOWN))
 
+# A failed step does not stop the ones after it. The gate-level runs need the
+# netlist of make synth, which make pnr does not build.
 pnr:
-	@status=0; \
-	for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-$$unit || status=1; done; \
-	$(PYTHON) scripts/pnr_report.py --dir $(PNR_DIR) $(PNR_UNITS) || status=1; \
-	exit $$status
+	@failed=; \
+	step() { \
+	  start=$$(date +%s); \
+	  $(MAKE) --no-print-directory $$1 || failed="$$failed $$1"; \
+	  echo "pnr: $$1 took $$(( $$(date +%s) - start )) s"; \
+	}; \
+	for unit in $(PNR_UNITS); do step pnr-$$unit; done; \
+	for unit in $(PNR_UNITS); do step equiv-$$unit; done; \
+	if test -s $(GLS_NETLIST); then \
+	  step gls; \
+	else \
+	  echo "pnr: no synthesized netlist $(GLS_NETLIST) for the gate-level runs, run make synth first"; \
+	  failed="$$failed gls"; \
+	fi; \
+	$(PYTHON) scripts/pnr_report.py --dir $(PNR_DIR) $(PNR_UNITS) || failed="$$failed summary"; \
+	if test -n "$$failed"; then echo "pnr: failed:$$failed"; exit 1; fi; \
+	echo "pnr: every check passed"
 
 $(addprefix pnr-,$(PNR_KNOWN)): pnr-%:
 	@test -n "$(call PNR_TOP,$*)" || { echo "pnr: no top module for unit $*"; exit 1; }
@@ -196,8 +213,8 @@ equiv:
 	exit $$status
 
 $(addprefix equiv-,$(PNR_KNOWN)): equiv-%:
-	@test -s $(call PNR_ROUTED,$*) || { echo "equiv: no routed netlist of $*, run make pnr first"; exit 1; }
-	@$(call equiv_run,$(PNR_DIR)/$*/equiv,$(call PNR_TOP,$*),$(call PNR_ROUTED,$*),$(call PNR_CLOCKS,$*),$(SYN_LIBS) $(SYN_MACROS),$(PNR_CORES),$(EQUIV_BUDGET))
+	@test -s $(call PNR_ROUTED,$*) || { echo "equiv: no routed netlist of $*, lay it out first (make pnr-$*)"; exit 1; }
+	@$(BIG_JOB) $(call equiv_run,$(PNR_DIR)/$*/equiv,$(call PNR_TOP,$*),$(call PNR_ROUTED,$*),$(call PNR_CLOCKS,$*),$(SYN_LIBS) $(SYN_MACROS),$(PNR_CORES),$(EQUIV_BUDGET))
 
 # Gate-level runs of the synthesized whole design (make synth first): the
 # reset test from unknown flop values, then one read and one write test of the
