@@ -105,7 +105,9 @@ PNR_UNITS ?= hif seq wrf sync fe fifo adapt detcore tracq trstage sched ilvslot 
 PNR_DIR = $(BUILD)/pnr
 PNR_SETTINGS := syn/pnr
 PNR_SDC := $(PNR_SETTINGS)/kr_unit.sdc
-PNR_CORES ?= 2
+# Threads of each unit's synthesis, layout and equivalence check. The units
+# go one after another, so each can take every core.
+PNR_CORES ?= $(JOBS)
 PNR_PKG_FILES := rtl/pkg/kr_pkg.sv rtl/pkg/kr_code_pkg.sv
 # Prefix for the synthesis and layout commands, such as a lock shared with
 # other large jobs on the same machine
