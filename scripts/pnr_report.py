@@ -15,7 +15,7 @@ EQUIV_RESULTS = {0: "proved", 1: "differs", 2: "undecided"}
 # The timer gives a slack of about 1e30 where it times no path
 UNTIMED_SLACK = 1e9
 SLACK_LINE = re.compile(r"^(setup|hold) (\w+) worst slack (-?\d+(?:\.\d+)?)$")
-COUNT_LINE = re.compile(r"^(clocks|cells|routed_nets|unrouted_nets) (\d+)$")
+COUNT_LINE = re.compile(r"^(clocks|cells|routed_nets|unrouted_nets|wiring_faults) (\d+)$")
 AREA_LINE = re.compile(r"^area (\d+(?:\.\d+)?)$")
 DESIGN_LINE = re.compile(r"^design (\w+)$")
 DRC_START = re.compile(r"^\s*violation type:")
@@ -73,7 +73,8 @@ def read_signoff(path):
             )
         else:
             raise ReportError(f"{path}:{number}: cannot read '{line}'")
-    needed = ["design", "clocks", "cells", "area", "routed_nets", "unrouted_nets", "registers", "port_delays"]
+    needed = ["design", "clocks", "cells", "area", "routed_nets", "unrouted_nets", "wiring_faults", "registers",
+              "port_delays"]
     needed += [(check, corner) for check in CHECKS for corner in CORNERS]
     missing = [str(key) for key in needed if key not in figures]
     if missing:
@@ -152,6 +153,8 @@ def unit_faults(figures, drc, equivalence):
         faults.append(f"{drc} router DRC violations")
     if figures["unrouted_nets"]:
         faults.append(f"{figures['unrouted_nets']} unrouted nets")
+    if figures["wiring_faults"]:
+        faults.append(f"{figures['wiring_faults']} opens or other wiring faults")
     for clock, period in sorted(figures["clock_periods"].items()):
         stated = STATED_PERIODS.get(clock)
         if stated is None:

@@ -161,6 +161,14 @@ puts $channel [format "area %.1f" $area]
 puts $channel "routed_nets $routed"
 puts $channel "unrouted_nets $unrouted"
 
+# A net with wire can still be open. The check of the wiring that the flow
+# names in PNR_WIRING_CHECK counts opens, dead ends, rings and joints; with
+# none named the line is missing and the summary fails.
+if {[info exists ::env(PNR_WIRING_CHECK)] && $::env(PNR_WIRING_CHECK) ne ""} {
+  source $::env(PNR_WIRING_CHECK)
+  puts $channel "wiring_faults [wiring_faults]"
+}
+
 # Clock-domain crossings of a unit with two clocks. For every path between
 # the clocks, and for each kind of crossing in PNR_CROSSINGS that the
 # constraints bound, we give the endpoints, those that no delay limit times,
