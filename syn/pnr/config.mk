@@ -41,4 +41,6 @@ export SETUP_SLACK_MARGIN ?= 0
 # Slack per corner, cell count and unrouted nets after the final report, and
 # in a two-clock unit the crossings of the kinds in PNR_CROSSINGS
 export PNR_CROSSINGS ?=
+# Script with the wiring check of the final layout, which the report sources
+export PNR_WIRING_CHECK ?=
 export POST_FINAL_REPORT_TCL = $(PNR_SETTINGS_DIR)/signoff_report.tcl
