@@ -35,10 +35,10 @@ synth_unit_run = $(call synth_run,$(1),$(2),$(3),$(4),$(5),$(6),$(7),$(8),$(9),$
   stages=$(12)/stages reference=$(12)/ref.v
 
 # Place and route under the stock OpenROAD flow, with the router standing in
-# for OpenROAD
+# for OpenROAD and its wiring check in the final report
 # $(call layout_run,CONFIG,TARGET,NAME=VALUE ..)
 layout_run = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(1)) \
-  OPENROAD_EXE=$(shell command -v laypnr) $(3) $(2)
+  OPENROAD_EXE=$(shell command -v laypnr) PNR_WIRING_CHECK=$(abspath tools/wiring.tcl) $(3) $(2)
 
 # Equivalence of a routed netlist with the RTL reference that synthesis wrote
 # in FOLDER/in. The result is the checker's exit status: 0 for a proof.
