@@ -1,6 +1,6 @@
 # Synthesis of the whole design and its timing reports, called by tools.mk
 
-array set opt {threads 2 goal balanced overrides {} macros {} lefs {} dont_use {} params {} stages {} reference {}}
+array set opt {threads 2 goal balanced overrides {} macros {} lefs {} dont_use {} params {} stages {} reference {} blackboxes {}}
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> name value]} {
     error "argument $word is not NAME=VALUE"
@@ -63,7 +63,13 @@ set parameters {}
 foreach assignment $opt(params) {
   lappend parameters -parameter $assignment
 }
-read_rtl -top $opt(top) {*}$parameters {*}$files
+# Modules laid out on their own stay instances, timed by the Liberty model
+# of their layout among the macro libraries
+set boxes {}
+foreach module $opt(blackboxes) {
+  lappend boxes -blackbox $module
+}
+read_rtl -top $opt(top) {*}$parameters {*}$boxes {*}$files
 read_sdc $opt(sdc)
 
 # Reference and stage files for the equivalence check

@@ -29,10 +29,11 @@ synth_run = gatesyn tools/synth.tcl top=$(1) goal=$(or $(SYN_GOAL),balanced) lis
   libs='$(5)' macros='$(6)' lefs='$(7)' dont_use='$(8)' threads=$(9) out=$(10) params='$(11)'
 
 # Synthesis of one unit for layout, at the parameters given, with the
-# reference and stage files for its equivalence check in EQUIV_IN
-# $(call synth_unit_run,TOP,LISTS,OVERRIDE_LISTS,SDC,LIBS,MACRO_LIBS,LEFS,DONT_USE,THREADS,OUT,NAME=VALUE ..,EQUIV_IN)
+# reference and stage files for its equivalence check in EQUIV_IN. Modules
+# of BLACKBOXES stay instances of the cells that MACRO_LIBS gives them.
+# $(call synth_unit_run,TOP,LISTS,OVERRIDE_LISTS,SDC,LIBS,MACRO_LIBS,LEFS,DONT_USE,THREADS,OUT,NAME=VALUE ..,EQUIV_IN,BLACKBOXES)
 synth_unit_run = $(call synth_run,$(1),$(2),$(3),$(4),$(5),$(6),$(7),$(8),$(9),$(10),$(11)) \
-  stages=$(12)/stages reference=$(12)/ref.v
+  stages=$(12)/stages reference=$(12)/ref.v blackboxes='$(13)'
 
 # Place and route under the stock OpenROAD flow, with the router standing in
 # for OpenROAD
