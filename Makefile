@@ -98,8 +98,10 @@ SYN_GOAL ?= balanced
 # Layout of the units on ASAP7 at the slow and fast corners. Each unit is
 # synthesized alone against the unit constraints, then placed and routed by
 # the stock OpenROAD flow from the same constraints and settings. A unit goes
-# at its default sizes unless PNR_PARAMS_<unit> gives others.
-PNR_UNITS ?= hif seq wrf sync fe fifo adapt detcore tracq trstage sched ilvslot ldpc
+# at its default sizes unless PNR_PARAMS_<unit> gives others. The detector
+# bank (det) follows its core (detcore), whose layout it places six times as
+# a block, so that every path between the bank and its cores is timed.
+PNR_UNITS ?= hif seq wrf sync fe fifo adapt detcore det tracq trstage sched ilvslot ldpc
 PNR_DIR = $(BUILD)/pnr
 PNR_SETTINGS := syn/pnr
 PNR_SDC := $(PNR_SETTINGS)/kr_unit.sdc
@@ -137,10 +139,17 @@ PNR_LIST_ilvslot := rtl/common/common.f rtl/ilv/ilv.f
 PNR_PARAMS_ilvslot := LLR_W=5
 PNR_TOP_adapt := kr_adapt
 PNR_TOP_fifo := kr_async_fifo
-# One core of the detector bank, the bank's largest submodule
+# One core of the detector bank, laid out as the block that the bank places
 PNR_TOP_detcore := kr_det_core
 PNR_LIST_detcore := rtl/common/common.f rtl/det/det.f
 PNR_PARAMS_detcore := LLR_W=5
+PNR_CONFIG_detcore := $(PNR_SETTINGS)/kr_det_core.mk
+# The detector bank at its smallest sizes (six cores, 5-bit LLRs and the
+# inline bank's 16 lanes), with the core layout above as its six blocks
+PNR_TOP_det := kr_det
+PNR_PARAMS_det := LLR_W=5 DET_CORES=6 IO_LANES=16
+PNR_BLOCKS_det := detcore
+PNR_CONFIG_det := $(PNR_SETTINGS)/kr_det.mk
 # The decoder at the smallest sizes
 PNR_TOP_ldpc := kr_ldpc
 PNR_PARAMS_ldpc := DEC_CPC=1 LLR_W=5
@@ -159,12 +168,23 @@ PNR_CLOCKS_fifo := wr_clk rd_clk
 PNR_CROSSINGS_hif := gray storage handshake
 PNR_CROSSINGS_fifo := gray storage
 PNR_CLOCKS = $(or $(PNR_CLOCKS_$(1)),clk)
-PNR_ROUTED = $(PNR_DIR)/$(1)/flow/results/asap7/$(call PNR_TOP,$(1))/base/6_final.v
+PNR_CONFIG = $(or $(PNR_CONFIG_$(1)),$(PNR_SETTINGS)/config.mk)
+PNR_RESULTS = $(PNR_DIR)/$(1)/flow/results/asap7/$(call PNR_TOP,$(1))/base
+PNR_ROUTED = $(call PNR_RESULTS,$(1))/6_final.v
+# A unit laid out as a block of another: the stem of its abstract views
+# (.lef, _WC.lib and _BC.lib), which the flow writes beside its layout
+PNR_ABSTRACT = $(abspath $(call PNR_RESULTS,$(1))/$(call PNR_TOP,$(1)))
+PNR_BLOCK_TOPS = $(foreach block,$(PNR_BLOCKS_$(1)),$(call PNR_TOP,$(block)))
+PNR_BLOCK_LIBS = $(foreach block,$(PNR_BLOCKS_$(1)),$(call PNR_ABSTRACT,$(block))_WC.lib)
+PNR_FLOW_VARS = WORK_HOME=$(abspath $(PNR_DIR)/$(1)/flow) NUM_CORES=$(PNR_CORES) PNR_TOP=$(call PNR_TOP,$(1)) \
+  PNR_NETLIST=$(abspath $(PNR_DIR)/$(1)/synth/$(call PNR_TOP,$(1)).v) PNR_SDC=$(abspath $(PNR_SDC)) \
+  PNR_SETTINGS_DIR=$(abspath $(PNR_SETTINGS)) PNR_MACROS="$$(cat $(PNR_DIR)/$(1)/macros.txt)" \
+  PNR_CROSSINGS="$(PNR_CROSSINGS_$(1))" PNR_BLOCKS="$(foreach block,$(PNR_BLOCKS_$(1)),$(call PNR_ABSTRACT,$(block)))"
 EQUIV_BUDGET ?= 1800
 
 PNR_KNOWN := $(sort $(PNR_UNITS) $(patsubst PNR_TOP_%,%,$(filter PNR_TOP_%,$(.VARIABLES))))
 
-.PHONY: pnr equiv $(addprefix pnr-,$(PNR_KNOWN)) $(addprefix equiv-,$(PNR_KNOWN))
+.PHONY: pnr equiv $(addprefix pnr-,$(PNR_KNOWN)) $(addprefix equiv-,$(PNR_KNOWN)) $(addprefix pnr-block-,$(PNR_KNOWN))
 
 pnr:
 	@status=0; \
@@ -174,20 +194,40 @@ pnr:
 
 $(addprefix pnr-,$(PNR_KNOWN)): pnr-%:
 	@test -n "$(call PNR_TOP,$*)" || { echo "pnr: no top module for unit $*"; exit 1; }
+	@$(foreach block,$(PNR_BLOCKS_$*),$(MAKE) --no-print-directory pnr-block-$(block) &&) true
 	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*
 	@printf '%s\n' $(PNR_PKG_FILES) > $(PNR_DIR)/$*/pkg.f
 	@echo "synthesis of $(call PNR_TOP,$*), log in $(PNR_DIR)/$*/synth/synth.log"
 	@mkdir -p $(PNR_DIR)/$*/synth
-	@$(BIG_JOB) $(call synth_unit_run,$(call PNR_TOP,$*),$(PNR_DIR)/$*/pkg.f $(call PNR_LIST,$*),$(SYN_RAM_LIST),$(PNR_SDC),$(SYN_LIBS),$(SYN_MACROS),$(SYN_LEFS),$(SYN_DONT_USE),$(PNR_CORES),$(PNR_DIR)/$*/synth,$(PNR_PARAMS_$*),$(PNR_DIR)/$*/equiv/in) \
+	@$(BIG_JOB) $(call synth_unit_run,$(call PNR_TOP,$*),$(PNR_DIR)/$*/pkg.f $(call PNR_LIST,$*),$(SYN_RAM_LIST),$(PNR_SDC),$(SYN_LIBS),$(SYN_MACROS) $(call PNR_BLOCK_LIBS,$*),$(SYN_LEFS),$(SYN_DONT_USE),$(PNR_CORES),$(PNR_DIR)/$*/synth,$(PNR_PARAMS_$*),$(PNR_DIR)/$*/equiv/in,$(call PNR_BLOCK_TOPS,$*)) \
 	  > $(PNR_DIR)/$*/synth/synth.log 2>&1 || { tail -n 40 $(PNR_DIR)/$*/synth/synth.log; exit 1; }
 	@grep -o 'fake[a-z0-9]*_[0-9]*x[0-9]*' $(PNR_DIR)/$*/synth/$(call PNR_TOP,$*).v | sort -u | xargs > $(PNR_DIR)/$*/macros.txt || true
 	@echo "layout of $(call PNR_TOP,$*), logs in $(PNR_DIR)/$*/flow/logs"
-	@$(BIG_JOB) $(call layout_run,$(PNR_SETTINGS)/config.mk,finish,\
-	  WORK_HOME=$(abspath $(PNR_DIR)/$*/flow) NUM_CORES=$(PNR_CORES) PNR_TOP=$(call PNR_TOP,$*) \
-	  PNR_NETLIST=$(abspath $(PNR_DIR)/$*/synth/$(call PNR_TOP,$*).v) PNR_SDC=$(abspath $(PNR_SDC)) \
-	  PNR_SETTINGS_DIR=$(abspath $(PNR_SETTINGS)) PNR_MACROS="$$(cat $(PNR_DIR)/$*/macros.txt)" \
-	  PNR_CROSSINGS="$(PNR_CROSSINGS_$*)") \
+	@$(BIG_JOB) $(call layout_run,$(call PNR_CONFIG,$*),finish,$(call PNR_FLOW_VARS,$*)) \
 	  > $(PNR_DIR)/$*/flow.log 2>&1 || { tail -n 40 $(PNR_DIR)/$*/flow.log; exit 1; }
+
+# A block is laid out again unless its layout is newer than the RTL, the
+# constraints, the shared layout settings, its own (named after its top) and
+# the Makefile. It must meet its own targets before another unit takes it.
+# The flow then writes its abstract views from the final layout.
+PNR_BLOCK_INPUTS = rtl tools syn/ram.f $(wildcard syn/*.sv) Makefile $(PNR_SDC) \
+  $(addprefix $(PNR_SETTINGS)/,config.mk macro_align.tcl signoff_report.tcl) \
+  $(wildcard $(PNR_SETTINGS)/$(call PNR_TOP,$(1))*)
+
+$(addprefix pnr-block-,$(PNR_KNOWN)): pnr-block-%:
+	@if test -s $(call PNR_ROUTED,$*) && \
+	  test -z "$$(find $(call PNR_BLOCK_INPUTS,$*) -type f -newer $(call PNR_ROUTED,$*) | head -n 1)"; then \
+	  echo "layout of $(call PNR_TOP,$*) is newer than its sources, kept as a block"; \
+	else $(MAKE) --no-print-directory pnr-$* || exit 1; fi
+	@$(PYTHON) scripts/pnr_report.py --dir $(PNR_DIR) $*
+	@if test -z "$$(for view in .lef _WC.lib _BC.lib; do \
+	  test $(call PNR_ABSTRACT,$*)$$view -nt $(call PNR_ROUTED,$*) || echo stale; done)"; then \
+	  echo "abstract of $(call PNR_TOP,$*) is newer than its layout, kept"; \
+	else echo "abstract of $(call PNR_TOP,$*), log in $(PNR_DIR)/$*/abstract.log"; \
+	  $(BIG_JOB) $(call layout_run,$(call PNR_CONFIG,$*),do-generate_abstract,$(call PNR_FLOW_VARS,$*)) \
+	  > $(PNR_DIR)/$*/abstract.log 2>&1 || { tail -n 40 $(PNR_DIR)/$*/abstract.log; exit 1; }; fi
+	@for view in .lef _WC.lib _BC.lib; do test -s $(call PNR_ABSTRACT,$*)$$view || \
+	  { echo "pnr: no abstract view $(call PNR_ABSTRACT,$*)$$view"; exit 1; }; done
 
 # Each routed netlist against the RTL of its unit, at the same parameters
 equiv:
@@ -197,7 +237,7 @@ equiv:
 
 $(addprefix equiv-,$(PNR_KNOWN)): equiv-%:
 	@test -s $(call PNR_ROUTED,$*) || { echo "equiv: no routed netlist of $*, run make pnr first"; exit 1; }
-	@$(call equiv_run,$(PNR_DIR)/$*/equiv,$(call PNR_TOP,$*),$(call PNR_ROUTED,$*),$(call PNR_CLOCKS,$*),$(SYN_LIBS) $(SYN_MACROS),$(PNR_CORES),$(EQUIV_BUDGET))
+	@$(call equiv_run,$(PNR_DIR)/$*/equiv,$(call PNR_TOP,$*),$(call PNR_ROUTED,$*),$(call PNR_CLOCKS,$*),$(SYN_LIBS) $(SYN_MACROS) $(call PNR_BLOCK_LIBS,$*),$(PNR_CORES),$(EQUIV_BUDGET))
 
 # Gate-level runs of the synthesized whole design (make synth first): the
 # reset test from unknown flop values, then one read and one write test of the
