@@ -95,6 +95,10 @@ module kr_ldpc_ctrl
   localparam int unsigned LOAD_BEATS = WORDS;
   localparam int unsigned EXPORT_BEATS = WORDS;
   localparam int unsigned HD_BEATS = (PAYLOAD_CIRCS + DEC_CPC - 1) / DEC_CPC;
+  // The schedule ROM and the export rotations have a row for every value of
+  // their index, so that indexes that never occur read as zero and not as x
+  localparam int unsigned ROM_ROWS = 1 << ENTRY_W;
+  localparam int unsigned COL_VALUES = 1 << 8;
 
   // One column slot of the schedule
   typedef struct packed {
@@ -167,9 +171,9 @@ module kr_ldpc_ctrl
   endfunction
 
   // Rotation from the frame of the last row of a column back to natural order
-  function automatic logic [CODE_COLS-1:0][7:0] export_rotation();
-    logic    [CODE_COLS-1:0][7:0] result;
-    shortint                      shifts [CODE_ROWS][CODE_COLS];
+  function automatic logic [COL_VALUES-1:0][7:0] export_rotation();
+    logic    [COL_VALUES-1:0][7:0] result;
+    shortint                       shifts [CODE_ROWS][CODE_COLS];
     shifts = BASE_SHIFT;
     result = '0;
     for (int col = 0; col < int'(CODE_COLS); col++) begin
@@ -182,15 +186,19 @@ module kr_ldpc_ctrl
     return result;
   endfunction
 
-  localparam logic [CODE_COLS-1:0][7:0] EXPORT_ROT = export_rotation();
+  localparam logic [COL_VALUES-1:0][7:0] EXPORT_ROT = export_rotation();
 
-  entry_slots_t schedule_rom[ENTRIES];
+  entry_slots_t schedule_rom[ROM_ROWS];
 
   for (genvar row = 0; row < int'(CODE_ROWS); row++) begin : g_rom_row
     localparam row_slots_t ROW_SLOTS = row_schedule(row);
     for (genvar pos = 0; pos < int'(LAYER_CYCLES); pos++) begin : g_rom_pos
       assign schedule_rom[row*LAYER_CYCLES+pos] = ROW_SLOTS[pos];
     end
+  end
+
+  for (genvar entry = ENTRIES; entry < ROM_ROWS; entry++) begin : g_rom_spare
+    assign schedule_rom[entry] = '0;
   end
 
   // Control pipeline entry

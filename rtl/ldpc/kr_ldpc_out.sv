@@ -39,6 +39,7 @@ module kr_ldpc_out
 
   beat_t [DEPTH-1:0] entries_q;
   beat_t             computed;
+  beat_t             head;
   logic  [PTR_W-1:0] write_ptr_q;
   logic  [PTR_W-1:0] read_ptr_q;
   logic  [  PTR_W:0] count_q;
@@ -100,17 +101,29 @@ module kr_ldpc_out
     end
   end
 
+  // Head entry. We compare the pointer with each entry instead of indexing,
+  // so that the pointer values past the last entry, which never occur, read
+  // as zero in the RTL as they do in the netlist rather than as x.
+  always_comb begin
+    head = '0;
+    for (int entry = 0; entry < int'(DEPTH); entry++) begin
+      if (read_ptr_q == PTR_W'(entry)) begin
+        head = entries_q[entry];
+      end
+    end
+  end
+
   // Streams
   assign ldpc_ilv_export_valid = head_valid && !out_hd_mode;
-  assign ldpc_ilv_export_circ  = 8'(int'(entries_q[read_ptr_q].beat) * int'(DEC_CPC));
-  assign ldpc_ilv_export_llr   = entries_q[read_ptr_q].value;
+  assign ldpc_ilv_export_circ  = 8'(int'(head.beat) * int'(DEC_CPC));
+  assign ldpc_ilv_export_llr   = head.value;
   assign ldpc_sched_hd_valid   = head_valid && out_hd_mode;
   assign ldpc_sched_hd_circ    = ldpc_ilv_export_circ;
 
   always_comb begin
     for (int slot = 0; slot < int'(DEC_CPC); slot++) begin
       for (int lane = 0; lane < int'(CIRC_BITS); lane++) begin
-        ldpc_sched_hd[slot][lane] = entries_q[read_ptr_q].value[slot][lane][0];
+        ldpc_sched_hd[slot][lane] = head.value[slot][lane][0];
       end
     end
   end
