@@ -1,6 +1,7 @@
 // Reset of the synthesized kr_rdc from unknown flop values. The inputs sit
 // idle, the host domain leaves reset first and the channel domain after it,
-// and from then on every control output must be known on every clock edge.
+// and from then on every control output must be known on every clock edge,
+// also through a later reset of each domain alone.
 module kr_gls_reset_tb;
   timeunit 1ps; timeprecision 1ps;
 
@@ -87,18 +88,29 @@ module kr_gls_reset_tb;
   // Control outputs of each domain
   logic host_checked = 1'b0;
   logic channel_checked = 1'b0;
-  int   errors = 0;
+  int errors = 0;
 
-  wire  host_unknown = $isunknown({apb_pready, apb_pslverr, cmd_axis_tready, cpl_axis_tvalid, irq});
-  wire  channel_unknown = $isunknown({pi_code, write_nrz, write_precomp});
+  wire host_unknown = $isunknown(
+      {
+        apb_pready,
+        apb_pslverr,
+        cmd_axis_tready,
+        cpl_axis_tvalid,
+        cpl_axis_tlast,
+        cpl_axis_tuser,
+        irq
+      }
+  );
+  wire channel_unknown = $isunknown({pi_code, write_nrz, write_precomp});
 
   always @(posedge clk_host) begin
     if (host_checked && host_unknown) begin
       errors++;
       if (errors <= 10) begin
         $error(
-            "host control output unknown: pready %b pslverr %b cmd_tready %b cpl_tvalid %b irq %b",
-            apb_pready, apb_pslverr, cmd_axis_tready, cpl_axis_tvalid, irq);
+            "host control output unknown: pready %b pslverr %b cmd_tready %b cpl_tvalid %b cpl_tlast %b cpl_tuser %b irq %b",
+            apb_pready, apb_pslverr, cmd_axis_tready, cpl_axis_tvalid, cpl_axis_tlast,
+            cpl_axis_tuser, irq);
       end
     end
   end
@@ -145,10 +157,28 @@ module kr_gls_reset_tb;
     repeat (SETTLE_CYCLES) @(posedge clk_ch);
     #1 channel_checked = 1'b1;
     $display("channel domain out of reset at %0t ps", $time);
-
     repeat (WATCH_CYCLES) @(posedge clk_ch);
+
+    // Channel reset alone. The checks stay on, because the write outputs are
+    // cleared at once and the PI code returns to 0 as the channel logic enters
+    // reset, while the host side closes its ports from known registers.
+    #1 rst_ch_n = 1'b0;
+    repeat (RESET_CYCLES) @(posedge clk_ch);
+    #1 rst_ch_n = 1'b1;
+    $display("channel reset alone released at %0t ps", $time);
+    repeat (WATCH_CYCLES) @(posedge clk_ch);
+
+    // Host reset alone
+    @(posedge clk_host);
+    #1 rst_host_n = 1'b0;
+    repeat (RESET_CYCLES) @(posedge clk_host);
+    #1 rst_host_n = 1'b1;
+    $display("host reset alone released at %0t ps", $time);
+    repeat (WATCH_CYCLES) @(posedge clk_ch);
+
     if (errors == 0) begin
-      $display("PASS: every control output known for %0d channel cycles after reset", WATCH_CYCLES);
+      $display("PASS: every control output known for %0d channel cycles after each reset",
+               WATCH_CYCLES);
     end else begin
       $display("FAIL: %0d unknown control outputs", errors);
     end
