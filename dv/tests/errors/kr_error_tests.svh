@@ -54,19 +54,20 @@ function automatic bit error_test_exists(input string name);
   return name.substr(0, 3) == "err_";
 endfunction
 
-// Probes inside the block time the zone-frequency writes and tell which
-// event a test reached. A gate-level netlist has none of them.
-`ifndef KR_GATE_LEVEL
-logic [DECODERS-1:0] error_decoding_q;
-
 // Edges that sample the sector pulse, the last replayed word at the front
 // end's input and the read gate's first high cycle. They are taken in the
-// block below, because a process of their own would shift the random stream
-// of every process declared after it.
+// probe block below, because a process of their own would shift the random
+// stream of every process declared after it. A gate-level build declares
+// them for the task that reads them, and never sets them.
 longint unsigned error_pulse_edge;
 longint unsigned error_last_word_edge;
 longint unsigned error_gate_edge;
 bit error_gate_sampled_q;
+
+// Probes inside the block time the zone-frequency writes and tell which
+// event a test reached. A gate-level netlist has none of them.
+`ifndef KR_GATE_LEVEL
+logic [DECODERS-1:0] error_decoding_q;
 
 always @(posedge clk_ch) begin
   if (error_test_exists(test_name) && rst_ch_n === 1'b1) begin
