@@ -104,7 +104,7 @@ SYN_GOAL ?= balanced
 # make pnr is the release check: every layout, then the equivalence of every
 # routed netlist, then the gate-level runs of the synthesized whole design,
 # then the summary.
-PNR_UNITS ?= hif seq wrf sync fe fifo adapt detcore det tracq trstage sched ilvslot ldpc
+PNR_UNITS ?= hif seq wrf sync fe fifo adapt detcore det tr sched ilvslot ldpc
 PNR_DIR = $(BUILD)/pnr
 PNR_SETTINGS := syn/pnr
 PNR_SDC := $(PNR_SETTINGS)/kr_unit.sdc
@@ -121,19 +121,8 @@ PNR_TOP_seq := kr_seq
 PNR_TOP_wrf := kr_wrf
 PNR_TOP_sync := kr_sync
 PNR_TOP_fe := kr_fe
+# Timing recovery whole, flat, at its only size
 PNR_TOP_tr := kr_tr
-# Timing recovery is far past the size we lay out whole, so it goes as two
-# parts. First its acquisition, where its worst endpoints are, with the
-# latency that kr_tr gives it (front end 12, detector 14 plus 3).
-PNR_TOP_tracq := kr_tr_acq
-PNR_LIST_tracq := rtl/common/common.f rtl/tr/tr.f
-PNR_PARAMS_tracq := TRK_LATENCY=29
-# Then one stage of the loop's windowed Viterbi, the largest part, which
-# holds twelve of them. Stage 8 is one that keeps its decisions, as stages 4
-# to 9 do.
-PNR_TOP_trstage := kr_tr_viterbi_stage
-PNR_LIST_trstage := rtl/common/common.f rtl/tr/tr.f
-PNR_PARAMS_trstage := STAGE=8
 PNR_TOP_sched := kr_sched
 # The interleave buffer is far past that size too, even at its smallest
 # sizes, so one slot with its memories is laid out
