@@ -279,11 +279,17 @@ $(GLS_FILES): $(GLS_NETLIST)
 	@sed '0,/^module $(TOP)\b/s//module $(TOP)_gates/' $(GLS_NETLIST) > $(GLS_DIR)/$(TOP)_gates.v
 	@printf '%s\n' +define+KR_GATE_LEVEL $(PNR_PKG_FILES) $(GLS_CELL_MODELS) $(GLS_MODELS) $(abspath $(GLS_DIR)/$(TOP)_gates.v) > $@
 
+# The reset test runs twice, with either domain released first
 gls-reset: $(GLS_FILES)
-	@echo "gate-level reset test, log in $(GLS_DIR)/reset.log"
-	@$(call gls_run,$(GLS_FILES),dv/gls/kr_gls_reset_tb.sv,kr_gls_reset_tb,1) > $(GLS_DIR)/reset.log 2>&1; \
-	code=$$?; tail -n 5 $(GLS_DIR)/reset.log; \
-	test $$code -eq 0 && grep -q '^PASS' $(GLS_DIR)/reset.log
+	@status=0; \
+	for order in host_first channel_first; do \
+	  log=$(GLS_DIR)/reset_$$order.log; \
+	  echo "gate-level reset test, $$order, log in $$log"; \
+	  $(call gls_run,$(GLS_FILES),dv/gls/kr_gls_reset_tb.sv,kr_gls_reset_tb,1) +$$order > $$log 2>&1; \
+	  code=$$?; tail -n 6 $$log; \
+	  test $$code -eq 0 && grep -q '^PASS' $$log || status=1; \
+	done; \
+	exit $$status
 
 gls-tests: $(GLS_FILES)
 	SIM_BUILD='$(GLS_SIM_BUILD)' SIM_RUN='$(GLS_SIM_RUN)' \

@@ -1,7 +1,8 @@
 // Reset of the synthesized kr_rdc from unknown flop values. The inputs sit
-// idle, the host domain leaves reset first and the channel domain after it,
-// and from then on every control output must be known on every clock edge,
-// also through a later reset of each domain alone.
+// idle, the host domain leaves reset first and the channel domain after it
+// (the other way round with +channel_first), and from then on every control
+// output must be known on every clock edge, also through a later reset of each
+// domain alone.
 module kr_gls_reset_tb;
   timeunit 1ps; timeprecision 1ps;
 
@@ -125,6 +126,22 @@ module kr_gls_reset_tb;
     end
   end
 
+  task automatic release_host();
+    repeat (RESET_CYCLES) @(posedge clk_host);
+    #1 rst_host_n = 1'b1;
+    repeat (SETTLE_CYCLES) @(posedge clk_host);
+    #1 host_checked = 1'b1;
+    $display("host domain out of reset at %0t ps", $time);
+  endtask
+
+  task automatic release_channel();
+    repeat (RESET_CYCLES) @(posedge clk_ch);
+    #1 rst_ch_n = 1'b1;
+    repeat (SETTLE_CYCLES) @(posedge clk_ch);
+    #1 channel_checked = 1'b1;
+    $display("channel domain out of reset at %0t ps", $time);
+  endtask
+
   initial begin
     rst_ch_n = 1'b0;
     rst_host_n = 1'b0;
@@ -144,19 +161,15 @@ module kr_gls_reset_tb;
     cmd_axis_tlast = 1'b0;
     cpl_axis_tready = 1'b1;
 
-    // Host domain
-    repeat (RESET_CYCLES) @(posedge clk_host);
-    #1 rst_host_n = 1'b1;
-    repeat (SETTLE_CYCLES) @(posedge clk_host);
-    #1 host_checked = 1'b1;
-    $display("host domain out of reset at %0t ps", $time);
-
-    // Channel domain
-    repeat (RESET_CYCLES) @(posedge clk_ch);
-    #1 rst_ch_n = 1'b1;
-    repeat (SETTLE_CYCLES) @(posedge clk_ch);
-    #1 channel_checked = 1'b1;
-    $display("channel domain out of reset at %0t ps", $time);
+    // Both domains from unknown values. Released first, the channel logic
+    // stays in reset until the host domain is out of it.
+    if ($test$plusargs("channel_first")) begin
+      release_channel();
+      release_host();
+    end else begin
+      release_host();
+      release_channel();
+    end
     repeat (WATCH_CYCLES) @(posedge clk_ch);
 
     // Channel reset alone. The checks stay on, because the write outputs are
