@@ -291,10 +291,12 @@ gls-reset: $(GLS_FILES)
 	done; \
 	exit $$status
 
+# A gate-level run of the whole design takes about 14 GB, so the tests run one
+# at a time
 gls-tests: $(GLS_FILES)
 	SIM_BUILD='$(GLS_SIM_BUILD)' SIM_RUN='$(GLS_SIM_RUN)' \
 	  $(PYTHON) scripts/run_tests.py --kind top --top-list dv/gls/tests.txt \
-	  --build $(GLS_DIR)/tests --jobs 2 $(if $(GLS_ONLY),--only $(GLS_ONLY))
+	  --build $(GLS_DIR)/tests --jobs 1 $(if $(GLS_ONLY),--only $(GLS_ONLY))
 
 # Seconds of each test and build in an earlier run. The runner starts the
 # longest work first by them, so that on few cores no core waits at the end
