@@ -34,7 +34,7 @@ over APB4 and two 128-bit AXI4-Stream ports on a 240 MHz host clock.
 | Shared packages, code tables, common wrappers | built |
 | Host interface `kr_hif`, sequencer `kr_seq`, write formatter `kr_wrf` | built, tested at the top level |
 | Front end `kr_fe`, framer `kr_sync`, detector banks `kr_det` (inline 10 cores, global 24 cores), interleave buffer `kr_ilv`, two decoders `kr_ldpc`, scheduler `kr_sched` | built, tested by their own testbenches and at the top level |
-| Timing recovery `kr_tr` | built with the octant-table and rotation acquisition, the windowed Viterbi decisions and the per-zone frequency; meets the channel clock alone only with the speed goal of synthesis, and misses use case 3's acquisition figure and lock on cold reads (see known issues) |
+| Timing recovery `kr_tr` | built with the octant-table and rotation acquisition, the windowed Viterbi decisions and the per-zone frequency; laid out whole, meets the channel clock at both corners after layout, and misses use case 3's acquisition figure and lock on cold reads (see known issues) |
 | Adaptation `kr_adapt` | LMS of the taps and target, capture, replay, error and LLR histograms built, tested against its bit-exact model |
 
 Host WRITE commands become NRZ bits and precompensation codes at the
@@ -182,12 +182,12 @@ outside CI.
 | Mutants killed, 30 rows, 18 in control logic | all, at most 2 waived | 30 of 30 killed, none waived (one interleave-buffer row drawn again where its line was removed) | `make mutants` |
 | Line and branch coverage of the design files, chosen unit and top-level tests, every test from random flop values | 90% | 98.1% of lines, 99.3% of branches with the listed exclusions, from 11 unit and 22 top-level tests; lowest unit timing recovery, 94.4% and 98.3% | `make coverage` |
 | Cover points of the test plan | hit or listed | 55 of 56 hit; the deadline while a job waits for an engine is listed, because the bank now takes every waiting job | `make coverage` |
-| Setup slack, whole design, slow corner, `clk_ch` at 2,046 ps | 0 or more | -243.4 ps with the default balanced goal, 56 failing endpoints of 1,318,806, all in timing recovery (acquisition -243.4, word phase -206.8, loop -88.8 ps); not run with the speed goal | `make synth` |
-| Setup slack, whole design, slow corner, `clk_host` at 4,167 ps | 0 or more | +1,020.3 ps | `make synth` |
-| Crossings in the whole design against their delay limits | 0 or more | +1,872.5 ps at 183 endpoints from `clk_ch` to `clk_host`, +676.3 ps at 4,452 from `clk_host` to `clk_ch` | `make synth` (`reports/crossings.txt`) |
+| Setup slack, whole design, slow corner, `clk_ch` at 2,046 ps | 0 or more | -408.0 ps with the default balanced goal by ideal clocks and wires by fan-out before any buffering, at 1,070 of 1,357,720 endpoints: 999 in the decoders (-408.0 ps, a control flop of the decoder's fetch stage whose one unbuffered inverter drives 50 pins), 59 in timing recovery (acquisition -174.2, loop -124.2, word phase -72.0, detector -25.8 ps), 12 in the interleave buffer's global path (-29.4 ps); synthesis's own estimate of the layout calls the clock met with 5 ps to spare | `make synth` |
+| Setup slack, whole design, slow corner, `clk_host` at 4,167 ps | 0 or more | +1,013.2 ps | `make synth` |
+| Crossings in the whole design against their delay limits | 0 or more | +1,869.5 ps at 183 endpoints from `clk_ch` to `clk_host`, +587.6 ps at 4,608 from `clk_host` to `clk_ch` | `make synth` (`reports/crossings.txt`) |
 | Setup slack of the front end and the scheduler, each synthesized alone, slow corner, `clk_ch` at 2,046 ps | 0 or more | front end +113.2 ps (35,194 cells) with the AGC product split; scheduler +314.3 ps (33,189 cells) | `make synth TOP=kr_fe RTL_LIST=syn/kr_fe.f SYN_SDC=syn/kr_fe.sdc`; `make synth TOP=kr_sched RTL_LIST=syn/kr_sched.f SYN_SDC=syn/kr_sched.sdc` |
 | Setup slack of timing recovery synthesized alone, slow corner, `clk_ch` at 2,046 ps | 0 or more | -126.0 ps at 40 of 37,233 endpoints (403,085 cells) with the default balanced goal; +343.3 ps, no failing endpoint (477,592 cells, 63,285 um²) with the speed goal | `make synth TOP=kr_tr RTL_LIST=syn/kr_tr.f SYN_SDC=syn/kr_tr.sdc`, and the same with `SYN_GOAL=speed` |
-| Whole design in synthesis, default parameters | none | 6,736,324 cells, 1,288,356 um², 1,353 s of CPU, 10 minutes on 8 threads and 21.1 GB peak memory | `make synth` |
+| Whole design in synthesis, default parameters | none | 6,732,892 cells, 1,339,182 um², 3,051 s of CPU, 24 minutes on 8 threads and 21.7 GB peak memory | `make synth` |
 
 `make synth`, `make uc1`, `make uc4`, `make uc6`, `make mixed-long` and the
 model's figure runs (`make operating-points`, `make operating-points-centres`,
@@ -203,50 +203,52 @@ Each unit is synthesized alone and placed and routed on ASAP7 by the stock
 OpenROAD flow, from one config and one set of unit constraints (`syn/pnr`),
 with `clk_ch` at 2,046 ps, `clk_host` at 4,167 ps and separate minimum and
 maximum delays on every port. A port of a unit laid out alone gets 40% of
-its clock's period as its outside delay, which for a submodule is often more
-than its neighbour really takes, counted from the clock at one of the unit's
-own flops, because the neighbours' flops sit on the same clock tree. Slack is
-the worst after routing at the slow (WC) and fast (BC) corners, in ps. Every
-unit except the decoder was laid out on this tree with these constraints.
-The decoder's row is from the tree before the record mark and the reset
-changes, which left the decoder's RTL as it is, with the earlier constraints
-that counted port delays from the ideal clock edge.
+its clock's period as its outside delay, counted from the clock at one of the
+unit's own flops. Slack is the worst after routing at the slow (WC) and fast
+(BC) corners, in ps. `make pnr` lays out every unit of `PNR_UNITS`, checks
+each routed netlist against its RTL, runs the gate-level tests on the netlist
+of `make synth`, and fails on negative slack, a router DRC violation, an
+unrouted net or open wiring, a port without both delays, a clock slower than
+stated, an unclocked register, a crossing kind without endpoints, an
+equivalence result other than a proof, or a missing report.
+
+Timing recovery is laid out whole and flat (433,122 cells). The detector bank
+is laid out at its smallest sizes (six cores, `LLR_W` 5, 16 lanes) with its
+core laid out first and placed six times as a block, so every path between
+the bank's own logic and its cores is timed against the core's WC and BC
+models; the same bank laid out flat (852,752 cells) also met (+90.3 ps WC
+setup) but needed 9.7 GB. The interleave buffer is laid out only as one of its
+four slots (see known issues). The decoder and the adaptation unit go at their
+smallest sizes.
+
+Two-port RAMs go onto the kit's 32- and 64-word register files only. Its
+128-word register file has its M4 power stripes 0.024 um from its pin edge,
+where the wide-metal rule asks for 0.072 um, and held nearly all the router
+faults of the decoder and of the interleave-buffer slot, which now route clean.
 
 | Unit | Sizes | Cells | Area (um²) | Setup WC | Hold WC | Setup BC | Hold BC | Router DRC | Unrouted nets | Routed netlist equal to RTL |
 |---|---|---|---|---|---|---|---|---|---|---|
 | `kr_hif` | defaults | 19,904 | 2,765.5 | 697.7 | 16.9 | 963.9 | 15.5 | 0 | 0 | proved |
 | `kr_seq` | `FIR_TAPS` 12 | 33,074 | 4,648.1 | 127.1 | 20.8 | 300.8 | 19.0 | 0 | 0 | proved |
 | `kr_wrf` | defaults, 12 RAM macros | 158,253 | 24,437.9 | 658.9 | 30.2 | 953.3 | 22.6 | 0 | 0 | proved |
-| `kr_sync` | `LLR_W` 6, two register-file macros | 6,595 | 1,423.1 | 256.6 | 33.2 | 753.7 | 23.8 | 0 | 0 | proved |
+| `kr_sync` | `LLR_W` 6, four 64-word register files | 6,891 | 1,819.1 | 297.9 | 19.9 | 768.2 | 16.9 | 0 | 0 | proved |
 | `kr_fe` | `FIR_TAPS` 12 | 37,182 | 5,304.3 | 424.9 | 17.2 | 838.3 | 14.8 | 0 | 0 | proved |
 | `kr_async_fifo` | 129 bits by 16, as in the host interface | 8,773 | 1,210.4 | 698.1 | 12.4 | 972.5 | 12.4 | 0 | 0 | proved |
 | `kr_adapt` | `FIR_TAPS` 8, `LLR_W` 5, 19 RAM macros | 45,235 | 19,576.3 | 377.8 | 10.0 | 812.3 | 10.7 | 0 | 0 | proved |
-| `kr_det_core`, one detector core | `LLR_W` 5, three register-file macros | 140,741 | 19,795.6 | 686.6 | 25.9 | 965.1 | 20.4 | 0 | 0 | proved |
+| `kr_det_core`, the detector core and the bank's block | `LLR_W` 5, pins on one edge, routing to M6 | 140,714 | 19,794.3 | 668.4 | 37.5 | 953.9 | 20.5 | 0 | 0 | proved |
+| `kr_det`, the detector bank | `DET_CORES` 6, `LLR_W` 5, 16 lanes, the cores as six blocks | 15,273 with the blocks | 297,500.1 with the blocks | 186.8 | 34.0 | 282.5 | 23.6 | 0 | 0 | proved, the cores at their pins |
+| `kr_tr`, timing recovery | defaults | 433,122 | 57,531.2 | 185.1 | 14.1 | 710.1 | 11.9 | 0 | 0 | proved |
 | `kr_sched` | defaults, 36 RAM macros | 39,310 | 18,401.3 | 307.0 | 19.2 | 354.8 | 12.2 | 0 | 0 | proved |
-| `kr_tr_acq`, acquisition of timing recovery | as in `kr_tr` | 2,630 | 324.7 | 44.7 | 14.1 | 234.6 | 13.9 | 0 | 0 | proved |
-| `kr_tr_viterbi_stage`, stage 8 of the twelve of timing recovery's Viterbi | as in `kr_tr` | 31,723 | 4,301.4 | 110.5 | 34.1 | 680.7 | 23.3 | 0 | 0 | proved |
-| `kr_ilv_slot`, one interleave-buffer slot | `LLR_W` 5, 78 RAM macros | no final report | | | | | | 119 | not counted | proved |
-| `kr_ldpc`, the decoder | `DEC_CPC` 1, `LLR_W` 5, 161 RAM macros (167,592 cells in synthesis) | no final report | | | | | | 23 | not counted | undecided |
+| `kr_ilv_slot`, one interleave-buffer slot | `LLR_W` 5 | 32,439 | 58,843.8 | 294.1 | 34.9 | 718.3 | 31.6 | 0 | 0 | proved on an earlier tree, not run on this one |
+| `kr_ldpc`, the decoder | `DEC_CPC` 1, `LLR_W` 5 | 209,824 | 75,274.7 | 628.5 | 43.5 | 901.3 | 3.3 | 0 | 0 | proved |
 
-Cells and area count logic, buffers and macros, not fill or tap cells. Slack,
-DRC and unrouted nets are from `make pnr` (one unit alone with
-`make pnr-<unit>`), equivalence from `make equiv` (`make equiv-<unit>`).
-Timing recovery whole is 390,830 cells in synthesis, and the interleave buffer
-at its smallest sizes 735,575 (by the synthesis log's rough count, 64% of them
-in the flop arrays of its transposers), so each goes as parts: the acquisition
-and one of the twelve Viterbi stages of timing recovery, and one of the four
-slots of the interleave buffer. Those parts do not time the paths between
-them, and the known timing miss of timing recovery (see known issues) is not
-in the acquisition alone.
-
-After macro placement each register-file macro is shifted by less than one M5
-track (`syn/pnr/macro_align.tcl`), so that no M5 track runs through its pin
-column. The register files leave M4 open along their pin edge, and the
-128-word one has its power stripes only 0.024 um beyond its pins. Where a
-track crossed a pin, the router put its via there, whose M4 reached past the
-pin and broke the wide-metal spacing to the stripe. This took the framer from
-317 router faults (earlier tree) to none. Macros whose M4 obstruction covers
-their pins (the single-port RAMs) stay where the placer put them.
+Cells and area count logic, buffers and macros, not fill or tap cells. Each
+row is from `make pnr-<unit>` and `make equiv-<unit>` on this tree or, for
+the host interface, sequencer, write formatter, framer, front end, FIFO,
+adaptation unit and scheduler, on the tree just before the decoder's RTL
+change and the wiring check (whose RTL they share). The wiring check was run
+on the rows of timing recovery and the detector; it found no fault. A plain
+`make pnr` from a clean checkout has not been run end to end on this tree.
 
 The paths between `clk_ch` and `clk_host` are not timed against the other
 clock's edges. Each has a limit on its own delay instead (`syn/kr_rdc.sdc`,
@@ -269,12 +271,14 @@ endpoint.
 The whole design's constraints carry the same limits, which its synthesis
 meets (see Measured results).
 
-The synthesized whole design of the tree before the 24-core global bank and
-the second decoder (`make synth`, 4,392,418 cells) passes
+The synthesized whole design (`make synth`, 6,743,151 cells) passes
 `top/write_basic` and `top/read_basic` at gate level, and from unknown flop
 values every control output (APB ready and error, command ready, completion
-valid, interrupt, PI code and write-driver outputs) is known from 16 cycles
-after each domain's reset for 2,000 channel cycles (`make gls`).
+valid, last and user, interrupt, PI code and write-driver outputs) is known
+from 16 cycles after each domain's reset for 2,000 channel cycles, with
+either domain released first and through a later reset of each domain alone
+(`make gls`, 14 minutes and 15.6 GB on the tree before the decoder's RTL
+change; the two tests run one at a time, since each takes 13 to 16 GB).
 
 ## Known issues
 
@@ -325,33 +329,21 @@ target. Failing tests are listed with their reasons in
   lets every read pull in (1 of 20 still lost with a whole clean data block 0,
   `make tr-pullin`), so the specification states no bound (finding R10), and
   `top/sys_asperity_preamble*` and `unit/tr_kick` fail.
-- Synthesis of the whole design with the default balanced goal misses the
-  channel clock by 243.4 ps at 56 endpoints (`make synth`), all in timing
-  recovery: the acquisition (-243.4 ps), the word phase (-206.8 ps) and the
-  loop (-88.8 ps). These slacks take ideal clocks and wires by fan-out alone,
-  before any repair. Synthesized alone with the default
-  balanced goal, timing recovery misses by 126.0 ps at 40
-  of 37,233 endpoints, all in the word phase (-126.0 ps), the acquisition
-  (-124.0 ps) and the loop (-91.6 ps), with 403,085 cells (`make synth
-  TOP=kr_tr RTL_LIST=syn/kr_tr.f SYN_SDC=syn/kr_tr.sdc`). The per-stage
-  target tables of the windowed Viterbi add about 3,600 registers and fail
-  no endpoint. These slacks take the wires by fan-out alone, before any
-  buffering of the wide fan-outs on these paths, and the balanced goal stops
-  improving a path once its own layout estimate calls the clock met. With the
-  speed goal the same RTL meets the clock with 343.3 ps to spare at every
-  endpoint, with 477,592 cells (18% more) and 63,285 um² (`make synth
-  TOP=kr_tr RTL_LIST=syn/kr_tr.f SYN_SDC=syn/kr_tr.sdc SYN_GOAL=speed`). The
-  whole design has not been synthesized with the speed goal, which takes two to
-  five times as long, while the balanced run already needs 21.1 GB of the
-  machine's 23 GB. A retiming of the four-cycle path (prefix adders and
-  carry-save trees for the fit, the loop's sums and the correlation, radix-4
-  gain products with the gains looked up a cycle ahead) measured -178.6 to
-  -389.5 ps with the balanced goal in five builds, so it was not taken. The
-  front end's AGC product, which missed by 17.5 ps, is now split over two
-  stages, and the front end meets the clock in the whole design and alone
-  (113.2 ps to spare). The detector bank alone at 24 cores and 24 lanes missed by 55.7 ps in one
-  core's backward add-compare-select in its own synthesis, but met in the
-  whole design.
+- The timing report of the whole design's synthesis (`make synth`, default
+  balanced goal) shows `clk_ch` missed by 408.0 ps at 1,070 endpoints. Its
+  slacks take ideal clocks and wires by fan-out, before any buffering: 999 of
+  the endpoints lie behind one control flop of each decoder's fetch stage whose
+  single unbuffered inverter drives 50 pins (-408.0 ps), and 59 in timing
+  recovery (acquisition -174.2 ps, loop -124.2 ps, word phase -72.0 ps,
+  detector -25.8 ps), 12 in the interleave buffer's global path (-29.4 ps).
+  Synthesis's own estimate of the layout calls the clock met with 5 ps to
+  spare, and the layouts of the decoder and of timing recovery whole meet the
+  clock at both corners after their buffering and repair (see Layout), but the
+  whole design is not laid out, so only these unit layouts show the paths met.
+  The decoders' miss came with this tree's synthesis (the previous tree's
+  report showed timing recovery alone, at -243.4 ps). A retiming of timing
+  recovery's four-cycle path measured -178.6 to -389.5 ps in five earlier
+  builds and was not taken.
 - A global pass alone takes 2,490 cycles at the top level against the plan's
   2,150: the bank alone needs 2,094 (148 segments on 24 cores, so four cores
   take seven), and the buffer adds about 205 cycles of fill and 203 of drain.
@@ -418,48 +410,19 @@ target. Failing tests are listed with their reasons in
   has not been run.
 - A channel reset returns `pi_code` to 0 in one step, beyond the 16-code slew
   limit; the channel logic stays in reset through the short cycle that follows.
-- The decoder at its smallest sizes (`DEC_CPC` 1, `LLR_W` 5, 167,592 cells and
-  161 RAM macros in synthesis) still does not route after its second attempt,
-  with 30% core utilization, a placement density of 0.50 and the macro shift
-  (`make pnr-ldpc`). The router left 23 faults (4 shorts, 14 end-of-line
-  faults, 4 spacing faults, 1 cut spacing), 14 of them on M4 at the pins of
-  two 128-word register files of one RAM, next to their power stripes, and the
-  rest on M5 and V5. The flow then stops before its final report, because
-  extraction refuses a layout with shorts, so slack and unrouted nets after
-  routing are not known. After global route the worst setup slack was +74.6 ps
-  and the worst hold slack +5.0 ps. The first attempt, on the tree before the
-  decoder's normalization change at 40% and 0.60, left 6,384 faults, nearly
-  all on M4, and some nets unrouted. In the second attempt the 60 register
-  files of 128 words held 4,700 of the 5,605 faults left after the router's
-  second optimization iteration, before the count fell to 23. Those macros
-  have 52 of their 210 pins on a row of their own power stripes, 0.024 um from
-  the stripe, where the wide-metal rule of M4 asks for 0.072 um. The check of
-  its routed netlist against the RTL ended undecided at its 1,800 s budget
-  (`make equiv-ldpc`, exit 2), with 1,028 registers left without a partner.
-  The checker found no relation between the registers without a named reset,
-  which the equivalence job does not give it.
-- Timing recovery and the interleave buffer are laid out only in parts, the
-  detector bank only as one core, and the adaptation unit only at its
-  smallest sizes. Timing recovery whole was synthesized against the unit
-  constraints (390,830 cells, the synthesis step of `make pnr-tr`, whose
-  layout was stopped for its size) and misses `clk_ch` by 250.7 ps at 50
-  endpoints. Its worst two paths start at the sequencer's inputs, with 40%
-  of the period taken outside, and end in the acquisition (-250.7 ps) and
-  the loop code (-214.7 ps). The worst path from a register ends in the word
-  phase of `kr_tr_phase` (-137.3 ps), which is the known miss of timing
-  recovery.
-- One interleave-buffer slot (`make pnr-ilvslot`, 78 RAM macros) now meets
-  hold and setup at global route (+20.4 ps hold, +119.7 ps setup at the slow
-  corner), but detailed routing leaves 119 router faults (24 shorts, 31
-  spacing, 55 end-of-line, 9 others), every one on or within 6 um of a
-  128-word register-file macro, nearly all at its pin edge on M4, so the flow
-  stops before its final report. Its routed netlist is proved equal to the
-  RTL. The slot's clock tree leaves a 324 ps gap between the RAM clock pins
-  and the flops, which 6,602 hold buffers cover. A skew cap of 100 ps (174
-  faults) and a lower density (142 faults) did not help. Before the port
-  delays counted from the unit's own clock, the slot routed but missed hold by
-  305.0 ps. The interleave buffer's own writer, which the record mark
-  changed, is outside the slot and is not laid out.
-- `make pnr` fails while the decoder and the interleave-buffer slot do not
-  route, and `make equiv` fails on the decoder. The decoder has not been laid
-  out with the present unit constraints.
+- The interleave buffer is laid out only as one of its four slots
+  (`make pnr-ilvslot`). Its transposers, global-detector path, media map and
+  its own logic are in no layout that `make pnr` runs, so `make pnr` does not
+  yet cover every unit whole. The buffer flat at its smallest sizes is about
+  735,575 cells in synthesis; its forward transposer (`kr_ilv_fwd`, 223,335
+  cells) and global-detector path (`kr_ilv_gdet`, 465,777 cells) have each
+  been laid out alone and met (+53.5 ps and +108.1 ps WC setup, no router
+  fault), but those runs are not in `make pnr`, and the check of the forward
+  transposer's routed netlist ended undecided.
+- CI never builds the testbench for gate level (`KR_GATE_LEVEL`), so a
+  testbench change that breaks only that build shows first in `make gls`, as
+  one did on this tree before it was mended.
+- A plain `make pnr` from a clean checkout has not been run end to end on
+  this tree, so its wall time is not known; each unit's row in Layout comes
+  from its own `make pnr-<unit>` run. The decoder's hold slack at the fast
+  corner (+3.3 ps) is under the flow's 5 ps repair margin.
