@@ -104,7 +104,7 @@ SYN_GOAL ?= balanced
 # make pnr is the release check: every layout, then the equivalence of every
 # routed netlist, then the gate-level runs of the synthesized whole design,
 # then the summary.
-PNR_UNITS ?= hif seq wrf sync fe fifo adapt detcore det tr sched ilvslot ldpc
+PNR_UNITS ?= hif seq wrf sync fe fifo adapt detcore det tr sched ilvslot ilv ldpc
 PNR_DIR = $(BUILD)/pnr
 PNR_SETTINGS := syn/pnr
 PNR_SDC := $(PNR_SETTINGS)/kr_unit.sdc
@@ -124,8 +124,8 @@ PNR_TOP_fe := kr_fe
 # Timing recovery whole, flat, at its only size
 PNR_TOP_tr := kr_tr
 PNR_TOP_sched := kr_sched
-# The interleave buffer is far past that size too, even at its smallest
-# sizes, so one slot with its memories is laid out
+# The interleave buffer whole and flat at its smallest sizes, and one slot
+# with its memories alone
 PNR_TOP_ilv := kr_ilv
 PNR_PARAMS_ilv := LLR_W=5 DEC_CPC=1
 PNR_TOP_ilvslot := kr_ilv_slot

@@ -217,8 +217,8 @@ is laid out at its smallest sizes (six cores, `LLR_W` 5, 16 lanes) with its
 core laid out first and placed six times as a block, so every path between
 the bank's own logic and its cores is timed against the core's WC and BC
 models; the same bank laid out flat (852,752 cells) also met (+90.3 ps WC
-setup) but needed 9.7 GB. The interleave buffer is laid out only as one of its
-four slots (see known issues). The decoder and the adaptation unit go at their
+setup) but needed 9.7 GB. The interleave buffer whole misses the clock (see known
+issues), and one of its slots is laid out alone as well. The decoder and the adaptation unit go at their
 smallest sizes.
 
 Two-port RAMs go onto the kit's 32- and 64-word register files only. Its
@@ -240,6 +240,7 @@ faults of the decoder and of the interleave-buffer slot, which now route clean.
 | `kr_tr`, timing recovery | defaults | 433,122 | 57,531.2 | 185.1 | 14.1 | 710.1 | 11.9 | 0 | 0 | proved |
 | `kr_sched` | defaults, 36 RAM macros | 39,310 | 18,401.3 | 307.0 | 19.2 | 354.8 | 12.2 | 0 | 0 | proved |
 | `kr_ilv_slot`, one interleave-buffer slot | `LLR_W` 5 | 32,439 | 58,843.8 | 294.1 | 34.9 | 718.3 | 31.6 | 0 | 0 | proved on an earlier tree, not run on this one |
+| `kr_ilv`, the interleave buffer | `LLR_W` 5, `DEC_CPC` 1, flat | no final report; -314.9 ps setup at WC after global route, where the run was stopped | | | | | | | not routed | not run |
 | `kr_ldpc`, the decoder | `DEC_CPC` 1, `LLR_W` 5 | 209,824 | 75,274.7 | 628.5 | 43.5 | 901.3 | 3.3 | 0 | 0 | proved |
 
 Cells and area count logic, buffers and macros, not fill or tap cells. Each
@@ -410,14 +411,17 @@ target. Failing tests are listed with their reasons in
   has not been run.
 - A channel reset returns `pi_code` to 0 in one step, beyond the 16-code slew
   limit; the channel logic stays in reset through the short cycle that follows.
-- The interleave buffer is laid out only as one of its four slots
-  (`make pnr-ilvslot`). Its transposers, global-detector path, media map and
-  its own logic are in no layout that `make pnr` runs, so `make pnr` does not
-  yet cover every unit whole. The buffer flat at its smallest sizes is about
-  735,575 cells in synthesis; its forward transposer (`kr_ilv_fwd`, 223,335
-  cells) and global-detector path (`kr_ilv_gdet`, 465,777 cells) have each
-  been laid out alone and met (+53.5 ps and +108.1 ps WC setup, no router
-  fault), but those runs are not in `make pnr`, and the check of the forward
+- The interleave buffer whole (`make pnr-ilv`, flat at `LLR_W` 5 and
+  `DEC_CPC` 1, about 735,575 cells in synthesis, 64% of them in the flop
+  arrays of its transposers) misses `clk_ch`: at global route its worst setup
+  slack at the slow corner was -314.9 ps (338,425 um², 42% utilization), and
+  that run was stopped there, so it has no routed figure and `make pnr` fails
+  on it. Only one of its slots (`make pnr-ilvslot`) meets. Its forward
+  transposer (`kr_ilv_fwd`, 223,335 cells) and its global-detector path
+  (`kr_ilv_gdet`, 465,777 cells) laid out alone each met (+53.5 ps and
+  +108.1 ps WC setup, no router fault), so the miss lies in the paths between
+  them and the slots or in the buffer's own logic, which has not been traced;
+  those part layouts are not in `make pnr`, and the check of the forward
   transposer's routed netlist ended undecided.
 - CI never builds the testbench for gate level (`KR_GATE_LEVEL`), so a
   testbench change that breaks only that build shows first in `make gls`, as
