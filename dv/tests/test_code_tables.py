@@ -172,8 +172,8 @@ def test_parity_part(shifts):
 def test_row_sum_isolates_first_parity_circulant(shifts):
     field = galois.GF(2)
     modulus = galois.Poly.Degrees([CIRC, 0], field=field)
-    one = galois.Poly.One(field)
-    zero = galois.Poly.Zero(field)
+    one = galois.Poly([1], field=field)
+    zero = galois.Poly([0], field=field)
     for c in range(PARITY, COLS):
         total = zero
         for j in np.flatnonzero(shifts[:, c] >= 0):

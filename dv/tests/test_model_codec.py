@@ -57,7 +57,7 @@ def test_lfsr_polynomial_is_the_specified_one():
 def test_lfsr_is_maximal_length_by_order():
     poly = galois.Poly.Degrees([32, 22, 2, 1, 0], field=GF2)
     x = galois.Poly.Degrees([1], field=GF2)
-    one = galois.Poly.One(GF2)
+    one = galois.Poly([1], field=GF2)
     period = 2**32 - 1
     assert pow(x, period, poly) == one
     primes, _ = galois.factors(period)
