@@ -77,7 +77,9 @@ COVERAGE_UNIT_NAMES = $(if $(filter all,$(COVERAGE_UNIT)),'unit/*',$(addprefix u
 COVERAGE_POINTS := dv/tb/kr_cover.sv dv/tb/kr_cover_sched.sv
 
 # Synthesis of the full design at the slow corner of ASAP7, with the kit's
-# memory macros for arrays above 4,096 bits
+# memory macros for arrays above 4,096 bits, from the platform of the stock
+# OpenROAD flow
+FLOW_HOME ?= /opt/orfs/flow
 PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
 SYN_LIB_DIR := $(PLATFORM_DIR)/lib/NLDM
 SYN_LIBS := $(addprefix $(SYN_LIB_DIR)/,asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
@@ -310,7 +312,7 @@ COVERAGE_TIMES := dv/tests/run_times_coverage.txt
 LINT_JOBS := $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS)) lint-slang-checkers
 ELAB_JOBS := $(addprefix elab-,$(BUILDS))
 
-.PHONY: lint test elab coverage mutants synth clean $(LINT_JOBS) $(ELAB_JOBS)
+.PHONY: lint test elab coverage mutants synth synth-ldpc clean $(LINT_JOBS) $(ELAB_JOBS)
 
 lint:
 	@$(MAKE) --no-print-directory -k -O -j$(JOBS) $(LINT_JOBS)
@@ -363,6 +365,17 @@ synth:
 	@$(call synth_run,$(TOP),$(RTL_LIST),$(SYN_RAM_LIST),$(SYN_SDC),$(SYN_LIBS),$(SYN_MACROS),$(SYN_LEFS),$(SYN_DONT_USE),$(SYN_THREADS),$(BUILD)/synth,$(SYN_PARAMS)) \
 	  > $(BUILD)/synth/synth.log 2>&1 || { tail -n 40 $(BUILD)/synth/synth.log; exit 1; }
 	@cat $(BUILD)/synth/reports/summary.txt $(BUILD)/synth/reports/clocks.txt $(BUILD)/synth/reports/units.txt
+
+# The decoder synthesized alone at default parameters against its own
+# constraints, which fails on any failing clk_ch endpoint. It takes well under
+# a minute, so CI runs it and a change to the decoder or to the RAM mapping
+# that breaks its timing shows without the whole design.
+synth-ldpc:
+	@$(MAKE) --no-print-directory synth TOP=kr_ldpc RTL_LIST=syn/kr_ldpc.f SYN_SDC=syn/kr_ldpc.sdc \
+	  SYN_PARAMS= BUILD=$(BUILD)/ldpc
+	@awk '$$1 == "clk_ch" && $$5 == "setup" { found = 1; if ($$7 == "none" || $$7 < 0) missed = 1 } \
+	  END { exit !(found && !missed) }' $(BUILD)/ldpc/synth/reports/clocks.txt \
+	  || { echo "synth-ldpc: clk_ch missed or not reported"; exit 1; }
 
 clean:
 	rm -rf $(BUILD)
