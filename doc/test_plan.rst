@@ -269,7 +269,11 @@ Units
 =====================  ==============================================================================
 Unit                   Unit tests and what they compare against
 =====================  ==============================================================================
-Common                 ``async_fifo``: random traffic on two clocks, reset of each side mid-traffic
+Common                 ``async_fifo``: random traffic on two clocks, reset of each side mid-traffic;
+                       ``ram_1r1w``: random traffic with collisions against a reference array,
+                       on the behavioural two-port RAM and on its synthesis model with the kit's
+                       macro models (``ram_1r1w_syn``), at flop, one-bank and many-bank shapes,
+                       with and without early addresses
 Host interface         ``hif``: smoke test of registers, streams and resets, with the write port's
                        reset order checked on every edge; ``hif_host_stopped``: a channel reset
                        with ``clk_host`` stopped, taken once it runs again; ``hif_reset_order``:
