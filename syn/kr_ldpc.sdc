@@ -7,7 +7,13 @@ create_clock -name clk_ch -period $channel_period [get_ports clk]
 set_max_fanout 12 [current_design]
 
 # Ports: the neighbour uses 40% of the cycle
-set inputs [remove_from_collection [all_inputs] [get_ports {clk rst_n}]]
+set clock_reset [get_ports {clk rst_n}]
+set inputs {}
+foreach port [all_inputs] {
+  if {[lsearch -exact $clock_reset $port] < 0} {
+    lappend inputs $port
+  }
+}
 set_input_delay -clock clk_ch -max [expr {0.4 * $channel_period}] $inputs
 set_input_delay -clock clk_ch -min 20 $inputs
 set_output_delay -clock clk_ch -max [expr {0.4 * $channel_period}] [all_outputs]

@@ -11,7 +11,13 @@ set_max_fanout 12 [current_design]
 # Every port faces another unit of the channel domain. We give the neighbour
 # 40% of the cycle on each side, as the top level does for its channel ports.
 set port_share 0.4
-set unit_inputs [remove_from_collection [all_inputs] [get_ports {clk rst_n}]]
+set clock_reset [get_ports {clk rst_n}]
+set unit_inputs {}
+foreach port [all_inputs] {
+  if {[lsearch -exact $clock_reset $port] < 0} {
+    lappend unit_inputs $port
+  }
+}
 
 set_input_delay -clock clk_ch -max [expr {$port_share * $channel_period}] $unit_inputs
 set_input_delay -clock clk_ch -min 20 $unit_inputs
