@@ -28,6 +28,11 @@ tool_versions = poppy --version; gatesyn --version; laypnr --version; eqcheck --
 synth_run = gatesyn tools/synth.tcl top=$(1) goal=$(or $(SYN_GOAL),balanced) lists='$(2)' overrides='$(3)' sdc=$(4) \
   libs='$(5)' macros='$(6)' lefs='$(7)' dont_use='$(8)' threads=$(9) out=$(10) params='$(11)'
 
+# Lines of the constraints that synthesis could not apply, as its log names
+# them. Such a line leaves its ports or paths unconstrained.
+# $(call synth_sdc_faults,LOG)
+synth_sdc_faults = grep -F '[SDC-002]' $(1)
+
 # Synthesis of one unit for layout, at the parameters given, with the
 # reference and stage files for its equivalence check in EQUIV_IN. Modules
 # of BLACKBOXES stay instances of the cells that MACRO_LIBS gives them.
