@@ -365,6 +365,8 @@ synth:
 	@$(call synth_run,$(TOP),$(RTL_LIST),$(SYN_RAM_LIST),$(SYN_SDC),$(SYN_LIBS),$(SYN_MACROS),$(SYN_LEFS),$(SYN_DONT_USE),$(SYN_THREADS),$(BUILD)/synth,$(SYN_PARAMS)) \
 	  > $(BUILD)/synth/synth.log 2>&1 || { tail -n 40 $(BUILD)/synth/synth.log; exit 1; }
 	@cat $(BUILD)/synth/reports/summary.txt $(BUILD)/synth/reports/clocks.txt $(BUILD)/synth/reports/units.txt
+	@if $(call synth_sdc_faults,$(BUILD)/synth/synth.log); then \
+	  echo "synth: the constraint lines above were not applied"; exit 1; fi
 
 # The decoder synthesized alone at default parameters against its own
 # constraints, which fails on any failing clk_ch endpoint. It takes well under
