@@ -82,13 +82,13 @@ module kr_ldpc
   // Control
   logic                                            load_write;
   logic [  DEC_CPC-1:0]                            post_read_en;
-  logic [  DEC_CPC-1:0][   WORD_W-1:0]             post_read_addr;
+  logic [  DEC_CPC-1:0][   WORD_W-1:0]             post_read_addr_early;
   logic                                            minima_read_en;
   logic [  LAYER_W-1:0]                            minima_read_addr;
   logic                                            rotate_valid;
   logic [  DEC_CPC-1:0][          7:0]             rotate_amount;
   logic                                            sign_read_en;
-  logic [  ENTRY_W-1:0]                            sign_read_addr;
+  logic [  ENTRY_W-1:0]                            sign_read_addr_early;
   logic                                            row_old_load;
   logic                                            old_msg_en;
   logic [  DEC_CPC-1:0]                            old_msg_zero;
@@ -120,9 +120,9 @@ module kr_ldpc
   logic [  DEC_CPC-1:0]                            new_msg_valid;
   logic [  DEC_CPC-1:0][    IDX_W-1:0]             new_msg_index;
   logic [  DEC_CPC-1:0]                            post_write_en;
-  logic [  DEC_CPC-1:0][   WORD_W-1:0]             post_write_addr;
+  logic [  DEC_CPC-1:0][   WORD_W-1:0]             post_write_addr_early;
   logic                                            sign_write_en;
-  logic [  ENTRY_W-1:0]                            sign_write_addr;
+  logic [  ENTRY_W-1:0]                            sign_write_addr_early;
   logic [  DEC_CPC-1:0]                            hd_changed;
   logic                                            out_pop;
   logic                                            out_flush;
@@ -151,7 +151,6 @@ module kr_ldpc
   logic [CIRC_BITS-1:0]                            final_sign;
   logic [   WORD_W-1:0]                            load_addr;
   logic                                            load_valid_q;
-  logic [   WORD_W-1:0]                            load_addr_q;
   logic [  DEC_CPC-1:0][CIRC_BITS-1:0][ LLR_W-1:0] load_llr_q;
   logic                                            channel_en_q;
   logic                                            channel_we_q;
@@ -174,13 +173,13 @@ module kr_ldpc
       .ilv_ldpc_load_valid   (ilv_ldpc_load_valid),
       .load_write            (load_write),
       .post_read_en          (post_read_en),
-      .post_read_addr        (post_read_addr),
+      .post_read_addr_early  (post_read_addr_early),
       .minima_read_en        (minima_read_en),
       .minima_read_addr      (minima_read_addr),
       .rotate_valid          (rotate_valid),
       .rotate_amount         (rotate_amount),
       .sign_read_en          (sign_read_en),
-      .sign_read_addr        (sign_read_addr),
+      .sign_read_addr_early  (sign_read_addr_early),
       .row_old_load          (row_old_load),
       .old_msg_en            (old_msg_en),
       .old_msg_zero          (old_msg_zero),
@@ -212,9 +211,9 @@ module kr_ldpc
       .new_msg_valid         (new_msg_valid),
       .new_msg_index         (new_msg_index),
       .post_write_en         (post_write_en),
-      .post_write_addr       (post_write_addr),
+      .post_write_addr_early (post_write_addr_early),
       .sign_write_en         (sign_write_en),
-      .sign_write_addr       (sign_write_addr),
+      .sign_write_addr_early (sign_write_addr_early),
       .hd_changed            (hd_changed),
       .out_pop               (out_pop),
       .out_flush             (out_flush)
@@ -238,6 +237,8 @@ module kr_ldpc
   // Load beats and the channel LLR port are registered, so the RAM
   // enables, bank selects and addresses come straight from flops. A load
   // write lands one cycle after its beat, still ahead of the first read.
+  // The posterior RAMs register their write address themselves, so they
+  // take it from the beat.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       load_valid_q <= 1'b0;
@@ -252,8 +253,7 @@ module kr_ldpc
 
   always_ff @(posedge clk) begin
     if (load_write) begin
-      load_addr_q <= load_addr;
-      load_llr_q  <= load_llr;
+      load_llr_q <= load_llr;
     end
     if (load_write || channel_read_en) begin
       for (int slot = 0; slot < int'(DEC_CPC); slot++) begin
@@ -264,7 +264,11 @@ module kr_ldpc
 
   // Slot banks
   for (genvar slot = 0; slot < int'(DEC_CPC); slot++) begin : g_slot
+    logic [   WORD_W-1:0]             write_addr_early;
     logic [CIRC_BITS-1:0][POST_W-1:0] post_write_data;
+
+    // Write address a cycle ahead, from the load beat or the pipeline
+    assign write_addr_early = load_write ? load_addr : post_write_addr_early[slot];
 
     always_comb begin
       for (int lane = 0; lane < int'(CIRC_BITS); lane++) begin
@@ -274,15 +278,16 @@ module kr_ldpc
     end
 
     kr_ram_1r1w #(
-        .WIDTH(CIRC_BITS * POST_W),
-        .DEPTH(WORDS)
+        .WIDTH     (CIRC_BITS * POST_W),
+        .DEPTH     (WORDS),
+        .EARLY_ADDR(1'b1)
     ) u_post_ram (
         .clk       (clk),
         .write_en  (load_valid_q || post_write_en[slot]),
-        .write_addr(load_valid_q ? load_addr_q : post_write_addr[slot]),
+        .write_addr(write_addr_early),
         .write_data(post_write_data),
         .read_en   (post_read_en[slot]),
-        .read_addr (post_read_addr[slot]),
+        .read_addr (post_read_addr_early[slot]),
         .read_data (post_read_data[slot])
     );
 
@@ -345,15 +350,16 @@ module kr_ldpc
 
   // Check messages: signs per issue slot, minima per layer
   kr_ram_1r1w #(
-      .WIDTH(DEC_CPC * CIRC_BITS),
-      .DEPTH(ENTRIES)
+      .WIDTH     (DEC_CPC * CIRC_BITS),
+      .DEPTH     (ENTRIES),
+      .EARLY_ADDR(1'b1)
   ) u_sign_ram (
       .clk       (clk),
       .write_en  (sign_write_en),
-      .write_addr(sign_write_addr),
+      .write_addr(sign_write_addr_early),
       .write_data(sign_write_data),
       .read_en   (sign_read_en),
-      .read_addr (sign_read_addr),
+      .read_addr (sign_read_addr_early),
       .read_data (sign_read_data)
   );
 

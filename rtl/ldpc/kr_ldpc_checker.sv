@@ -31,9 +31,9 @@ module kr_ldpc_checker
     input logic                                         issue_update,
     input logic                                         stop_writes,
     input logic [DEC_CPC-1:0]                           post_read_en,
-    input logic [DEC_CPC-1:0][   WORD_W-1:0]            post_read_addr,
+    input logic [DEC_CPC-1:0][   WORD_W-1:0]            post_read_addr_early,
     input logic [DEC_CPC-1:0]                           post_write_en,
-    input logic [DEC_CPC-1:0][   WORD_W-1:0]            post_write_addr,
+    input logic [DEC_CPC-1:0][   WORD_W-1:0]            post_write_addr_early,
     input logic [LAYER_W-1:0]                           read_layer,
     input logic                                         parity_en,
     input logic                                         parity_first,
@@ -62,6 +62,16 @@ module kr_ldpc_checker
   endfunction
 
   localparam logic [CODE_ROWS-1:0] SHORT_ROWS = short_rows();
+
+  // Posterior addresses of the access cycle. The RAMs take them a cycle
+  // ahead of their enables and register them, and so do we.
+  logic [DEC_CPC-1:0][WORD_W-1:0] post_read_addr;
+  logic [DEC_CPC-1:0][WORD_W-1:0] post_write_addr;
+
+  always_ff @(posedge clk) begin
+    post_read_addr  <= post_read_addr_early;
+    post_write_addr <= post_write_addr_early;
+  end
 
   // Posterior words read for an update and not yet written back
   logic [DEC_CPC-1:0][WORDS-1:0] in_flight_q;

@@ -37,14 +37,14 @@ module kr_ldpc_ctrl
     output logic                           load_write,
     // stage 0
     output logic [DEC_CPC-1:0]             post_read_en,
-    output logic [DEC_CPC-1:0][WORD_W-1:0] post_read_addr,
+    output logic [DEC_CPC-1:0][WORD_W-1:0] post_read_addr_early,
     output logic                           minima_read_en,
     output logic [LAYER_W-1:0]             minima_read_addr,
     // stage 1
     output logic                           rotate_valid,
     output logic [DEC_CPC-1:0][       7:0] rotate_amount,
     output logic                           sign_read_en,
-    output logic [ENTRY_W-1:0]             sign_read_addr,
+    output logic [ENTRY_W-1:0]             sign_read_addr_early,
     output logic                           row_old_load,
     output logic                           channel_read_en,
     output logic [DEC_CPC-1:0][WORD_W-1:0] channel_read_addr,
@@ -82,9 +82,9 @@ module kr_ldpc_ctrl
     output logic [DEC_CPC-1:0]             new_msg_valid,
     output logic [DEC_CPC-1:0][ IDX_W-1:0] new_msg_index,
     output logic [DEC_CPC-1:0]             post_write_en,
-    output logic [DEC_CPC-1:0][WORD_W-1:0] post_write_addr,
+    output logic [DEC_CPC-1:0][WORD_W-1:0] post_write_addr_early,
     output logic                           sign_write_en,
-    output logic [ENTRY_W-1:0]             sign_write_addr,
+    output logic [ENTRY_W-1:0]             sign_write_addr_early,
     input  logic [DEC_CPC-1:0]             hd_changed,
     // output buffer
     input  logic                           out_pop,
@@ -310,9 +310,10 @@ module kr_ldpc_ctrl
     end
   end
 
-  // Schedule fetch. The ROM word and the read controls of the posterior and
-  // minima RAMs are registered here, so the macros' read pins are driven by
-  // flops and the ROM has a cycle of its own.
+  // Schedule fetch. The ROM word, the minima read controls and the posterior
+  // read enables are registered here, so the ROM has a cycle of its own. The
+  // posterior RAMs register their read addresses themselves, one copy per
+  // macro bank, so they get the columns of the issue cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fetch_valid_q  <= 1'b0;
@@ -331,9 +332,12 @@ module kr_ldpc_ctrl
     if (issue_valid) begin
       fetch_q          <= issue;
       minima_read_addr <= issue.layer;
-      for (int slot = 0; slot < int'(DEC_CPC); slot++) begin
-        post_read_addr[slot] <= WORD_W'(issue.col[slot] / 8'(DEC_CPC));
-      end
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < int'(DEC_CPC); slot++) begin
+      post_read_addr_early[slot] = WORD_W'(issue.col[slot] / 8'(DEC_CPC));
     end
   end
 
@@ -531,7 +535,8 @@ module kr_ldpc_ctrl
   assign out_hd_mode          = result_converged_q;
   assign out_flush            = state_q == ST_ABORT;
 
-  // Stage controls
+  // Stage controls. The posterior and sign RAMs register their addresses, so
+  // each of their addresses is taken from the stage before its access.
   always_comb begin
     for (int slot = 0; slot < int'(DEC_CPC); slot++) begin
       rotate_amount[slot] = ctl_q[1].rot[slot];
@@ -546,33 +551,33 @@ module kr_ldpc_ctrl
       new_msg_index[slot] = ctl_q[LAST_STAGE-1].base_index + IDX_W'(slot);
       post_write_en[slot]     = (ctl_valid_q[LAST_STAGE] && !ctl_q[LAST_STAGE].out &&
                                  ctl_q[LAST_STAGE].slot_valid[slot] && !stop_writes_q);
-      post_write_addr[slot] = WORD_W'(ctl_q[LAST_STAGE].col[slot] / 8'(DEC_CPC));
+      post_write_addr_early[slot] = WORD_W'(ctl_q[LAST_STAGE-1].col[slot] / 8'(DEC_CPC));
     end
   end
 
-  assign rotate_valid      = ctl_valid_q[1];
-  assign sign_read_en      = ctl_valid_q[1] && !ctl_q[1].out;
-  assign sign_read_addr    = ctl_q[1].entry;
-  assign row_old_load      = ctl_valid_q[1] && !ctl_q[1].out && ctl_q[1].first;
-  assign channel_read_en   = ctl_valid_q[1] && ctl_q[1].out;
-  assign old_msg_en        = ctl_valid_q[2] && !ctl_q[2].out;
-  assign update_en_s3      = ctl_valid_q[3] && !ctl_q[3].out;
-  assign out_en_s3         = ctl_valid_q[3] && ctl_q[3].out;
-  assign out_beat_s3       = ctl_q[3].beat;
-  assign update_en_s4      = ctl_valid_q[4] && !ctl_q[4].out;
-  assign layer_first_s4    = ctl_q[4].first;
-  assign layer_last_s4     = ctl_q[4].last;
-  assign qbuf_write_addr   = ctl_q[4].qslot;
-  assign update_en_s5      = ctl_valid_q[5] && !ctl_q[5].out;
-  assign layer_first_s5    = ctl_q[5].first;
-  assign layer_last_s5     = ctl_q[5].last;
-  assign minima_write_en   = ctl_valid_q[6] && !ctl_q[6].out && ctl_q[6].last;
-  assign minima_write_addr = ctl_q[6].layer;
-  assign qbuf_read_en      = ctl_valid_q[LAST_STAGE-3] && !ctl_q[LAST_STAGE-3].out;
-  assign qbuf_read_addr    = ctl_q[LAST_STAGE-3].qslot;
-  assign qbuf_data_en      = ctl_valid_q[LAST_STAGE-2] && !ctl_q[LAST_STAGE-2].out;
-  assign new_msg_en        = ctl_valid_q[LAST_STAGE-1] && !ctl_q[LAST_STAGE-1].out;
-  assign sign_write_en     = ctl_valid_q[LAST_STAGE] && !ctl_q[LAST_STAGE].out;
-  assign sign_write_addr   = ctl_q[LAST_STAGE].entry;
+  assign rotate_valid          = ctl_valid_q[1];
+  assign sign_read_en          = ctl_valid_q[1] && !ctl_q[1].out;
+  assign sign_read_addr_early  = fetch_q.entry;
+  assign row_old_load          = ctl_valid_q[1] && !ctl_q[1].out && ctl_q[1].first;
+  assign channel_read_en       = ctl_valid_q[1] && ctl_q[1].out;
+  assign old_msg_en            = ctl_valid_q[2] && !ctl_q[2].out;
+  assign update_en_s3          = ctl_valid_q[3] && !ctl_q[3].out;
+  assign out_en_s3             = ctl_valid_q[3] && ctl_q[3].out;
+  assign out_beat_s3           = ctl_q[3].beat;
+  assign update_en_s4          = ctl_valid_q[4] && !ctl_q[4].out;
+  assign layer_first_s4        = ctl_q[4].first;
+  assign layer_last_s4         = ctl_q[4].last;
+  assign qbuf_write_addr       = ctl_q[4].qslot;
+  assign update_en_s5          = ctl_valid_q[5] && !ctl_q[5].out;
+  assign layer_first_s5        = ctl_q[5].first;
+  assign layer_last_s5         = ctl_q[5].last;
+  assign minima_write_en       = ctl_valid_q[6] && !ctl_q[6].out && ctl_q[6].last;
+  assign minima_write_addr     = ctl_q[6].layer;
+  assign qbuf_read_en          = ctl_valid_q[LAST_STAGE-3] && !ctl_q[LAST_STAGE-3].out;
+  assign qbuf_read_addr        = ctl_q[LAST_STAGE-3].qslot;
+  assign qbuf_data_en          = ctl_valid_q[LAST_STAGE-2] && !ctl_q[LAST_STAGE-2].out;
+  assign new_msg_en            = ctl_valid_q[LAST_STAGE-1] && !ctl_q[LAST_STAGE-1].out;
+  assign sign_write_en         = ctl_valid_q[LAST_STAGE] && !ctl_q[LAST_STAGE].out;
+  assign sign_write_addr_early = ctl_q[LAST_STAGE-1].entry;
 
 endmodule
