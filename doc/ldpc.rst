@@ -323,6 +323,15 @@ posteriors and the channel LLR copy, and the channel LLR reads of the output
 pass are registered one stage ahead. The write of the last load beat lands one
 cycle after the beat, which is still ahead of the first posterior read.
 
+The posterior and sign RAMs are deeper than one register-file macro, so each
+is built from several banks of macros. They take every address one cycle
+before its access and register it, one copy per bank, because a single flop
+driving the address pins of every bank misses the clock. The posterior read
+address is therefore the column issued in cycle 0, the sign read address is
+taken in cycle 1, and both write addresses in cycle ``T_L + 6``. A load write
+takes its address straight from the load beat. The enables keep the timing of
+the access.
+
 The next iteration is issued right behind the current one, before the
 early-stop decision is known. The decision of an iteration is taken in the
 write cycle of its last slot and acts from the next cycle, which is the write
@@ -525,7 +534,8 @@ A fraction bit on the posteriors and messages was not tried again, because
 it would widen the posteriors past ``W + 2`` bits (8 bits at ``W = 6``).
 
 Synthesized alone at the default parameters and the slow corner, with
-``clk`` constrained at 2,046 ps, the decoder meets timing with 305.7 ps of
+``clk`` constrained at 2,046 ps, the decoder meets timing with 280.2 ps of
 worst setup slack (``make synth TOP=kr_ldpc RTL_LIST=syn/kr_ldpc.f
-SYN_SDC=syn/kr_ldpc.sdc``). The worst path runs from the control pipeline
-into the minimum search, not through the normalization.
+SYN_SDC=syn/kr_ldpc.sdc``). The worst path is the posterior write enable,
+from the registered load beat through the bank select to the 24 macros of one
+bank.
