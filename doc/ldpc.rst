@@ -534,8 +534,7 @@ A fraction bit on the posteriors and messages was not tried again, because
 it would widen the posteriors past ``W + 2`` bits (8 bits at ``W = 6``).
 
 Synthesized alone at the default parameters and the slow corner, with
-``clk`` constrained at 2,046 ps, the decoder meets timing with 280.2 ps of
-worst setup slack (``make synth TOP=kr_ldpc RTL_LIST=syn/kr_ldpc.f
-SYN_SDC=syn/kr_ldpc.sdc``). The worst path is the posterior write enable,
-from the registered load beat through the bank select to the 24 macros of one
-bank.
+``clk`` constrained at 2,046 ps and 40% of the cycle at every port, the
+decoder meets timing with 272.3 ps of worst setup slack (``make
+synth-ldpc``). The worst path runs from the control pipeline into the new
+posterior of the variable-node update.
