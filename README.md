@@ -113,7 +113,7 @@ its CRC and delivers no data.
 The test command is
 
 ```
-make lint test elab coverage formal mutants
+make lint test elab synth-ldpc coverage formal mutants
 ```
 
 `make lint` runs Verilator `-Wall` and slang on the default build and on each
@@ -122,7 +122,10 @@ testbenches and the top-level tests in the simulator and ends with a line
 `N passed, N failed` (tests listed in `dv/tests/known_issues.txt` run and are
 reported as known). `make elab` reads the whole design in synthesis and
 rejects latches, combinational loops and undriven or multiply driven nets for
-every build. `make coverage` builds the testbenches in Verilator, runs the
+every build. `make synth-ldpc` synthesizes the decoder alone at its
+default parameters against its own constraints and fails on any failing
+`clk_ch` endpoint or on a constraint line that synthesis could not apply.
+`make coverage` builds the testbenches in Verilator, runs the
 chosen unit and top-level tests from random flop values and requires 90% of
 the design's lines and branches and every cover point of the test plan hit
 or listed as known.
