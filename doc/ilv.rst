@@ -201,6 +201,17 @@ in two consecutive words, one in each bank, so one read per bank gives them.
 The map avoids a third client on the sample banks while the inline bank reads
 them.
 
+Each map bank is built of 37 register-file macros, and its RAM takes every
+address a cycle ahead of the access and registers one copy per macro, so that
+no flop drives the address pins of all of them. The map's write address is
+only known with the front-end word, so a map word is written two cycles after
+its samples, with its address taken from a register in between. A framed
+beat must therefore not need the flags of a front-end word that arrived in
+the cycle of its take or in the two cycles before. Framed LLRs come from the
+inline bank, which reads a word at the earliest in the cycle after its write
+and returns the LLRs of its samples hundreds of cycles later, so this never
+happens in the channel.
+
 Erasure injection
 -----------------
 
@@ -294,13 +305,15 @@ Inline path
 ~~~~~~~~~~~
 
 A framed beat of index ``8k`` goes to the media side after erasure injection.
-The stream bit of the next beat, which addresses the erasure map, is formed
-one cycle ahead of the beat, so a sector takes framed beats from the second
-cycle after its framing decision and after the last framed beat of the
-previous sector. When the last entry of a group (``l = 4679``) has been
-written, the word side drains the half: for ``p`` from 0 to 194 it reads
-column ``p`` and writes word ``(c, (g + ILV_SKEW[c]) mod 8)`` into the
-receiving slot. The half is free again after column 194 and takes group
+The erasure map takes the addresses of a beat one cycle ahead of its take.
+Those of beat 0 are derived from ``D0``, and those of each later beat are
+kept in registers that every take moves on, so the take itself only chooses
+between the current beat's addresses and the next beat's. A sector
+therefore takes framed beats from the second cycle after its framing decision
+and after the last framed beat of the previous sector. When the last entry of
+a group (``l = 4679``) has been written, the word side drains the half: for
+``p`` from 0 to 194 it reads column ``p`` and writes word
+``(c, (g + ILV_SKEW[c]) mod 8)`` into the receiving slot. The half is free again after column 194 and takes group
 ``g + 2``. ``sync_ilv_ready`` is low while the half of the next beat is still
 draining. Because the groups are whole beats, a framed beat never crosses a
 group boundary.
@@ -529,10 +542,11 @@ a slot that no other owner holds, that a pass starts only while
 ``ilv_sched_gdet_ready`` is high, that two passes in flight hold two
 different slots, that the word
 side of each transposer never uses a bank that the media side holds, that
-the framed beats arrive in index order, that the inline reader never meets
-the writer in a bank, and that a load sends no more than ``196 / DEC_CPC``
-beats. It counts each record's words from ``fe_eq_first`` itself and asserts
-that the mark comes with ``fe_eq_valid`` while a reception is open, that every
+the framed beats arrive in index order, that no framed beat reads a map
+word before it is written, that the inline reader never meets the writer in
+a bank, and that a load sends no more than ``196 / DEC_CPC`` beats. It
+counts each record's words from ``fe_eq_first`` itself and asserts that the
+mark comes with ``fe_eq_valid`` while a reception is open, that every
 record word and no other word is written, and that each goes to its own word
 in the slot of the newest start. The read-before-overwrite order has no assertion of its own yet.
 

@@ -82,6 +82,36 @@ module kr_ilv
     logic [DETECTOR_LANES-1:0]                   erasure;
   } read_beat_t;
 
+  // Erasure map reads of a framed beat whose flags start in word w. Words w
+  // and w + 1 lie at address (w + 1) / 2 of bank 0 and w / 2 of bank 1.
+  typedef struct packed {
+    logic [MAP_BANKS-1:0][MAP_ADDR_W-1:0] addr;
+    logic                                 odd;
+  } map_read_t;
+
+  function automatic map_read_t map_read_of(input logic [SAMPLE_WORD_W-1:0] word);
+    map_read_t read;
+    read.addr[0] = MAP_ADDR_W'((word + 1'b1) >> 1);
+    read.addr[1] = MAP_ADDR_W'(word >> 1);
+    read.odd     = word[0];
+    return read;
+  endfunction
+
+  // The reads of a beat that starts a given number of words later
+  function automatic map_read_t map_read_after(input map_read_t read, input int unsigned words);
+    map_read_t later;
+    if (words[0] == 1'b0) begin
+      later.addr[0] = read.addr[0] + MAP_ADDR_W'(words >> 1);
+      later.addr[1] = read.addr[1] + MAP_ADDR_W'(words >> 1);
+      later.odd     = read.odd;
+    end else begin
+      later.addr[0] = read.addr[1] + MAP_ADDR_W'((words + 1) >> 1);
+      later.addr[1] = read.addr[0] + MAP_ADDR_W'(words >> 1);
+      later.odd     = !read.odd;
+    end
+    return later;
+  endfunction
+
   // Cycle parity, which keeps the global pass's slot reads and writes apart
   logic cycle_phase_q;
 
@@ -102,7 +132,7 @@ module kr_ilv
   logic [SLOTS-1:0][GLOBAL_LANES-1:0][EQ_W-1:0] slot_wide_read_sample;
   logic [SLOTS-1:0][GLOBAL_LANES-1:0] slot_wide_read_erasure;
   logic [SLOTS-1:0] slot_map_read_en;
-  logic [SLOTS-1:0][DETECTOR_LANES-1:0] slot_map_read_flags;
+  logic [SLOTS-1:0][MAP_BANKS-1:0][LANES-1:0] slot_map_read_data;
   logic [SLOTS-1:0][LLR_BANKS-1:0] slot_llr_en;
   logic [SLOTS-1:0][LLR_BANKS-1:0] slot_llr_we;
   logic [SLOTS-1:0][LLR_BANKS-1:0][LLR_ADDR_W-1:0] slot_llr_addr;
@@ -112,13 +142,14 @@ module kr_ilv
   logic [SAMPLE_WORD_W-1:0] write_word;
   logic [SAMPLE_PAIR_W-1:0] reader_pair_q;
   logic [SAMPLE_WORD_W-1:0] gdet_sample_word;
-  logic [SAMPLE_WORD_W-1:0] map_read_word;
+  logic [MAP_BANKS-1:0][MAP_ADDR_W-1:0] map_read_addr_early;
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
     kr_ilv_slot #(
         .LLR_W(LLR_W)
     ) u_slot (
         .clk                 (clk),
+        .rst_n               (rst_n),
         .sample_write_en     (slot_sample_write_en[s]),
         .sample_write_word   (write_word),
         .sample_write_sample (fe_eq_sample),
@@ -132,8 +163,8 @@ module kr_ilv
         .wide_read_sample    (slot_wide_read_sample[s]),
         .wide_read_erasure   (slot_wide_read_erasure[s]),
         .map_read_en         (slot_map_read_en[s]),
-        .map_read_word       (map_read_word),
-        .map_read_flags      (slot_map_read_flags[s]),
+        .map_read_addr_early (map_read_addr_early),
+        .map_read_data       (slot_map_read_data[s]),
         .llr_en              (slot_llr_en[s]),
         .llr_we              (slot_llr_we[s]),
         .llr_addr            (slot_llr_addr[s]),
@@ -296,8 +327,14 @@ module kr_ilv
   // Framed LLRs with erasure injection
   logic [FRAMED_BEAT_W-1:0] framed_beat_q;
   logic [FRAMED_BEAT_W-1:0] framed_beat_step;
-  logic [STREAM_W-1:0] framed_sample_stay;
-  logic [STREAM_W-1:0] framed_sample_step;
+  map_read_t map_read_q;
+  map_read_t map_read_next_q;
+  logic [SAMPLE_WORD_W-1:0] map_start_word;
+  map_read_t map_read_first;
+  map_read_t map_read_second;
+  map_read_t map_read_now;
+  map_read_t map_read_then;
+  map_read_t map_read_step;
   logic [GROUP_W-1:0] framed_group_q;
   logic signed [LOCAL_W-1:0] framed_local_q;
   logic frame_decided_q;
@@ -305,9 +342,10 @@ module kr_ilv
   logic framed_open;
   logic framed_take;
   logic rx_fwd_ready;
-  logic [STREAM_W-1:0] framed_sample_q;
   logic [LANE_W-1:0] framed_shift_q;
+  logic map_odd_q;
   logic [SLOT_W-1:0] map_slot_q;
+  logic [MAP_BANKS-1:0][LANES-1:0] map_data;
   logic [LANES-1:0] framed_erase_s1;
   logic rx_word_valid;
   logic [CIRC_W-1:0] rx_word_circ;
@@ -326,18 +364,27 @@ module kr_ilv
   assign frame_advance = frame_decided &&
       (frame_lost || (framed_take && (framed_beat_q == FRAMED_BEAT_W'(FRAMED_BEATS - 1))));
 
-  // The stream bit of the next framed beat is formed a cycle ahead of its
-  // take, so the erasure map is addressed from a flop. Both candidates are
-  // summed from registers and the take only selects one. For the same reason
-  // a sector opens for framed beats one cycle after its decision and after
-  // the previous sector's last beat, when the sum has caught up.
+  // The erasure map takes the addresses of the next framed beat a cycle
+  // ahead of its take, so the take may only pick between two finished
+  // addresses. Those of beat 0 come from the data start, and those of later
+  // beats from registers that each take moves on. A sector therefore opens
+  // for framed beats one cycle after its decision and after the previous
+  // sector's last beat, when its data start is in place.
   assign framed_beat_step = framed_beat_q + 1'b1;
-  assign framed_sample_stay = rx_data_start_q[frame_q[RX_INDEX_W-1:0]] +
-      {framed_beat_q, LANE_W'(0)} +
-      ((framed_beat_q >= FRAMED_BEAT_W'(BLOCK0_BEATS)) ? STREAM_W'(MARK_BITS) : '0);
-  assign framed_sample_step = rx_data_start_q[frame_q[RX_INDEX_W-1:0]] +
-      {framed_beat_step, LANE_W'(0)} +
-      ((framed_beat_step >= FRAMED_BEAT_W'(BLOCK0_BEATS)) ? STREAM_W'(MARK_BITS) : '0);
+  assign map_start_word = SAMPLE_WORD_W'(rx_data_start_q[frame_q[RX_INDEX_W-1:0]] >> LANE_W);
+  assign map_read_first = map_read_of(map_start_word);
+  assign map_read_second = map_read_after(map_read_first, 1);
+  assign map_read_now = (framed_beat_q == '0) ? map_read_first : map_read_q;
+  assign map_read_then = (framed_beat_q == '0) ? map_read_second : map_read_next_q;
+
+  // Block 1 starts past SM2, four words after the last beat of block 0
+  always_comb begin
+    if (framed_beat_q == FRAMED_BEAT_W'(BLOCK0_BEATS - 2)) begin
+      map_read_step = map_read_after(map_read_then, 1 + MARK_BITS / LANES);
+    end else begin
+      map_read_step = map_read_after(map_read_then, 1);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -347,20 +394,22 @@ module kr_ilv
     end
   end
 
-  always_ff @(posedge clk) begin
-    framed_sample_q <= framed_take ? framed_sample_step : framed_sample_stay;
-  end
-
-  assign map_read_word = framed_sample_q[STREAM_W-1:LANE_W];
+  assign map_read_addr_early = framed_take ? map_read_then.addr : map_read_now.addr;
 
   always_ff @(posedge clk) begin
     if (framed_take) begin
-      framed_shift_q <= framed_sample_q[LANE_W-1:0];
-      map_slot_q     <= frame_slot;
+      map_read_q      <= map_read_then;
+      map_read_next_q <= map_read_step;
+      framed_shift_q  <= rx_data_start_q[frame_q[RX_INDEX_W-1:0]][LANE_W-1:0];
+      map_odd_q       <= map_read_now.odd;
+      map_slot_q      <= frame_slot;
     end
   end
 
-  assign framed_erase_s1 = LANES'(slot_map_read_flags[map_slot_q] >> framed_shift_q);
+  // Flags of the beat's two words, the lower word first
+  assign map_data = slot_map_read_data[map_slot_q];
+  assign framed_erase_s1 = LANES'((map_odd_q ? {map_data[0], map_data[1]} :
+      {map_data[1], map_data[0]}) >> framed_shift_q);
 
   kr_ilv_fwd #(
       .LLR_W      (LLR_W),

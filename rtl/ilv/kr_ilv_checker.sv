@@ -39,6 +39,9 @@ module kr_ilv_checker
     input logic                                                               reader_issue,
     input logic                                                               reader_same_slot,
     input logic                                                               writer_en,
+    input logic                                                               map_read,
+    input logic [       SLOT_W-1:0]                                           map_read_slot,
+    input logic [    MAP_BANKS-1:0][     MAP_ADDR_W-1:0]                      map_read_addr_early,
     input logic                                                               reader_bank_pair,
     input logic [        SLOTS-1:0]                                           sample_read,
     input logic [        SLOTS-1:0]                                           wide_read,
@@ -284,6 +287,51 @@ module kr_ilv_checker
       writer_en |-> (write_word == record_index) &&
       (write_slot == (fe_eq_first ? start_slot_q : record_slot_q)))
   else $error("record word written to another word or slot");
+
+  // A map word is written MAP_WRITE_DELAY cycles after its samples, so a
+  // framed beat must not read the flags of a word that came since then
+  localparam int unsigned MAP_WRITE_DELAY = 2;
+
+  logic [MAP_WRITE_DELAY-1:0] past_write_q;
+  logic [MAP_WRITE_DELAY-1:0][SLOT_W-1:0] past_slot_q;
+  logic [MAP_WRITE_DELAY-1:0][SAMPLE_WORD_W-1:0] past_word_q;
+  logic [MAP_WRITE_DELAY:0] recent_write;
+  logic [MAP_WRITE_DELAY:0][SLOT_W-1:0] recent_slot;
+  logic [MAP_WRITE_DELAY:0][SAMPLE_WORD_W-1:0] recent_word;
+  logic [MAP_BANKS-1:0][MAP_ADDR_W-1:0] map_read_addr_q;
+
+  assign recent_write = {past_write_q, writer_en};
+  assign recent_slot  = {past_slot_q, write_slot};
+  assign recent_word  = {past_word_q, write_word};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      past_write_q <= '0;
+    end else begin
+      past_write_q <= recent_write[MAP_WRITE_DELAY-1:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    past_slot_q     <= recent_slot[MAP_WRITE_DELAY-1:0];
+    past_word_q     <= recent_word[MAP_WRITE_DELAY-1:0];
+    map_read_addr_q <= map_read_addr_early;
+  end
+
+  for (genvar d = 0; d <= int'(MAP_WRITE_DELAY); d++) begin : g_map_write
+    map_after_write :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (map_read && recent_write[d] && (recent_slot[d] == map_read_slot)) |->
+        (recent_word[d] != {map_read_addr_q[0], 1'b0}) &&
+        (recent_word[d] != {map_read_addr_q[1], 1'b1}))
+    else
+      $error(
+          "framed beat reads the map word of sample word %0d before it is written",
+          $sampled(
+              recent_word[d]
+          )
+      );
+  end
 
   rx_done_open :
   assert property (@(posedge clk) disable iff (!rst_n) ilv_sched_rx_done |-> (rx_owned != '0));

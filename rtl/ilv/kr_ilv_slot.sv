@@ -6,6 +6,7 @@ module kr_ilv_slot
     parameter int unsigned LLR_W = 6
 ) (
     input logic clk,
+    input logic rst_n,
 
     // front-end word w into sample bank w % 4 and map bank w % 2
     input logic                               sample_write_en,
@@ -25,10 +26,11 @@ module kr_ilv_slot
     output logic [ GLOBAL_LANES-1:0][EQ_W-1:0] wide_read_sample,
     output logic [ GLOBAL_LANES-1:0]           wide_read_erasure,
 
-    // flags of words w and w + 1
-    input  logic                      map_read_en,
-    input  logic [ SAMPLE_WORD_W-1:0] map_read_word,
-    output logic [DETECTOR_LANES-1:0] map_read_flags,
+    // erasure map, word w at address w / 2 of bank w % 2, each address
+    // given the cycle before the enable
+    input  logic                                 map_read_en,
+    input  logic [MAP_BANKS-1:0][MAP_ADDR_W-1:0] map_read_addr_early,
+    output logic [MAP_BANKS-1:0][     LANES-1:0] map_read_data,
 
     // LLR banks, bank 2b + parity
     input  logic [LLR_BANKS-1:0]                                llr_en,
@@ -136,36 +138,52 @@ module kr_ilv_slot
     end
   end
 
-  // Erasure map
-  logic [MAP_BANKS-1:0][LANES-1:0] map_rdata;
-  logic [MAP_BANKS-1:0][MAP_ADDR_W-1:0] map_read_addr;
-  logic map_odd_q;
+  // Erasure map. Its RAMs register each address a cycle ahead of the access,
+  // one copy per macro bank. A map word is written two cycles after its
+  // samples, so that its address comes from a register.
+  logic [MAP_BANKS-1:0] map_write_en_s1_q;
+  logic [MAP_BANKS-1:0] map_write_en_s2_q;
+  logic [SAMPLE_WORD_W-1:0] map_write_word_s1_q;
+  logic [LANES-1:0] map_write_flags_s1_q;
+  logic [LANES-1:0] map_write_flags_s2_q;
 
-  assign map_read_addr[0] = MAP_ADDR_W'((map_read_word + 1'b1) >> 1);
-  assign map_read_addr[1] = MAP_ADDR_W'(map_read_word >> 1);
-
-  for (genvar k = 0; k < MAP_BANKS; k++) begin : g_map
-    kr_ram_1r1w #(
-        .WIDTH(LANES),
-        .DEPTH(MAP_DEPTH)
-    ) u_bank (
-        .clk       (clk),
-        .write_en  (sample_write_en && (sample_write_word[0] == 1'(k))),
-        .write_addr(MAP_ADDR_W'(sample_write_word >> 1)),
-        .write_data(sample_write_erasure),
-        .read_en   (map_read_en),
-        .read_addr (map_read_addr[k]),
-        .read_data (map_rdata[k])
-    );
-  end
-
-  always_ff @(posedge clk) begin
-    if (map_read_en) begin
-      map_odd_q <= map_read_word[0];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_write_en_s1_q <= '0;
+      map_write_en_s2_q <= '0;
+    end else begin
+      for (int k = 0; k < MAP_BANKS; k++) begin
+        map_write_en_s1_q[k] <= sample_write_en && (sample_write_word[0] == 1'(k));
+      end
+      map_write_en_s2_q <= map_write_en_s1_q;
     end
   end
 
-  assign map_read_flags = map_odd_q ? {map_rdata[0], map_rdata[1]} : {map_rdata[1], map_rdata[0]};
+  always_ff @(posedge clk) begin
+    if (sample_write_en) begin
+      map_write_word_s1_q  <= sample_write_word;
+      map_write_flags_s1_q <= sample_write_erasure;
+    end
+    if (map_write_en_s1_q != '0) begin
+      map_write_flags_s2_q <= map_write_flags_s1_q;
+    end
+  end
+
+  for (genvar k = 0; k < MAP_BANKS; k++) begin : g_map
+    kr_ram_1r1w #(
+        .WIDTH     (LANES),
+        .DEPTH     (MAP_DEPTH),
+        .EARLY_ADDR(1'b1)
+    ) u_bank (
+        .clk       (clk),
+        .write_en  (map_write_en_s2_q[k]),
+        .write_addr(MAP_ADDR_W'(map_write_word_s1_q >> 1)),
+        .write_data(map_write_flags_s2_q),
+        .read_en   (map_read_en),
+        .read_addr (map_read_addr_early[k]),
+        .read_data (map_read_data[k])
+    );
+  end
 
   // LLR banks
   for (genvar k = 0; k < LLR_BANKS; k++) begin : g_llr
