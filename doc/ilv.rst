@@ -313,7 +313,8 @@ therefore takes framed beats from the second cycle after its framing decision
 and after the last framed beat of the previous sector. When the last entry of
 a group (``l = 4679``) has been written, the word side drains the half: for
 ``p`` from 0 to 194 it reads column ``p`` and writes word
-``(c, (g + ILV_SKEW[c]) mod 8)`` into the receiving slot. The half is free again after column 194 and takes group
+``(c, (g + ILV_SKEW[c]) mod 8)`` into the receiving slot. The half is free
+again after column 194 and takes group
 ``g + 2``. ``sync_ilv_ready`` is low while the half of the next beat is still
 draining. Because the groups are whole beats, a framed beat never crosses a
 group boundary.
