@@ -43,6 +43,12 @@ layout, the host formats, the register map and the seed and scrambler
 functions. ``kr_code_pkg`` is generated and holds the base matrix, the
 interleave skew table and the two sync marks. RAMs, synchronizers, the
 asynchronous FIFO and the clock gate sit behind wrappers in ``rtl/common``.
+A two-port RAM (``kr_ram_1r1w``) can take its addresses a cycle ahead of its
+enables (``EARLY_ADDR``) and register them itself. Synthesis builds a RAM
+deeper than one register file of the kit (32 or 64 words) from several banks
+of macros, and with early addresses it keeps one copy of the address per
+bank, so no flop drives the address pins of every macro. The decoder's
+posterior and sign RAMs and the interleave buffer's erasure maps use it.
 The clock gate, ``kr_clock_gate``, is latch based: ``enable`` or
 ``test_enable`` is latched while ``clk`` is low, and ``clk_gated`` is ``clk``
 AND the latch.
